@@ -1,0 +1,407 @@
+Churu-XBAR interface specification
+===================================
+
+Churu-XBAR is an input-queued cell crossbar. Line cards send fixed 256-byte cells over full-duplex fabric links. A central scheduler grants each card one cell per slot on the strength of the occupancy reports that the cards put in every uplink header. The card answers a grant exactly L slots later, and the crossbar routes the answer by the grant that it expects. The scheduler is an interleaved epsilon-auction as described in the reference paper on iterative scheduling algorithms (Section II-B, with the memory of Section II-E and the constant epsilon of Section II-D), followed by a round-robin fill of idle pairs.
+
+One parameter, ``NPORTS``, selects the build. The large build has 32 ports and the small build 8. Everything in this document applies to both unless a build is named.
+
+Clock, reset and slots
+----------------------
+
+The block has one clock (480 MHz, 2.083 ns) and one active-low reset, ``rst_n``. ``rst_n`` is asserted asynchronously and released through a two-stage synchronizer, so the logic leaves reset two rising edges after ``rst_n`` rises. A reset returns every register of the block to its reset value: every port is DOWN, every counter is zero, the configuration takes its reset values, and no grant is in flight.
+
+Cycles are counted from the first rising edge at which the logic is out of reset (cycle 0). A slot is four cycles. Slot ``s`` is cycles ``4s`` to ``4s+3`` and the phase of cycle ``c`` is ``c mod 4``. Slot numbers wrap at 2\ :sup:`16`. Stamps are slot numbers mod 256.
+
+While the block is in reset, ``pcs_tx_valid`` is low and the receive ports are ignored.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``pcs_rx_valid``
+     - in
+     - NPORTS
+     - A receive word is present on the port
+   * - ``pcs_rx_sop``
+     - in
+     - NPORTS
+     - The word is word 0 of a cell
+   * - ``pcs_rx_error``
+     - in
+     - NPORTS
+     - The PCS flags the word as errored
+   * - ``pcs_rx_link_up``
+     - in
+     - NPORTS
+     - The PCS has lock
+   * - ``pcs_rx_data``
+     - in
+     - NPORTS x 512
+     - Receive word, port ``p`` in bits ``512p+511 .. 512p``
+   * - ``pcs_tx_valid``
+     - out
+     - NPORTS
+     - A transmit word is present (high in every cycle out of reset)
+   * - ``pcs_tx_sop``
+     - out
+     - NPORTS
+     - The word is word 0 of a cell
+   * - ``pcs_tx_data``
+     - out
+     - NPORTS x 512
+     - Transmit word
+   * - ``apb_paddr``
+     - in
+     - 16
+     - APB4 address (byte address, bits 1:0 ignored)
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, level
+   * - ``trace_valid``
+     - out
+     - 1
+     - A matching and its grants are on the trace ports (one cycle a slot)
+   * - ``trace_slot``
+     - out
+     - 16
+     - The tx slot that carries the grants
+   * - ``trace_context``
+     - out
+     - 2
+     - Auction context that produced the matching
+   * - ``trace_converged``
+     - out
+     - 1
+     - Every scheduled input held an output at the end of the matching
+   * - ``trace_epsilon``
+     - out
+     - 13
+     - Epsilon used by the matching
+   * - ``trace_match_valid``, ``trace_match_output``
+     - out
+     - NPORTS, NPORTS x 5
+     - Pre-fill auction matching, per input
+   * - ``trace_match_weight``
+     - out
+     - 18
+     - Sum of the snapshot weights of the pre-fill matching
+   * - ``trace_grant_valid``, ``trace_grant_output``, ``trace_grant_class``
+     - out
+     - NPORTS, NPORTS x 5, NPORTS x 1
+     - Final grants, per input
+
+Cell format
+-----------
+
+A cell is four 512-bit words. Byte ``k`` of a cell is in word ``k / 64``, bits ``8(k mod 64)+7 .. 8(k mod 64)``. Bytes 0 to 15 are the header and bytes 16 to 255 the payload.
+
+The header fields occupy bytes 0 to 13. Header bit ``8k+j`` is bit ``j`` of byte ``k``, so the fields form a 112-bit little-endian value ``H``. Bytes 14 and 15 hold the CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no reflection, no final XOR) of bytes 0 to 13, high byte in byte 14.
+
+Bytes 16 to 251 of a data cell are the card's own data. Bytes 252 to 255 hold the CRC-32 of bytes 16 to 251 as ``zlib.crc32`` computes it, least significant byte first. The fabric checks it on data cells only and never rewrites the payload. Idle cells carry a zero payload and are never CRC-32 errors.
+
+Uplink header (card to fabric)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of H
+     - Field
+     - Meaning
+   * - 111:110
+     - reserved
+     - Zero
+   * - 109:108
+     - type
+     - 0 idle, 1 data; 2 and 3 are header errors
+   * - 107:103
+     - dest
+     - Output port of a data cell
+   * - 102
+     - class
+     - 0 high, 1 low
+   * - 101:94
+     - stamp
+     - Answer stamp copied from the grant
+   * - 93
+     - report A valid
+     -
+   * - 92:88
+     - report A port
+     - Output port of the reported VOQ
+   * - 87
+     - report A class
+     -
+   * - 86:75
+     - report A occupancy
+     - Cells in the VOQ
+   * - 74:63
+     - report A grant count
+     - Grants served with a data cell, cumulative mod 4096
+   * - 62:32
+     - report B
+     - Same layout as report A, 31 bits lower
+   * - 31:16
+     - freed, class 1
+     - Cumulative freed-cell count of the card as egress, mod 65536
+   * - 15:0
+     - freed, class 0
+     -
+
+Every uplink cell, idle or data, carries reports and freed counts.
+
+Downlink header (fabric to card)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of H
+     - Field
+     - Meaning
+   * - 111:92
+     - reserved
+     - Zero
+   * - 91:90
+     - type
+     - 0 idle, 1 data
+   * - 89:85
+     - source
+     - Input port of a data cell, zero on idle cells
+   * - 84
+     - class
+     - Class of a data cell, from the grant
+   * - 83
+     - mark degraded
+     - The input port was DEGRADED when the cell was forwarded
+   * - 82
+     - mark PCS error
+     - A payload word of the cell carried a PCS error
+   * - 81
+     - mark CRC error
+     - The payload CRC-32 failed at the fabric
+   * - 80
+     - grant valid
+     - The card is granted
+   * - 79:75
+     - grant port
+     - Output port of the granted VOQ
+   * - 74
+     - grant class
+     -
+   * - 73:66
+     - grant stamp
+     - Answer slot mod 256
+   * - 65:64
+     - fence state
+     - 0 DOWN, 1 RESYNC, 2 UP, 3 DEGRADED
+   * - 63:48
+     - delivered, class 1
+     - Cells of the class forwarded to this card, cumulative mod 65536, this cell included
+   * - 47:32
+     - delivered, class 0
+     -
+   * - 31:16
+     - freed, class 1
+     - Freed count of this card as the fabric last accepted it
+   * - 15:0
+     - freed, class 0
+     -
+
+Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload.
+
+Timing at the pins
+------------------
+
+Transmit
+~~~~~~~~
+
+Every port sends one cell in every slot. Word ``k`` of the cell of tx slot ``t`` is on ``pcs_tx_data`` in cycle ``4t + 3 + k``, with ``pcs_tx_sop`` high with word 0.
+
+Receive and alignment
+~~~~~~~~~~~~~~~~~~~~~
+
+A card may start its cells at any of the four phases, but it keeps its phase. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded.
+
+Loop contract
+~~~~~~~~~~~~~
+
+The loop latency ``L`` is a register, from 2 to 64 slots. A grant in the downlink header of tx slot ``t`` names answer slot ``t + L`` and carries the stamp ``(t + L) mod 256``. The granted card answers so that its cell enters the crossbar in slot ``t + L``: a data cell of the granted VOQ carrying the stamp, or an idle cell if that VOQ is empty. With the downlink start-of-cell of tx slot ``t`` in cycle ``d = 4t + 3``, a card with phase ``p`` (0 to 3) puts word 0 of its answer on the receive pins in cycle ``d + 4L - 5 - p``. At ``L = 2`` that leaves no reaction cycle for phase 3, so cards at phase 3 need ``L >= 3``.
+
+The reports in the uplink cell that enters in slot ``s`` reflect the VOQ after the card has served every grant whose answer slot is at most ``s``, and none later. A report's grant count is the card's cumulative count of grants it served with a data cell for that VOQ, mod 4096.
+
+Every VOQ is reported at least once every 32 slots. Report A walks the card's VOQs round-robin. On the 32-port build report B walks the other half of the VOQs round-robin. On the 8-port build report A covers all 16 VOQs every 16 slots and report B reports the VOQ with the oldest unreported change. A full report round is 16 slots on the 8-port build and 32 on the 32-port build.
+
+A card computes its freed count per class as the last delivered count it read from a good downlink header minus the cells of that class it still holds.
+
+Fate of a cell
+--------------
+
+The fabric looks at the cell that enters the crossbar in each slot on each input and at the grant it expects for that slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Fate
+     - Counter
+   * - Data cell, good header, destination, class and stamp match the grant
+     - Forwarded by the grant to its output in the next tx slot
+     - forwarded (input), delivered (output)
+   * - Bad CRC-16, a PCS error on word 0, or a reserved type
+     - Dropped; its reports and freed counts are discarded; a grant for the slot is written off and its credit returned
+     - header error
+   * - Good header, but destination, class or stamp differ from the grant
+     - Dropped; grant written off, credit returned
+     - mismatch
+   * - Data cell with no grant
+     - Dropped
+     - unexpected
+   * - Idle cell or no cell in a granted slot
+     - Grant written off, credit returned, the output sends an idle cell
+     - empty slot
+   * - Data cell with bad CRC-32 or a PCS error on words 1 to 3 or on the payload of word 0
+     - Forwarded unchanged, marked in the downlink header
+     - payload error
+   * - Start-of-cell inside a cell, or words not back to back
+     - Discarded
+     - framing error
+   * - Data cell from, or granted to, a port that is not scheduled
+     - Dropped; a grant is written off and its credit returned
+     - fenced
+
+Reports whose port is at or above ``NPORTS``, reports with an occupancy above the VOQ limit, and freed counts that would put freed ahead of granted are protocol errors. An occupancy above the limit is clamped to the limit and used; the other two are refused.
+
+Scheduling
+----------
+
+VOQ tracking
+~~~~~~~~~~~~
+
+For every VOQ ``(input i, output o, class c)`` the fabric keeps ``Q`` (the last reported occupancy, clamped to the VOQ limit), ``C`` (the last reported grant count), ``G`` (grants charged, mod 4096), ``F`` (grants whose answer slot has not passed), the age stamp ``T`` and a boost flag. The estimate is ``max(0, Q - ((G - C) mod 4096))``.
+
+* A grant increments ``G`` and ``F``.
+* At the answer slot ``F`` decrements. If the slot was not forwarded, ``G`` decrements (write-off).
+* A report first clamps the occupancy. Then, if ``(G - C) mod 4096`` differs from ``F``, ``G`` becomes ``C + F`` and a reconcile is counted.
+* In one slot, a port's events are applied in the order: the answer of that slot, report A, report B, then the grant that commit issues in that slot.
+* ``T`` is set to the current slot when the estimate rises from zero and when the VOQ is granted. At every event on the VOQ, the boost flag is set if the estimate is nonzero and ``(now - T) mod 4096`` is at least the age threshold, and it is cleared when ``T`` is set.
+
+Weights and epsilon
+~~~~~~~~~~~~~~~~~~~
+
+A class counts toward a pair's weight only while the output has credit for it. The weight of pair ``(i, o)`` is ``min(8191, (q_hi << hi_shift) + q_lo)`` over the counted classes, plus ``boost_add`` (saturating at 8191) if a counted class is boosted and has a nonzero estimate. Rows and columns of ports that are not scheduled weigh zero.
+
+``Q*`` is the maximum of the weight matrix. In fraction mode epsilon is ``max(1, Q* >> eps_shift)``; in constant mode it is ``max(1, eps_const)``.
+
+Auction
+~~~~~~~
+
+Four contexts share one four-stage datapath. The cycle of the 16-cycle frame is ``4 (slot mod 4) + phase``. Context ``k`` starts its matchings in frame cycle ``5k mod 16`` and runs one iteration every four cycles, four iterations a matching, back to back. When a matching starts, the context latches the weight matrix (its snapshot), epsilon and the scheduled mask, unassigns every input and keeps its prices from its previous matching.
+
+Snapshot discount: a pair weighs zero in the snapshot if the cells of its counted classes, capped at 3, number no more than the other three contexts' inputs currently assigned to that pair.
+
+One iteration of context ``k`` with rotation pointer ``r`` works as follows. Every unassigned scheduled input ``i`` bids.
+
+1. For every scheduled output ``j``, the value is ``W[i][j] - p[j]`` (signed).
+2. The input's choice ``j*`` is the output of largest value; among equal values the first output at or after ``r`` in the order ``r, r+1, ..., NPORTS-1, 0, ...`` wins. ``v`` is that value and ``u`` is the largest value over the other scheduled outputs.
+3. The increment is ``v - u + epsilon``. With one scheduled output the increment is ``max(v, 0) + epsilon``.
+4. Every output that receives bids takes the largest increment; equal increments go to the first input at or after ``r`` in the same rotating order. The output's price becomes ``p[j] + increment``, saturated at 2\ :sup:`18` - 1, and every saturation is counted. The winner is assigned to the output and the previous owner, if any, becomes unassigned.
+
+In the first iteration of a matching, the minimum price over the scheduled outputs at the start of the matching (zero if there are none) is subtracted from every output's price after step 4, with a floor at zero. A matching has converged when every scheduled input holds an output after the fourth iteration. A context's pointer ``r`` is the number of matchings it has started since reset, mod ``NPORTS``. Prices reset to zero.
+
+Finished matchings are delivered to commit at phase 3, one a slot, in the order in which they finish.
+
+Commit
+~~~~~~
+
+Commit turns the matching it receives at phase 3 of slot ``m`` into the grants of tx slot ``m + 2``.
+
+1. Edge check. For each matched input ``i`` with output ``o``, a class is eligible when its live estimate, less the grants commit issued for that VOQ that the estimate does not yet include, is nonzero, the output has credit for the class, and both ports are scheduled. Commit picks a boosted eligible class first, then high, then low. An edge with no eligible class is dropped and counted.
+2. Fill. Inputs and outputs left idle are matched by two iterations of round-robin request, grant and accept over eligible pairs. Outputs grant the first requesting input at or after their grant pointer, inputs accept the first granting output at or after their accept pointer, and both pointers move one past the partner only on first-iteration accepts. The class is chosen as in the edge check.
+
+Every grant set is a partial permutation: at most one grant per input and per output.
+
+Credit
+~~~~~~
+
+Per output and class the fabric keeps 16-bit wrapping counts ``granted``, ``delivered`` and ``freed``, and a configured limit. Available credit is ``limit - ((granted - freed) mod 65536)``; a class has credit while it is positive. ``granted`` rises at every grant and falls when a granted cell is not forwarded. ``delivered`` rises at every forwarded cell. ``freed`` takes the count from every good uplink header of the egress card unless that would put it ahead of ``granted``. ``granted`` is never restarted.
+
+Fence
+-----
+
+Every port has a state: DOWN, RESYNC, UP or DEGRADED. Reset puts every port in DOWN. Only UP and DEGRADED ports are scheduled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Condition
+   * - DOWN
+     - RESYNC
+     - Admin enable set, ``pcs_rx_link_up`` high, and two good headers in consecutive slots
+   * - RESYNC
+     - UP
+     - Since entering RESYNC every VOQ of the port has been reported in a good header and a good header has delivered freed counts, and the port has no grant in flight as input or as output
+   * - UP
+     - DEGRADED
+     - A 1,024-cell error window ends with at least ``degrade_threshold`` errored cells
+   * - DEGRADED
+     - UP
+     - A window ends with at most ``clear_threshold`` errored cells
+   * - DEGRADED
+     - DOWN
+     - As for UP to DEGRADED, with fence-on-degrade set
+   * - any
+     - DOWN
+     - Admin enable cleared, ``pcs_rx_link_up`` low, no start-of-cell where one is due for two slots, or three consecutive cells with header errors
+
+An errored cell is one with a header error, a payload error or a framing error. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced, credits are returned and the grants written off.
+
+Registers
+---------
+
+The register map is in the register description that goes with this document.

@@ -1,0 +1,24 @@
+// Reset synchronizer
+
+module chx_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_async_n,
+    output logic rst_sync_n
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  // Assert at once, release after STAGES clock edges
+  always_ff @(posedge clk or negedge rst_async_n) begin
+    if (!rst_async_n) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_sync_n = sync_q[STAGES-1];
+
+endmodule
