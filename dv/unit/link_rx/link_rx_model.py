@@ -1,0 +1,382 @@
+"""Cells, pin streams and the reference model of one receive link.
+
+The model follows the interface specification (Cell format, Receive and alignment, Fate of a cell)
+and the unit contract of link_rx. Cycle 0 is the first cycle out of reset, its phase is 0 and every
+register of the unit holds its reset value during it. A cell whose word 0 is on the pins in cycle c
+enters slot ceil((c + 2) / 4); word k leaves on rx_xbar_word in cycle 4s + k. A framing error seen
+before the slot boundary cycle 4s - 1 ends discards the cell; one seen later zeroes the cell's words
+from the cut on and marks its payload verdict with both a CRC-32 and a PCS error.
+"""
+
+import binascii
+import zlib
+from dataclasses import dataclass, field
+
+CELL_BYTES = 256
+WORD_BYTES = 64
+CELL_WORDS = 4
+WORD_MASK = (1 << (8 * WORD_BYTES)) - 1
+HDR_FIELD_BYTES = 14
+PAYLOAD_FIRST = 16
+PAYLOAD_CRC = 252
+CELL_IDLE = 0
+CELL_DATA = 1
+WINDOW_CELLS = 1024
+HDR_LOSS_SLOTS = 3
+FRAMING_LOSS_SLOTS = 2
+
+# Uplink header field positions in H (low bit, width)
+UP_FIELDS = {
+    "type": (108, 2),
+    "dest": (103, 5),
+    "cls": (102, 1),
+    "stamp": (94, 8),
+    "report_a": (63, 31),
+    "report_b": (32, 31),
+    "freed_1": (16, 16),
+    "freed_0": (0, 16),
+}
+
+# cfg_t packing, most significant field first
+CFG_FIELDS = [
+    ("loop_latency", 7),
+    ("eps_constant_mode", 1),
+    ("eps_shift", 4),
+    ("eps_const", 13),
+    ("hi_shift", 4),
+    ("age_threshold", 12),
+    ("boost_add", 13),
+    ("voq_limit", 12),
+    ("degrade_threshold", 11),
+    ("clear_threshold", 11),
+    ("fence_on_degrade", 1),
+]
+
+CFG_RESET = {
+    "loop_latency": 8,
+    "eps_constant_mode": 0,
+    "eps_shift": 3,
+    "eps_const": 1,
+    "hi_shift": 1,
+    "age_threshold": 256,
+    "boost_add": 1024,
+    "voq_limit": 4095,
+    "degrade_threshold": 64,
+    "clear_threshold": 8,
+    "fence_on_degrade": 0,
+}
+
+
+def pack_cfg(values):
+    """Pack a cfg_t value from a dict of fields, reset values for the rest."""
+    merged = dict(CFG_RESET)
+    merged.update(values)
+    packed = 0
+    for name, width in CFG_FIELDS:
+        packed = (packed << width) | (merged[name] & ((1 << width) - 1))
+    return packed
+
+
+def header_fields(cell_type=CELL_DATA, dest=0, cls=0, stamp=0, report_a=0, report_b=0, freed=(0, 0)):
+    """Uplink header value H (112 bits) from its fields; reports are 31-bit packed report_t values."""
+    values = {
+        "type": cell_type,
+        "dest": dest,
+        "cls": cls,
+        "stamp": stamp,
+        "report_a": report_a,
+        "report_b": report_b,
+        "freed_0": freed[0],
+        "freed_1": freed[1],
+    }
+    fields = 0
+    for name, (low, width) in UP_FIELDS.items():
+        fields |= (values[name] & ((1 << width) - 1)) << low
+    return fields
+
+
+def random_header(rng, cell_type=None):
+    """Random uplink header with a legal type unless one is given."""
+    return header_fields(
+        cell_type=rng.randrange(2) if cell_type is None else cell_type,
+        dest=rng.randrange(32),
+        cls=rng.randrange(2),
+        stamp=rng.randrange(256),
+        report_a=rng.getrandbits(31),
+        report_b=rng.getrandbits(31),
+        freed=(rng.getrandbits(16), rng.getrandbits(16)),
+    )
+
+
+def build_cell(fields, payload=None):
+    """256 cell bytes: header fields, CRC-16 high byte first, payload with its CRC-32 LSB first.
+
+    Without a payload the cell carries the zero payload of an idle cell (no CRC-32)."""
+    head = fields.to_bytes(HDR_FIELD_BYTES, "little")
+    crc16 = binascii.crc_hqx(head, 0xFFFF)
+    cell = bytearray(head + crc16.to_bytes(2, "big"))
+    if payload is None:
+        cell += bytes(CELL_BYTES - PAYLOAD_FIRST)
+    else:
+        assert len(payload) == PAYLOAD_CRC - PAYLOAD_FIRST
+        cell += payload + zlib.crc32(payload).to_bytes(4, "little")
+    return bytes(cell)
+
+
+def random_data_cell(rng, fields=None):
+    """Data cell with random header fields and payload and correct CRCs."""
+    if fields is None:
+        fields = random_header(rng, CELL_DATA)
+    return build_cell(fields, rng.randbytes(PAYLOAD_CRC - PAYLOAD_FIRST))
+
+
+def flip_bit(cell, bit):
+    """Copy of the cell with bit `bit` (8 * byte + bit in byte) inverted."""
+    data = bytearray(cell)
+    data[bit // 8] ^= 1 << (bit % 8)
+    return bytes(data)
+
+
+def cell_words(cell):
+    return [int.from_bytes(cell[WORD_BYTES * k : WORD_BYTES * (k + 1)], "little") for k in range(CELL_WORDS)]
+
+
+def header_good(cell, pcs_word0):
+    """Header check of the specification: CRC-16, no PCS flag on word 0, type idle or data."""
+    crc_ok = binascii.crc_hqx(cell[:HDR_FIELD_BYTES], 0xFFFF) == int.from_bytes(cell[14:16], "big")
+    fields = int.from_bytes(cell[:HDR_FIELD_BYTES], "little")
+    type_ok = (fields >> 108) & 3 in (CELL_IDLE, CELL_DATA)
+    return crc_ok and type_ok and not pcs_word0
+
+
+def payload_crc_good(cell):
+    return zlib.crc32(cell[PAYLOAD_FIRST:PAYLOAD_CRC]) == int.from_bytes(cell[PAYLOAD_CRC:], "little")
+
+
+class PinStream:
+    """Per-cycle pin values of one receive port. Defaults: no word, link up."""
+
+    def __init__(self, cycles, link_up=1):
+        self.cycles = cycles
+        self.valid = [0] * cycles
+        self.sop = [0] * cycles
+        self.error = [0] * cycles
+        self.link_up = [link_up] * cycles
+        self.data = [0] * cycles
+
+    def put_cell(self, start, cell, pcs=(0, 0, 0, 0), words=CELL_WORDS):
+        """Put the first `words` words of `cell` on the pins from cycle `start`, SOP with word 0."""
+        values = cell_words(cell)
+        for k in range(words):
+            cycle = start + k
+            if cycle >= self.cycles:
+                break
+            self.valid[cycle] = 1
+            self.sop[cycle] = 1 if k == 0 else 0
+            self.error[cycle] = pcs[k]
+            self.data[cycle] = values[k]
+
+    def set_link(self, first, last, value):
+        for cycle in range(first, min(last, self.cycles)):
+            self.link_up[cycle] = value
+
+
+@dataclass
+class ModelCell:
+    start: int
+    words: list = field(default_factory=list)
+    pcs: list = field(default_factory=list)
+    cut_cycle: int = None
+    cut_index: int = None
+
+
+@dataclass
+class SlotExpect:
+    """Expected slot-held outputs of one slot and the payload verdict it hands to the next."""
+
+    cell: int = 0
+    report_a: int = 0
+    report_b: int = 0
+    freed_valid: int = 0
+    freed: int = 0
+    link: int = 0
+    words: tuple = (0, 0, 0, 0)
+    payload: int = 0
+    events: int = 0
+    header_ok: int = 0
+    header_error: int = 0
+    payload_error: int = 0
+    framing: int = 0
+
+
+# Packed bit positions of the output structs
+RX_CELL_PRESENT = 17
+RX_CELL_HEADER_OK = 16
+LINK_UP, LINK_GOOD_HEADER, LINK_FRAMING_LOST, LINK_HEADER_LOST, LINK_DEGRADED = 4, 3, 2, 1, 0
+EV_CELL, EV_HEADER, EV_FRAMING, EV_PAYLOAD, EV_PCS = 4, 3, 2, 1, 0
+PAYLOAD_CRC_ERROR, PAYLOAD_PCS_ERROR = 1, 0
+
+
+def pack_rx_cell(present, header_ok, fields):
+    if not present:
+        return 0
+    cell_type = (fields >> 108) & 3
+    dest = (fields >> 103) & 31
+    cls = (fields >> 102) & 1
+    stamp = (fields >> 94) & 255
+    return (1 << 17) | (header_ok << 16) | (cell_type << 14) | (dest << 9) | (cls << 8) | stamp
+
+
+class LinkRxModel:
+    """Expected outputs of chx_link_rx for a pin stream and a configuration."""
+
+    def __init__(self, stream, degrade_threshold=64, clear_threshold=8):
+        self.stream = stream
+        self.degrade_threshold = degrade_threshold
+        self.clear_threshold = clear_threshold
+        self.cells = []
+        self.framing_cycles = []
+        self._delineate()
+        self.slots = stream.cycles // 4 + 2
+        self.presented = {}
+        for cell in self.cells:
+            slot = (cell.start + 5) // 4
+            entered = cell.cut_cycle is None or cell.cut_cycle >= 4 * slot
+            if entered and slot < self.slots:
+                self.presented[slot] = cell
+        self.expect = [SlotExpect() for _ in range(self.slots)]
+        self._slot_outputs()
+
+    def _delineate(self):
+        s = self.stream
+        current = None
+        for c in range(s.cycles):
+            word = s.valid[c] and s.link_up[c]
+            sop = word and s.sop[c]
+            if current is not None and (not word or sop):
+                current.cut_cycle = c
+                current.cut_index = len(current.words)
+                if s.link_up[c]:
+                    self.framing_cycles.append(c)
+                current = None
+            if sop:
+                current = ModelCell(start=c, words=[s.data[c]], pcs=[s.error[c]])
+                self.cells.append(current)
+            elif current is not None and word:
+                current.words.append(s.data[c])
+                current.pcs.append(s.error[c])
+                if len(current.words) == CELL_WORDS:
+                    current = None
+        # A cell still open at the end of the stream may only be one whose slot lies beyond it
+        if current is not None:
+            assert 4 * ((current.start + 5) // 4) >= s.cycles, f"stream ends inside the cell of cycle {current.start}"
+            self.cells.remove(current)
+
+    def _link_up_at(self, cycle):
+        return self.stream.link_up[cycle] if 0 <= cycle < self.stream.cycles else 0
+
+    def _sop_in(self, first, last):
+        s = self.stream
+        return any(s.valid[c] and s.sop[c] and s.link_up[c] for c in range(max(first, 0), min(last + 1, s.cycles)))
+
+    def _slot_outputs(self):
+        framing_per_slot = {c // 4: 1 for c in self.framing_cycles}
+        # Cell outputs, payload verdicts and events per slot; slot 0 holds reset values
+        for s in range(self.slots):
+            e = self.expect[s]
+            cell = self.presented.get(s)
+            payload = 0
+            pcs_event = 0
+            if cell is not None:
+                head = cell.words[0].to_bytes(WORD_BYTES, "little")
+                fields = int.from_bytes(head[:HDR_FIELD_BYTES], "little")
+                e.header_ok = int(header_good(head, cell.pcs[0]))
+                e.cell = pack_rx_cell(1, e.header_ok, fields)
+                if e.header_ok:
+                    e.report_a = (fields >> 63) & ((1 << 31) - 1)
+                    e.report_b = (fields >> 32) & ((1 << 31) - 1)
+                    e.freed_valid = 1
+                    e.freed = fields & 0xFFFFFFFF
+                truncated = cell.cut_cycle is not None
+                limit = cell.cut_index if truncated else CELL_WORDS
+                e.words = tuple(cell.words[k] if k < limit else 0 for k in range(CELL_WORDS))
+                if e.header_ok and (fields >> 108) & 3 == CELL_DATA:
+                    if truncated:
+                        payload = (1 << PAYLOAD_CRC_ERROR) | (1 << PAYLOAD_PCS_ERROR)
+                    else:
+                        cell_bytes = b"".join(w.to_bytes(WORD_BYTES, "little") for w in cell.words)
+                        crc_error = int(not payload_crc_good(cell_bytes))
+                        pcs_error = int(any(cell.pcs[1:]))
+                        payload = (crc_error << PAYLOAD_CRC_ERROR) | (pcs_error << PAYLOAD_PCS_ERROR)
+                pcs_event = int(bool(cell.pcs[0] or (not truncated and any(cell.pcs[1:]))))
+            e.payload = payload
+            present = int(cell is not None)
+            e.framing = framing_per_slot.get(s, 0)
+            e.header_error = int(present and not e.header_ok)
+            e.payload_error = int(payload != 0)
+            e.events = (
+                (present << EV_CELL)
+                | (e.header_error << EV_HEADER)
+                | (e.framing << EV_FRAMING)
+                | (e.payload_error << EV_PAYLOAD)
+                | (pcs_event << EV_PCS)
+            )
+        # Error window over the event pulses; degraded_after[s] follows the pulse of slot s
+        self.degraded_after = []
+        degraded = 0
+        window_cells = 0
+        window_errors = 0
+        self.window_ends = []
+        for s in range(self.slots):
+            e = self.expect[s]
+            if e.events & ((1 << EV_CELL) | (1 << EV_FRAMING)):
+                window_cells += 1
+                window_errors += int(bool(e.header_error or e.payload_error or e.framing))
+                if window_cells == WINDOW_CELLS:
+                    if window_errors >= self.degrade_threshold:
+                        degraded = 1
+                    elif window_errors <= self.clear_threshold:
+                        degraded = 0
+                    self.window_ends.append((s, window_errors, degraded))
+                    window_cells = 0
+                    window_errors = 0
+            self.degraded_after.append(degraded)
+        # Link status loaded at each boundary 4s - 1 for slot s
+        missing = 0
+        header_run = 0
+        for s in range(1, self.slots):
+            e = self.expect[s]
+            boundary = 4 * s - 1
+            link_up = self._link_up_at(boundary)
+            sop_seen = self._sop_in(boundary - 4, boundary - 1)
+            missing = 0 if (not link_up or sop_seen) else min(FRAMING_LOSS_SLOTS, missing + 1)
+            if not link_up:
+                header_run = 0
+            elif s in self.presented:
+                header_run = 0 if e.header_ok else min(HDR_LOSS_SLOTS, header_run + 1)
+            # The degraded flag at the boundary follows the window pulses up to two slots back
+            degraded = self.degraded_after[s - 2] if s >= 2 else 0
+            e.link = (
+                (link_up << LINK_UP)
+                | (e.freed_valid << LINK_GOOD_HEADER)
+                | (int(bool(link_up and missing == FRAMING_LOSS_SLOTS)) << LINK_FRAMING_LOST)
+                | (int(header_run == HDR_LOSS_SLOTS) << LINK_HEADER_LOST)
+                | (degraded << LINK_DEGRADED)
+            )
+
+    def expected_at(self, cycle):
+        """Expected outputs in `cycle`: dict of signal name to integer value."""
+        slot, phase = divmod(cycle, 4)
+        e = self.expect[slot]
+        previous = self.expect[slot - 1] if slot > 0 else SlotExpect()
+        return {
+            "rx_xbar_word": e.words[phase],
+            "rx_slot_cell": e.cell,
+            "rx_track_report_a": e.report_a,
+            "rx_track_report_b": e.report_b,
+            "rx_credit_freed_valid": e.freed_valid,
+            "rx_credit_freed": e.freed,
+            "rx_fence_link": e.link,
+            "rx_xbar_payload": previous.payload,
+            "rx_csr_events": previous.events if phase == 0 and slot > 0 else 0,
+        }

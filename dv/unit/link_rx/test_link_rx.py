@@ -1,0 +1,575 @@
+"""Unit tests of chx_link_rx: every output in every cycle against the reference model.
+
+Each test builds a pin stream, runs it from reset and compares rx_xbar_word, the slot-held
+outputs, the payload verdict and the event pulses with link_rx_model.LinkRxModel, then checks the
+point of the test directly (counts, slots, flags) from the stream it built.
+"""
+
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from link_rx_model import (
+    CELL_IDLE,
+    EV_CELL,
+    EV_FRAMING,
+    EV_HEADER,
+    EV_PAYLOAD,
+    EV_PCS,
+    LINK_DEGRADED,
+    LINK_FRAMING_LOST,
+    LINK_HEADER_LOST,
+    LINK_UP,
+    PAYLOAD_CRC_ERROR,
+    PAYLOAD_PCS_ERROR,
+    RX_CELL_HEADER_OK,
+    RX_CELL_PRESENT,
+    WINDOW_CELLS,
+    LinkRxModel,
+    PinStream,
+    build_cell,
+    cell_words,
+    flip_bit,
+    pack_cfg,
+    random_data_cell,
+    random_header,
+)
+
+CLOCK_PERIOD_NS = 2
+RESET_CYCLES = 3
+WATCHDOG_MARGIN = 64
+MAX_REPORTED = 8
+PORT = 0
+OUTPUTS = [
+    "rx_xbar_word",
+    "rx_slot_cell",
+    "rx_track_report_a",
+    "rx_track_report_b",
+    "rx_credit_freed_valid",
+    "rx_credit_freed",
+    "rx_fence_link",
+    "rx_xbar_payload",
+    "rx_csr_events",
+]
+
+
+def slot_of(start):
+    """Crossbar slot of a cell whose word 0 is on the pins in cycle `start`: ceil((start + 2) / 4)."""
+    return (start + 5) // 4
+
+
+def bit(value, position):
+    return (value >> position) & 1
+
+
+async def watchdog(dut, cycles, name):
+    """Fail the test when it is still running after `cycles` clock cycles."""
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+    raise AssertionError(f"{name}: watchdog expired after {cycles} cycles")
+
+
+def start_clock(dut, name, cycles):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+    return cocotb.start_soon(watchdog(dut, cycles + WATCHDOG_MARGIN, name))
+
+
+def drive_idle(dut):
+    dut.slot_phase.value = 0
+    dut.pcs_rx_valid.value = 0
+    dut.pcs_rx_sop.value = 0
+    dut.pcs_rx_error.value = 0
+    dut.pcs_rx_link_up.value = 0
+    dut.pcs_rx_data.value = 0
+
+
+async def hold_reset(dut, cycles=RESET_CYCLES, check_outputs=True):
+    """Assert rst_n now for `cycles` cycles with idle pins; every output must read zero meanwhile.
+
+    Called before the first clock edge, so no edge samples the random initial state out of reset."""
+    dut.rst_n.value = 0
+    drive_idle(dut)
+    for cycle in range(cycles):
+        await FallingEdge(dut.clk)
+        if check_outputs:
+            for name in OUTPUTS:
+                value = int(getattr(dut, name).value)
+                assert value == 0, f"reset cycle {cycle} port {PORT}: {name} = {value:#x}, expected 0 in reset"
+
+
+def describe(name, value):
+    if name == "rx_slot_cell":
+        return (
+            f"{value:#x} (present {bit(value, RX_CELL_PRESENT)} header_ok {bit(value, RX_CELL_HEADER_OK)} "
+            f"type {(value >> 14) & 3} dest {(value >> 9) & 31} class {(value >> 8) & 1} stamp {value & 255})"
+        )
+    if name == "rx_fence_link":
+        return f"{value:#07b} (link_up good_header framing_lost header_lost degraded)"
+    if name == "rx_csr_events":
+        return f"{value:#07b} (cell header framing payload pcs)"
+    if name == "rx_xbar_payload":
+        return f"{value:#04b} (crc pcs)"
+    return f"{value:#x}"
+
+
+async def run_stream(dut, stream, name, degrade_threshold=64, clear_threshold=8):
+    """Drive `stream` from cycle 0 (the first cycle out of reset) and compare every output every cycle.
+
+    Returns the model and the observed outputs per cycle."""
+    model = LinkRxModel(stream, degrade_threshold, clear_threshold)
+    dut.cfg.value = pack_cfg({"degrade_threshold": degrade_threshold, "clear_threshold": clear_threshold})
+    handles = [getattr(dut, output) for output in OUTPUTS]
+    observed = []
+    mismatches = []
+    for cycle in range(stream.cycles):
+        await FallingEdge(dut.clk)
+        if cycle == 0:
+            dut.rst_n.value = 1
+        dut.slot_phase.value = cycle % 4
+        dut.pcs_rx_valid.value = stream.valid[cycle]
+        dut.pcs_rx_sop.value = stream.sop[cycle]
+        dut.pcs_rx_error.value = stream.error[cycle]
+        dut.pcs_rx_link_up.value = stream.link_up[cycle]
+        dut.pcs_rx_data.value = stream.data[cycle]
+        values = [int(handle.value) for handle in handles]
+        observed.append(dict(zip(OUTPUTS, values)))
+        expected = model.expected_at(cycle)
+        for output, value in zip(OUTPUTS, values):
+            if value != expected[output] and len(mismatches) < MAX_REPORTED:
+                mismatches.append(
+                    f"cycle {cycle} slot {cycle // 4} phase {cycle % 4} port {PORT} {output}: "
+                    f"expected {describe(output, expected[output])}, got {describe(output, value)}"
+                )
+        if cycle % 4096 == 4095:
+            dut._log.info(f"{name}: {cycle + 1} of {stream.cycles} cycles, {len(mismatches)} mismatches")
+    if mismatches:
+        raise AssertionError(f"{name}: outputs differ from the model\n  " + "\n  ".join(mismatches))
+    dut._log.info(f"{name}: {stream.cycles} cycles match the model")
+    return model, observed
+
+
+def events_in(observed, position):
+    """Slots (of the cell, one before the pulse) whose event pulse has bit `position` set."""
+    return [cycle // 4 - 1 for cycle, values in enumerate(observed) if bit(values["rx_csr_events"], position)]
+
+
+def slot_values(observed, slot, output):
+    return observed[4 * slot][output]
+
+
+def back_to_back(stream, rng, first, count):
+    """Put `count` random data cells back to back from cycle `first`; returns their (start, cell) list."""
+    placed = []
+    for index in range(count):
+        start = first + 4 * index
+        cell = random_data_cell(rng)
+        stream.put_cell(start, cell)
+        placed.append((start, cell))
+    return placed
+
+
+@cocotb.test()
+async def crc_random_cells(dut):
+    """CRC-16 and CRC-32 verdicts on random cells at all four phases agree with crc_hqx and zlib.crc32."""
+    rng = random.Random(11)
+    cells_per_phase = 48
+    cycles = 4 * (4 * (cells_per_phase + 4)) + 64
+    watch = start_clock(dut, "crc_random_cells", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    expected_header_errors = 0
+    expected_crc_errors = 0
+    first = 8
+    for phase in range(4):
+        start = first + phase
+        for index in range(cells_per_phase):
+            kind = rng.randrange(6)
+            cell = random_data_cell(rng) if kind else build_cell(random_header(rng, CELL_IDLE))
+            corrupt = rng.randrange(3)
+            if corrupt == 1:
+                cell = flip_bit(cell, rng.randrange(16 * 8))
+                expected_header_errors += 1
+            elif corrupt == 2:
+                cell = flip_bit(cell, rng.randrange(16 * 8, 256 * 8))
+                expected_crc_errors += int(kind != 0)
+            stream.put_cell(start, cell)
+            start += 4
+        first = start + 16 - ((start + 16) % 4)
+    assert first <= cycles - 16
+    model, observed = await run_stream(dut, stream, "crc_random_cells")
+    header_errors = len(events_in(observed, EV_HEADER))
+    crc_errors = sum(bit(values["rx_xbar_payload"], PAYLOAD_CRC_ERROR) for values in observed[::4])
+    assert header_errors == expected_header_errors, (
+        f"port {PORT}: {header_errors} header errors, expected {expected_header_errors}")
+    assert crc_errors == expected_crc_errors, f"port {PORT}: {crc_errors} CRC-32 errors, expected {expected_crc_errors}"
+    assert len(events_in(observed, EV_CELL)) == 4 * cells_per_phase
+    watch.cancel()
+
+
+@cocotb.test()
+async def alignment_all_phases(dut):
+    """Word k of a cell starting in cycle c is on rx_xbar_word in cycle 4 ceil((c + 2) / 4) + k, at every
+    phase, back to back, and across phase changes after gaps."""
+    rng = random.Random(12)
+    cycles = 640
+    watch = start_clock(dut, "alignment_all_phases", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    placed = []
+    start = 6
+    for phase_step in (0, 1, 1, 1, 1, 3, 2, 2, 3, 1):
+        start += phase_step
+        placed += back_to_back(stream, rng, start, 8)
+        start = placed[-1][0] + 4 + 4
+    assert start < cycles - 16
+    model, observed = await run_stream(dut, stream, "alignment_all_phases")
+    phases_seen = set()
+    for start, cell in placed:
+        slot = slot_of(start)
+        phases_seen.add(start % 4)
+        for index, word in enumerate(cell_words(cell)):
+            got = observed[4 * slot + index]["rx_xbar_word"]
+            assert got == word, (
+                f"slot {slot} port {PORT}: word {index} of the cell starting in cycle {start} "
+                f"is {got:#x}, expected {word:#x}")
+    assert phases_seen == {0, 1, 2, 3}, f"phases covered {sorted(phases_seen)}"
+    watch.cancel()
+
+
+@cocotb.test()
+async def framing_errors(dut):
+    """Start-of-cell inside a cell and valid gaps at every word position and phase discard the cell
+    (or zero its late words), pulse framing_error once, and a missing start-of-cell raises framing_lost
+    after two slots."""
+    rng = random.Random(13)
+    cycles = 1400
+    watch = start_clock(dut, "framing_errors", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    injected = []
+    start = 8
+    for phase in range(4):
+        for position in (1, 2, 3):
+            for kind in ("sop_inside", "valid_gap"):
+                base = start - (start % 4) + phase + 8
+                placed = back_to_back(stream, rng, base, 2)
+                cut_start = placed[-1][0] + 4
+                cut_cell = random_data_cell(rng)
+                stream.put_cell(cut_start, cut_cell, words=position)
+                injected.append((cut_start + position, kind, cut_start, cut_cell))
+                if kind == "sop_inside":
+                    restart = cut_start + position
+                else:
+                    restart = cut_start + position + 1 + rng.randrange(3)
+                placed = back_to_back(stream, rng, restart, 2)
+                start = placed[-1][0] + 4
+    # Stop sending: framing_lost two slots after the last cell
+    last_start = start - (start % 4) + 8
+    back_to_back(stream, rng, last_start, 4)
+    last_cell_slot = slot_of(last_start + 12)
+    assert last_cell_slot * 4 + 40 < cycles
+    model, observed = await run_stream(dut, stream, "framing_errors")
+    framing_slots = events_in(observed, EV_FRAMING)
+    expected_slots = [cycle // 4 for cycle, _, _, _ in injected]
+    assert framing_slots == expected_slots, (
+        f"port {PORT}: framing_error pulses for slots {framing_slots}, expected {expected_slots}")
+    late_cuts = 0
+    for cut_cycle, kind, cut_start, cut_cell in injected:
+        slot = slot_of(cut_start)
+        words = cell_words(cut_cell)
+        got = [observed[4 * slot + k]["rx_xbar_word"] for k in range(4)]
+        if cut_cycle >= 4 * slot:
+            # Cut after the slot began: words before the cut pass, later words are zero, both marks set
+            late_cuts += 1
+            position = cut_cycle - cut_start
+            expected = [words[k] if k < position else 0 for k in range(4)]
+            assert got == expected, f"slot {slot} port {PORT}: {kind} at word {position}, words differ from the cut"
+            verdict = slot_values(observed, slot + 1, "rx_xbar_payload")
+            assert verdict == 0b11, f"slot {slot} port {PORT}: {kind} at word {position}, verdict {verdict:#04b}"
+        else:
+            assert got[0] != words[0], f"slot {slot} port {PORT}: {kind} cell discarded before its slot was forwarded"
+    # Late cuts: word 3 at phase 1, words 2 and 3 at phase 2, for both kinds
+    assert late_cuts == 6, f"{late_cuts} cuts after the slot began, expected 6"
+    # The gaps between the cases above also last two slots; check the final stop
+    last_slot = len(observed) // 4
+    lost_slots = [
+        s for s in range(last_cell_slot - 3, last_slot)
+        if bit(slot_values(observed, s, "rx_fence_link"), LINK_FRAMING_LOST)
+    ]
+    first_lost = last_cell_slot + 2
+    assert lost_slots == list(range(first_lost, last_slot)), (
+        f"port {PORT}: framing_lost in slots {lost_slots} after the last cell in slot {last_cell_slot}, "
+        f"expected from slot {first_lost}")
+    watch.cancel()
+
+
+@cocotb.test()
+async def header_errors(dut):
+    """Bit flips in bytes 0 to 15, a PCS flag on word 0 and reserved types 2 and 3 are header errors:
+    present with header_ok low, reports and freed counts not valid."""
+    rng = random.Random(14)
+    cycles = 900
+    watch = start_clock(dut, "header_errors", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    bad_slots = []
+    start = 9
+    cases = [("flip", byte) for byte in range(16)] + [("pcs", 0), ("type", 2), ("type", 3)]
+    for kind, value in cases:
+        good = random_data_cell(rng)
+        stream.put_cell(start, good)
+        start += 4
+        pcs = (0, 0, 0, 0)
+        if kind == "flip":
+            cell = flip_bit(random_data_cell(rng), 8 * value + rng.randrange(8))
+        elif kind == "pcs":
+            cell = random_data_cell(rng)
+            pcs = (1, 0, 0, 0)
+        else:
+            cell = build_cell(random_header(rng) & ~(3 << 108) | (value << 108), rng.randbytes(236))
+        stream.put_cell(start, cell, pcs=pcs)
+        bad_slots.append(slot_of(start))
+        start += 4 + 4 * rng.randrange(3)
+    assert start < cycles - 16
+    model, observed = await run_stream(dut, stream, "header_errors")
+    assert events_in(observed, EV_HEADER) == bad_slots, f"port {PORT}: header_error slots differ"
+    for slot in bad_slots:
+        cell = slot_values(observed, slot, "rx_slot_cell")
+        assert bit(cell, RX_CELL_PRESENT) and not bit(cell, RX_CELL_HEADER_OK), f"slot {slot}: {describe('rx_slot_cell', cell)}"
+        for output in ("rx_track_report_a", "rx_track_report_b"):
+            assert not bit(slot_values(observed, slot, output), 30), f"slot {slot} port {PORT}: {output} valid"
+        assert slot_values(observed, slot, "rx_credit_freed_valid") == 0, f"slot {slot} port {PORT}: freed valid"
+    watch.cancel()
+
+
+@cocotb.test()
+async def header_lost(dut):
+    """Three consecutive cells with header errors of any kind (CRC-16, PCS flag on word 0, reserved type)
+    raise header_lost in the slot of the third; a good header clears it; slots without a cell do not
+    break the run."""
+    rng = random.Random(15)
+    cycles = 400
+    watch = start_clock(dut, "header_lost", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    # B: CRC-16 error, P: PCS flag on word 0, R: reserved type with a good CRC-16, x: no cell
+    pattern = "GBBGBPxRBGPRRPGRRRG"
+    slots = {}
+    start = 10
+    for symbol in pattern:
+        if symbol != "x":
+            pcs = (0, 0, 0, 0)
+            if symbol == "R":
+                fields = random_header(rng) | (2 + rng.randrange(2)) << 108
+                cell = build_cell(fields, rng.randbytes(236))
+            else:
+                cell = random_data_cell(rng)
+            if symbol == "B":
+                cell = flip_bit(cell, rng.randrange(16 * 8))
+            elif symbol == "P":
+                pcs = (1, 0, 0, 0)
+            stream.put_cell(start, cell, pcs=pcs)
+            slots[slot_of(start)] = "G" if symbol == "G" else "B"
+        start += 4
+    model, observed = await run_stream(dut, stream, "header_lost")
+    expected = []
+    run = 0
+    for slot in sorted(slots):
+        run = run + 1 if slots[slot] == "B" else 0
+        if run >= 3:
+            expected.append(slot)
+    lost = [s for s in range(len(observed) // 4) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
+    assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
+    # Two runs of four, one across the slot without a cell, and a run of three
+    assert len(expected) == 5
+    watch.cancel()
+
+
+@cocotb.test()
+async def payload_errors(dut):
+    """Payload bit flips and PCS flags on words 1 to 3 give the payload verdict one slot later; idle cells
+    with a zero payload are never CRC-32 errors (design review DR-3)."""
+    rng = random.Random(16)
+    cycles = 1000
+    watch = start_clock(dut, "payload_errors", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    checks = []
+    start = 7
+    for word in range(4):
+        first_byte = 16 if word == 0 else 64 * word
+        cell = flip_bit(random_data_cell(rng), 8 * rng.randrange(first_byte, 64 * word + 64))
+        stream.put_cell(start, cell)
+        checks.append((slot_of(start), 1 << PAYLOAD_CRC_ERROR, f"bit flip in word {word}"))
+        start += 5
+    for word in (1, 2, 3):
+        pcs = tuple(int(k == word) for k in range(4))
+        stream.put_cell(start, random_data_cell(rng), pcs=pcs)
+        checks.append((slot_of(start), 1 << PAYLOAD_PCS_ERROR, f"PCS flag on word {word}"))
+        start += 6
+    for index in range(12):
+        idle = build_cell(random_header(rng, CELL_IDLE))
+        pcs = (0, 0, 1, 0) if index % 4 == 3 else (0, 0, 0, 0)
+        stream.put_cell(start, idle, pcs=pcs)
+        checks.append((slot_of(start), 0, "idle cell with zero payload"))
+        start += 4 + (index % 3)
+    clean = random_data_cell(rng)
+    stream.put_cell(start, clean)
+    checks.append((slot_of(start), 0, "clean data cell"))
+    assert start < cycles - 24
+    model, observed = await run_stream(dut, stream, "payload_errors")
+    for slot, verdict, what in checks:
+        got = slot_values(observed, slot + 1, "rx_xbar_payload")
+        assert got == verdict, f"slot {slot} port {PORT} ({what}): payload verdict {got:#04b}, expected {verdict:#04b}"
+    pcs_slots = events_in(observed, EV_PCS)
+    assert len(pcs_slots) == 6, f"port {PORT}: pcs_error pulses in slots {pcs_slots}, expected 6"
+    assert len(events_in(observed, EV_PAYLOAD)) == 7
+    watch.cancel()
+
+
+@cocotb.test()
+async def error_window(dut):
+    """A 1,024-cell window with degrade_threshold errors sets degraded, one less does not; a window with
+    clear_threshold errors clears it, one more does not."""
+    rng = random.Random(17)
+    degrade_threshold = 5
+    clear_threshold = 2
+    plan = [degrade_threshold - 1, degrade_threshold, clear_threshold + 1, clear_threshold]
+    expected_flag = [0, 1, 1, 0]
+    first = 6
+    cycles = 4 * (slot_of(first) + WINDOW_CELLS * len(plan) + 4)
+    watch = start_clock(dut, "error_window", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    clean = random_data_cell(rng)
+    bad = flip_bit(clean, 3)
+    error_cells = set()
+    for window, errors in enumerate(plan):
+        for index in rng.sample(range(WINDOW_CELLS), errors):
+            error_cells.add(window * WINDOW_CELLS + index)
+    for index in range(WINDOW_CELLS * len(plan)):
+        stream.put_cell(first + 4 * index, bad if index in error_cells else clean)
+    model, observed = await run_stream(dut, stream, "error_window", degrade_threshold, clear_threshold)
+    first_slot = slot_of(first)
+    for window, flag in enumerate(expected_flag):
+        end_slot = first_slot + WINDOW_CELLS * (window + 1) - 1
+        # The flag reaches the slot outputs two slots after the window's last cell
+        for slot, value in ((end_slot + 1, expected_flag[window - 1] if window else 0), (end_slot + 2, flag)):
+            got = bit(slot_values(observed, slot, "rx_fence_link"), LINK_DEGRADED)
+            assert got == value, f"slot {slot} port {PORT}: degraded {got} after window {window}, expected {value}"
+    watch.cancel()
+
+
+@cocotb.test()
+async def link_down(dut):
+    """While pcs_rx_link_up is low the pins are ignored: a cell cut by link loss is discarded without a
+    framing error, cells sent meanwhile are not delineated, and framing_lost stays low."""
+    rng = random.Random(18)
+    cycles = 500
+    watch = start_clock(dut, "link_down", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    back_to_back(stream, rng, 8, 10)
+    stream.put_cell(48, random_data_cell(rng))
+    stream.set_link(50, 120, 0)
+    back_to_back(stream, rng, 52, 16)
+    back_to_back(stream, rng, 122, 20)
+    model, observed = await run_stream(dut, stream, "link_down")
+    assert events_in(observed, EV_FRAMING) == [], f"port {PORT}: framing error on link loss"
+    for slot in range(slot_of(50), 120 // 4):
+        values = observed[4 * slot]
+        assert not bit(values["rx_slot_cell"], RX_CELL_PRESENT), f"slot {slot} port {PORT}: cell while link down"
+        assert not bit(values["rx_fence_link"], LINK_FRAMING_LOST), f"slot {slot} port {PORT}: framing_lost while down"
+    assert bit(slot_values(observed, 20, "rx_fence_link"), LINK_UP) == 0
+    assert bit(slot_values(observed, 40, "rx_fence_link"), LINK_UP) == 1
+    watch.cancel()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A reset in the middle of a cell clears every output; a cell whose word 0 arrives in the first
+    cycle after reset is delineated normally."""
+    rng = random.Random(19)
+    cycles = 200
+    watch = start_clock(dut, "reset_mid_traffic", 2 * cycles + 4 * RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    # The last cell starts in cycle 198; reset cuts it after its second word
+    back_to_back(stream, rng, 6, (cycles - 6) // 4 + 1)
+    assert stream.valid[cycles - 1] and not stream.sop[cycles - 1]
+    await run_stream(dut, stream, "reset_mid_traffic before reset")
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    placed = back_to_back(stream, rng, 0, 20)
+    model, observed = await run_stream(dut, stream, "reset_mid_traffic after reset")
+    start, cell = placed[0]
+    assert observed[4 * slot_of(start)]["rx_xbar_word"] == cell_words(cell)[0]
+    watch.cancel()
+
+
+@cocotb.test()
+async def random_stress(dut):
+    """Random traffic with every error kind, phase changes and link flaps matches the model over 3,000 slots."""
+    rng = random.Random(20)
+    slots = 3000
+    cycles = 4 * slots
+    watch = start_clock(dut, "random_stress", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    start = 5
+    kinds = {}
+    while start < cycles - 40:
+        roll = rng.random()
+        cell = random_data_cell(rng) if rng.random() < 0.8 else build_cell(random_header(rng, CELL_IDLE))
+        pcs = [0, 0, 0, 0]
+        words = 4
+        step = 4
+        if roll < 0.03:
+            cell, kind = flip_bit(cell, rng.randrange(128)), "header_flip"
+        elif roll < 0.06:
+            cell, kind = flip_bit(cell, rng.randrange(128, 2048)), "payload_flip"
+        elif roll < 0.08:
+            pcs[rng.randrange(4)] = 1
+            kind = "pcs"
+        elif roll < 0.10:
+            words = rng.randrange(1, 4)
+            step, kind = words, "sop_inside"
+        elif roll < 0.12:
+            words = rng.randrange(1, 4)
+            step, kind = words + rng.randrange(1, 4), "valid_gap"
+        elif roll < 0.14:
+            step, kind = 4 + rng.randrange(1, 12), "gap"
+        elif roll < 0.15:
+            stream.set_link(start + rng.randrange(4), start + rng.randrange(4, 24), 0)
+            step, kind = 24, "link_flap"
+        else:
+            kind = "clean"
+        kinds[kind] = kinds.get(kind, 0) + 1
+        stream.put_cell(start, cell, pcs=tuple(pcs), words=words)
+        start += step
+    model, observed = await run_stream(dut, stream, "random_stress", degrade_threshold=60, clear_threshold=20)
+    missing = {"header_flip", "payload_flip", "pcs", "sop_inside", "valid_gap", "gap", "link_flap"} - set(kinds)
+    assert not missing, f"random stream lacks {missing}"
+    dut._log.info(f"random_stress: stimulus {kinds}, window ends {model.window_ends}")
+    for position in (EV_HEADER, EV_FRAMING, EV_PAYLOAD, EV_PCS):
+        assert events_in(observed, position), f"port {PORT}: no event pulse on bit {position}"
+    watch.cancel()
+
+
+def test_link_rx():
+    """Build chx_link_rx with its bound checker and run every cocotb test above."""
+    from tb import runner
+
+    here = Path(__file__).resolve().parent
+    runner.run(
+        name="link_rx",
+        toplevel="chx_link_rx",
+        filelists=["rtl/common/common.f", "rtl/link_rx/link_rx.f", "rtl/link_rx/link_rx_checkers.f"],
+        test_module="test_link_rx",
+        module_dir=here,
+        # Randomize every register and memory at time zero, on a fixed seed
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
+    )

@@ -1,0 +1,138 @@
+// Receive link assertions
+
+// Assertions sample the asynchronous reset as their disable condition
+// verilator lint_off SYNCASYNCNET
+module chx_link_rx_checker
+  import chx_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input phase_t                     slot_phase,
+    input word_t                      rx_xbar_word,
+    input rx_payload_t                rx_xbar_payload,
+    input rx_cell_t                   rx_slot_cell,
+    input report_t                    rx_track_report_a,
+    input report_t                    rx_track_report_b,
+    input logic                       rx_credit_freed_valid,
+    input credit_t     [NCLASSES-1:0] rx_credit_freed,
+    input rx_link_t                   rx_fence_link,
+    input rx_events_t                 rx_csr_events,
+    input logic                       slot_boundary,
+    input logic                       cell_enters,
+    input logic        [   HDR_W-1:0] entry_header,
+    input logic                       header_crc_good,
+    input logic                       frame_active_q,
+    input logic                       frame_presented_q
+);
+
+  localparam phase_t PHASE_FIRST = '0;
+  localparam int unsigned SLOT_CYCLES = CELL_WORDS;
+
+  logic   slot_history_valid_q;
+  phase_t cycles_since_reset_q;
+
+  // Mark when the previous slot is in the sampled history
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_since_reset_q <= '0;
+      slot_history_valid_q <= 1'b0;
+    end else if (!slot_history_valid_q) begin
+      cycles_since_reset_q <= cycles_since_reset_q + 1'b1;
+      slot_history_valid_q <= cycles_since_reset_q == phase_t'(SLOT_CYCLES - 1);
+    end
+  end
+
+  // Words only for an aligned cell
+  assert_word_zero_without_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_slot_cell.present |-> rx_xbar_word == '0)
+  else $error("link_rx: word %0h on rx_xbar_word in a slot without a cell", rx_xbar_word);
+
+  // Slot fields only for a present cell
+  assert_cell_fields_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_slot_cell.present |-> rx_slot_cell == '0)
+  else $error("link_rx: rx_slot_cell %0h without present", rx_slot_cell);
+
+  // Reports and freed counts only from a good header
+  assert_report_a_good_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_track_report_a.valid |-> rx_slot_cell.present && rx_slot_cell.header_ok)
+  else $error("link_rx: report A valid without a good header");
+
+  assert_report_b_good_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_track_report_b.valid |-> rx_slot_cell.present && rx_slot_cell.header_ok)
+  else $error("link_rx: report B valid without a good header");
+
+  assert_freed_good_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_credit_freed_valid == (rx_slot_cell.present && rx_slot_cell.header_ok))
+  else $error("link_rx: freed valid %0b disagrees with the slot header", rx_credit_freed_valid);
+
+  assert_link_good_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_fence_link.good_header == (rx_slot_cell.present && rx_slot_cell.header_ok))
+  else $error("link_rx: good_header %0b disagrees with the slot header", rx_fence_link.good_header);
+
+  // Slot outputs change only at the slot boundary
+  assert_slot_outputs_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_phase != PHASE_FIRST |-> $stable(
+      rx_slot_cell
+  ) && $stable(
+      rx_track_report_a
+  ) && $stable(
+      rx_track_report_b
+  ) && $stable(
+      rx_credit_freed_valid
+  ) && $stable(
+      rx_credit_freed
+  ) && $stable(
+      rx_fence_link
+  ) && $stable(
+      rx_xbar_payload
+  ))
+  else $error("link_rx: slot output changed at phase %0d", slot_phase);
+
+  // Payload verdict only for a present data cell with a good header in the previous slot
+  assert_payload_verdict_data_cell :
+  assert property (@(posedge clk) disable iff (!rst_n || !slot_history_valid_q)
+      rx_xbar_payload != '0 |->
+          $past(
+      rx_slot_cell.present, SLOT_CYCLES
+  ) && $past(
+      rx_slot_cell.header_ok, SLOT_CYCLES
+  ) && $past(
+      rx_slot_cell.cell_type, SLOT_CYCLES
+  ) == CELL_DATA)
+  else $error("link_rx: payload verdict %0b without a data cell", rx_xbar_payload);
+
+  // Events once a slot
+  assert_events_at_phase_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_csr_events != '0 |-> slot_phase == PHASE_FIRST)
+  else $error("link_rx: events %0b at phase %0d", rx_csr_events, slot_phase);
+
+  // Parallel CRC-16 equals the package function
+  assert_header_crc_matches_package :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_enters |-> header_crc_good == header_crc_ok(
+      entry_header
+  ))
+  else
+    $error(
+        "link_rx: CRC-16 verdict %0b, package says %0b on header %0h",
+        header_crc_good,
+        header_crc_ok(
+            entry_header
+        ),
+        entry_header
+    );
+
+  // A cell that entered its slot ends before the next boundary
+  assert_presented_cell_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_boundary |-> !(frame_active_q && frame_presented_q))
+  else $error("link_rx: a presented cell still receives words at the slot boundary");
+
+endmodule
+
+bind chx_link_rx chx_link_rx_checker u_checker (.*);

@@ -1,0 +1,1 @@
+rtl/link_rx/chx_link_rx_checker.sv
