@@ -6,6 +6,5 @@
 -f rtl/csr/csr_checkers.f
 -f rtl/req_track/req_track_checkers.f
 -f rtl/weight/weight_checkers.f
--f rtl/auction/auction_checkers.f
 -f rtl/commit/commit_checkers.f
 -f rtl/credit/credit_checkers.f

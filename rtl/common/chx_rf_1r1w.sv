@@ -1,8 +1,8 @@
 // Register file, one read and one write port
 
 module chx_rf_1r1w #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,

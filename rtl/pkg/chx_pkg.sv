@@ -91,8 +91,8 @@ package chx_pkg;
   typedef logic [MATCH_WEIGHT_W-1:0] match_weight_t;
 
   typedef enum logic [1:0] {
-    CELL_IDLE = 2'd0,
-    CELL_DATA = 2'd1,
+    CELL_IDLE  = 2'd0,
+    CELL_DATA  = 2'd1,
     CELL_RSVD2 = 2'd2,
     CELL_RSVD3 = 2'd3
   } cell_type_e;
@@ -117,11 +117,11 @@ package chx_pkg;
 
   // Uplink header fields, header bit 8k+j is bit j of cell byte k
   typedef struct packed {
-    logic valid;
-    port_t port;
+    logic   valid;
+    port_t  port;
     class_t cls;
-    occ_t occupancy;
-    occ_t grant_count;
+    occ_t   occupancy;
+    occ_t   grant_count;
   } report_t;
 
   typedef struct packed {
@@ -143,8 +143,8 @@ package chx_pkg;
   } marks_t;
 
   typedef struct packed {
-    logic valid;
-    port_t port;
+    logic   valid;
+    port_t  port;
     class_t cls;
     stamp_t stamp;
   } grant_field_t;
@@ -188,33 +188,33 @@ package chx_pkg;
 
   // commit: grant of one input for one tx slot
   typedef struct packed {
-    logic valid;
-    port_t port;
+    logic   valid;
+    port_t  port;
     class_t cls;
   } grant_t;
 
   // slot_ctl: outcome of one answer slot for one input port
   typedef struct packed {
-    logic granted;
-    port_t port;
+    logic   granted;
+    port_t  port;
     class_t cls;
-    fate_e fate;
+    fate_e  fate;
   } answer_t;
 
   // slot_ctl to xbar: route of one output for one slot
   typedef struct packed {
-    logic valid;
-    port_t source;
+    logic   valid;
+    port_t  source;
     class_t cls;
   } route_t;
 
   // req_track to weight: new estimate of one VOQ
   typedef struct packed {
-    logic valid;
-    port_t port;
+    logic   valid;
+    port_t  port;
     class_t cls;
-    occ_t estimate;
-    logic boost;
+    occ_t   estimate;
+    logic   boost;
   } est_update_t;
 
   // auction to commit: one finished matching

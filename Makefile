@@ -1,0 +1,45 @@
+# Churu-XBAR make targets
+
+SHELL := /bin/bash
+BUILD ?= build
+BUILDS := chx_top_8p chx_top_32p
+JOBS ?= $(shell nproc)
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test test-full timing synth pnr model clean ci
+
+all: lint elab test
+
+# Verilator -Wall and slang on each shipped build
+lint:
+	@for top in $(BUILDS); do \
+	  echo "lint: verilator $$top"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/chx.f -f rtl/chx_checkers.f --top-module $$top || exit 1; \
+	  echo "lint: slang $$top"; \
+	  slang -q --top $$top $$(python3 -c "import sys; sys.path.insert(0, 'dv'); from tb.runner import read_filelist; print(' '.join(str(p) for p in read_filelist('rtl/chx.f')))") || exit 1; \
+	done
+	@echo "lint: PASS"
+
+# Yosys elaboration checks on each shipped build
+elab:
+	@for top in $(BUILDS); do syn/elab.sh $$top $(BUILD)/elab/$$top || exit 1; done
+
+# Unit and top-level tests that CI runs
+test:
+	python3 -m pytest -q -n $(JOBS) -m "not long" dv
+
+# Every test, with the long acceptance runs
+test-full:
+	python3 -m pytest -q -n $(JOBS) dv
+
+# Each long-path unit alone at the slow ASAP7 corner, 2,083 ps
+timing:
+	syn/unit_timing.sh chx_auction $(BUILD)/timing/auction32 -G NPORTS=32 -f rtl/common/common.f -f rtl/auction/auction.f
+	syn/unit_timing.sh chx_weight $(BUILD)/timing/weight32 -G NPORTS=32 -f rtl/common/common.f -f rtl/weight/weight.f
+	syn/unit_timing.sh chx_commit $(BUILD)/timing/commit32 -G NPORTS=32 -f rtl/common/common.f -f rtl/commit/commit.f
+	syn/unit_timing.sh chx_link_rx $(BUILD)/timing/link_rx -f rtl/common/common.f -f rtl/link_rx/link_rx.f
+
+ci: lint elab test
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,7 @@
+`verilator_config
+// The package holds constants and types that not every build uses
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/chx_pkg.sv"
+// The reset synchronizer releases the asynchronous reset through flops clocked by clk, as intended
+lint_off -rule SYNCASYNCNET -file "*rtl/common/chx_reset_sync.sv"
+// The matching info's own valid bit duplicates the trace strobe
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chx_top.sv" -match "*trace_info*"
