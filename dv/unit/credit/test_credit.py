@@ -1,0 +1,321 @@
+"""Unit tests of chx_credit against a Python model of the credit rules in the interface specification."""
+
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+NPORTS = 8
+NCLASSES = 2
+CREDIT_MASK = 0xFFFF
+WATCHDOG_CYCLES = 400_000
+
+FATE_NONE, FATE_FORWARDED, FATE_EMPTY, FATE_MISMATCH, FATE_HEADER_ERROR, FATE_UNEXPECTED, FATE_FENCED = range(7)
+RETURN_FATES = [FATE_EMPTY, FATE_MISMATCH, FATE_HEADER_ERROR, FATE_FENCED]
+
+GRANT_W = 7
+ANSWER_W = 10
+CREDIT_W = 16
+
+
+class CreditModel:
+    """Per output and class: granted, delivered and freed counts mod 65536 and the limit."""
+
+    def __init__(self, limit):
+        self.granted = [[0] * NCLASSES for _ in range(NPORTS)]
+        self.delivered = [[0] * NCLASSES for _ in range(NPORTS)]
+        self.freed = [[0] * NCLASSES for _ in range(NPORTS)]
+        self.limit = [[limit] * NCLASSES for _ in range(NPORTS)]
+
+    def outstanding(self, out, cls):
+        return (self.granted[out][cls] - self.freed[out][cls]) & CREDIT_MASK
+
+    def available(self, out, cls):
+        return self.limit[out][cls] - self.outstanding(out, cls) > 0
+
+    def grant(self, out, cls):
+        self.granted[out][cls] = (self.granted[out][cls] + 1) & CREDIT_MASK
+
+    def answer(self, out, cls, fate):
+        if fate == FATE_FORWARDED:
+            self.delivered[out][cls] = (self.delivered[out][cls] + 1) & CREDIT_MASK
+        else:
+            self.granted[out][cls] = (self.granted[out][cls] - 1) & CREDIT_MASK
+
+    def take_freed(self, out, counts):
+        """Apply one good header's freed counts; return True when a count is refused."""
+        refused = False
+        for cls in range(NCLASSES):
+            ahead = (counts[cls] - self.granted[out][cls]) & CREDIT_MASK
+            if 0 < ahead < 0x8000:
+                refused = True
+            else:
+                self.freed[out][cls] = counts[cls]
+        return refused
+
+
+def pack_grants(grants):
+    value = 0
+    for port, grant in enumerate(grants):
+        if grant is not None:
+            out, cls = grant
+            value |= ((1 << 6) | (out << 1) | cls) << (port * GRANT_W)
+    return value
+
+
+def pack_answers(answers):
+    value = 0
+    for port, answer in enumerate(answers):
+        if answer is not None:
+            granted, out, cls, fate = answer
+            value |= ((granted << 9) | (out << 4) | (cls << 3) | fate) << (port * ANSWER_W)
+    return value
+
+
+def pack_counts(counts):
+    value = 0
+    for out in range(NPORTS):
+        for cls in range(NCLASSES):
+            value |= (counts[out][cls] & CREDIT_MASK) << ((out * NCLASSES + cls) * CREDIT_W)
+    return value
+
+
+def unpack_counts(value):
+    return [[(value >> ((out * NCLASSES + cls) * CREDIT_W)) & CREDIT_MASK for cls in range(NCLASSES)]
+            for out in range(NPORTS)]
+
+
+class CreditBench:
+    """Drives the credit unit on the contract's cycle timeline and checks it against the model every slot.
+
+    Slot s: freed counts held in cycles 4s..4s+3, answers strobed in cycle 4s+1, grants strobed in 4s+3.
+    Grants are chosen, as commit chooses them, from credit_available read in cycle 4s."""
+
+    def __init__(self, dut, seed, limit, latency_slots=3, outputs=NPORTS, check_delivered_early=True):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = CreditModel(limit)
+        self.latency = latency_slots
+        self.outputs = outputs
+        self.check_delivered_early = check_delivered_early
+        self.in_flight = {}
+        self.cycle = 0
+        self.card_freed = [[0] * NCLASSES for _ in range(NPORTS)]
+        self.refused_expected = [0] * NPORTS
+        self.checks = 0
+
+    async def start(self, clock=True):
+        """Reset the unit; the first bench of a test starts the clock, later ones reset it under traffic."""
+        dut = self.dut
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        else:
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.cfg_credit_limit.value = pack_counts(self.model.limit)
+        dut.commit_slot_grant.value = 0
+        dut.commit_grant_strobe.value = 0
+        dut.slot_answer.value = 0
+        dut.slot_answer_strobe.value = 0
+        dut.rx_credit_freed_valid.value = 0
+        dut.rx_credit_freed.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def next_cycle(self):
+        """Wait for the next rising edge; inputs written after it are sampled at the edge that follows."""
+        await RisingEdge(self.dut.clk)
+        self.cycle += 1
+        if self.cycle > WATCHDOG_CYCLES:
+            raise AssertionError(f"watchdog: test still running after {WATCHDOG_CYCLES} cycles")
+
+    def card_counts(self, bogus_rate):
+        """Freed counts of every egress card: delivered cells it has let go of, now and then a bogus count."""
+        counts = [[0] * NCLASSES for _ in range(NPORTS)]
+        for out in range(self.outputs):
+            for cls in range(NCLASSES):
+                unfreed = (self.model.delivered[out][cls] - self.card_freed[out][cls]) & CREDIT_MASK
+                self.card_freed[out][cls] = (self.card_freed[out][cls] + self.rng.randint(0, unfreed)) & CREDIT_MASK
+                counts[out][cls] = self.card_freed[out][cls]
+            if self.rng.random() < bogus_rate:
+                cls = self.rng.randrange(NCLASSES)
+                counts[out][cls] = (self.model.granted[out][cls] + self.rng.randint(1, 200)) & CREDIT_MASK
+        return counts
+
+    async def run_slot(self, slot, freed_valid_rate=0.8, bogus_rate=0.02, forward_rate=0.8,
+                       grant_rate=0.9, hot_pair=None, limits=None):
+        dut = self.dut
+        rng = self.rng
+        model = self.model
+
+        # Cycle 4s: the previous slot is complete; take this slot's freed counts
+        await self.next_cycle()
+        dut.commit_grant_strobe.value = 0
+        freed_counts = self.card_counts(bogus_rate)
+        freed_valid = 0
+        for out in range(self.outputs):
+            if rng.random() < freed_valid_rate:
+                freed_valid |= 1 << out
+        dut.rx_credit_freed_valid.value = freed_valid
+        dut.rx_credit_freed.value = pack_counts(freed_counts)
+        if limits is not None:
+            new_limits = [row[:] for row in model.limit]
+            for out, cls, limit in limits:
+                new_limits[out][cls] = limit
+            dut.cfg_credit_limit.value = pack_counts(new_limits)
+        await ReadOnly()
+        self.check_state(slot - 1)
+        available = int(dut.credit_available.value.to_unsigned())
+        if limits is not None:
+            model.limit = new_limits
+
+        # Cycle 4s+1: answers of the grants issued L slots ago, and some ungranted answers
+        await self.next_cycle()
+        answers = [None] * NPORTS
+        for port, out, cls in self.in_flight.pop(slot, []):
+            fate = FATE_FORWARDED if rng.random() < forward_rate else rng.choice(RETURN_FATES)
+            answers[port] = (1, out, cls, fate)
+            model.answer(out, cls, fate)
+        for port in range(NPORTS):
+            if answers[port] is None and rng.random() < 0.2:
+                answers[port] = (0, rng.randrange(NPORTS), rng.randrange(NCLASSES),
+                                 rng.choice([FATE_NONE, FATE_UNEXPECTED, FATE_HEADER_ERROR]))
+        dut.slot_answer.value = pack_answers(answers)
+        dut.slot_answer_strobe.value = 1
+
+        # Cycle 4s+2: delivered counts include this slot's answers; freed counts are judged after them
+        await self.next_cycle()
+        dut.slot_answer_strobe.value = 0
+        if self.check_delivered_early:
+            await ReadOnly()
+            self.check_counts("delivered", dut.credit_tx_delivered, model.delivered, slot)
+        for out in range(self.outputs):
+            if (freed_valid >> out) & 1 and model.take_freed(out, freed_counts[out]):
+                self.refused_expected[out] += 1
+
+        # Cycle 4s+3: grant strobe for tx slot s+1, one grant per input and output
+        await self.next_cycle()
+        grants = [None] * NPORTS
+        inputs = list(range(NPORTS))
+        rng.shuffle(inputs)
+        outputs = list(range(self.outputs))
+        rng.shuffle(outputs)
+        for port, out in zip(inputs, outputs):
+            classes = [cls for cls in range(NCLASSES) if (available >> (out * NCLASSES + cls)) & 1]
+            if hot_pair is not None and out == hot_pair[0]:
+                classes = [hot_pair[1]] if hot_pair[1] in classes else []
+            if classes and rng.random() < grant_rate:
+                cls = rng.choice(classes)
+                grants[port] = (out, cls)
+                model.grant(out, cls)
+                self.in_flight.setdefault(slot + 1 + self.latency, []).append((port, out, cls))
+        dut.commit_slot_grant.value = pack_grants(grants)
+        dut.commit_grant_strobe.value = 1
+        await ReadOnly()
+        refused = int(dut.credit_csr_freed_refused.value.to_unsigned())
+        for out in range(NPORTS):
+            got = (refused >> out) & 1
+            want = self.refused_expected[out]
+            assert got == want, f"slot {slot} output {out}: freed refusal pulse {got}, model expects {want}"
+            self.refused_expected[out] = 0
+
+    def check_state(self, slot):
+        """Availability, freed and delivered counts after every event of `slot` and its grant strobe."""
+        available = int(self.dut.credit_available.value.to_unsigned())
+        for out in range(NPORTS):
+            for cls in range(NCLASSES):
+                got = (available >> (out * NCLASSES + cls)) & 1
+                want = int(self.model.available(out, cls))
+                assert got == want, (
+                    f"slot {slot} output {out} class {cls}: credit_available {got}, model {want} "
+                    f"(granted {self.model.granted[out][cls]}, freed {self.model.freed[out][cls]}, "
+                    f"limit {self.model.limit[out][cls]})")
+        self.check_counts("freed", self.dut.credit_tx_freed, self.model.freed, slot)
+        self.check_counts("delivered", self.dut.credit_tx_delivered, self.model.delivered, slot)
+        self.checks += 1
+
+    def check_counts(self, name, signal, expected, slot):
+        got = unpack_counts(int(signal.value.to_unsigned()))
+        for out in range(NPORTS):
+            for cls in range(NCLASSES):
+                assert got[out][cls] == expected[out][cls], (
+                    f"slot {slot} output {out} class {cls}: {name} {got[out][cls]}, model {expected[out][cls]}")
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Checks availability, delivered and freed counts and refusals every slot under random grants, answers
+    of every fate, lost and bogus freed counts, and limit changes that leave outstanding above the limit."""
+    bench = CreditBench(dut, seed=11, limit=6)
+    await bench.start()
+    for slot in range(1, 3001):
+        limits = None
+        if slot == 1000:
+            limits = [(out, 0, 2) for out in range(NPORTS)] + [(out, 1, 40) for out in range(NPORTS)]
+        if slot == 2000:
+            limits = [(out, 0, 64) for out in range(NPORTS)] + [(out, 1, 1) for out in range(NPORTS)]
+        lost = 1500 <= slot < 1700
+        await bench.run_slot(slot, freed_valid_rate=0.0 if lost else 0.8, limits=limits)
+        if slot % 500 == 0:
+            dut._log.info("random_traffic: slot %d, %d slot checks passed", slot, bench.checks)
+
+
+@cocotb.test()
+async def lost_freed_and_returns(dut):
+    """Checks that credit runs out while freed counts are lost, that undelivered grants return their credit,
+    and that freed counts bring it back."""
+    bench = CreditBench(dut, seed=23, limit=4)
+    await bench.start()
+    for slot in range(1, 201):
+        await bench.run_slot(slot, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=1.0)
+    exhausted = [(out, cls) for out in range(NPORTS) for cls in range(NCLASSES) if bench.model.available(out, cls)]
+    assert not exhausted, f"credit still available after 200 slots with no freed counts: {exhausted}"
+    for slot in range(201, 401):
+        await bench.run_slot(slot, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=0.0)
+    for slot in range(401, 601):
+        await bench.run_slot(slot, freed_valid_rate=0.5, bogus_rate=0.0, forward_rate=0.5)
+    dut._log.info("lost_freed_and_returns: %d slot checks passed", bench.checks)
+
+
+@cocotb.test()
+async def counter_wrap(dut):
+    """Checks the 16-bit counts across their wrap: output 0 class 0 is granted every slot for 68,000 slots
+    with a limit of 20, with stretches of lost freed counts, bogus counts and returns across the wrap."""
+    bench = CreditBench(dut, seed=37, limit=20, latency_slots=2, outputs=1, check_delivered_early=False)
+    await bench.start()
+    wrapped = False
+    for slot in range(1, 68_001):
+        lost = slot % 1000 < 30
+        await bench.run_slot(slot, freed_valid_rate=0.0 if lost else 0.9, bogus_rate=0.01,
+                             forward_rate=1.0 if slot % 97 else 0.0, grant_rate=1.0, hot_pair=(0, 0))
+        wrapped = wrapped or (slot > 60_000 and bench.model.granted[0][0] < 100)
+        if slot % 10_000 == 0:
+            dut._log.info("counter_wrap: slot %d, granted %d, freed %d", slot, bench.model.granted[0][0],
+                          bench.model.freed[0][0])
+    assert wrapped, f"output 0 class 0 granted count {bench.model.granted[0][0]} did not wrap in 68,000 slots"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Asserts reset in the middle of a grant-strobe cycle under traffic, three times: every count restarts
+    from zero and the slots right after reset match a fresh model."""
+    for run in range(3):
+        bench = CreditBench(dut, seed=50 + run, limit=5)
+        await bench.start(clock=run == 0)
+        for slot in range(1, 150 + 37 * run):
+            await bench.run_slot(slot)
+        dut._log.info("reset_mid_traffic: run %d, %d slot checks passed before reset", run, bench.checks)
+
+
+def test_credit():
+    import sys
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+    from tb import runner
+
+    runner.run(name="credit", toplevel="chx_credit",
+               filelists=["rtl/common/common.f", "rtl/credit/credit.f", "rtl/credit/credit_checkers.f"],
+               test_module="test_credit", module_dir=Path(__file__).resolve().parent,
+               parameters={"NPORTS": NPORTS})

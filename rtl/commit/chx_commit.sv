@@ -1,0 +1,481 @@
+// Matching commit and fill
+
+module chx_commit
+  import chx_pkg::*;
+#(
+    parameter int unsigned NPORTS = 8
+) (
+    input  logic                                                 clk,
+    // The bound checker samples rst_n in its disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                 rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  phase_t                                               slot_phase,
+    input  slot_t                                                slot_count,
+    input  match_info_t                                          auction_commit_info,
+    input  logic        [NPORTS-1:0]                             auction_commit_assigned,
+    input  port_t       [NPORTS-1:0]                             auction_commit_output,
+    input  occ_t        [NPORTS-1:0][  NPORTS-1:0][NCLASSES-1:0] weight_estimate,
+    input  logic        [NPORTS-1:0][  NPORTS-1:0][NCLASSES-1:0] weight_boost,
+    input  logic        [NPORTS-1:0][NCLASSES-1:0]               credit_available,
+    input  logic        [NPORTS-1:0]                             fence_scheduled,
+    output grant_t      [NPORTS-1:0]                             commit_grant,
+    output logic                                                 commit_grant_strobe,
+    output logic        [NPORTS-1:0]                             commit_csr_dropped_edge,
+    output logic                                                 commit_csr_matching,
+    output logic                                                 commit_csr_converged,
+    output logic                                                 trace_valid,
+    output slot_t                                                trace_slot,
+    output match_info_t                                          trace_info,
+    output logic        [NPORTS-1:0]                             trace_match_valid,
+    output port_t       [NPORTS-1:0]                             trace_match_output
+);
+
+  localparam int unsigned SLOT_CYCLES = 2 ** PHASE_W;
+  localparam int unsigned TX_SLOT_AHEAD = 2;
+
+  // Every grant set strobed less than GRANT_EST_MAX cycles ago may still be
+  // missing from the estimate.
+  localparam int unsigned ISSUED_DEPTH = (GRANT_EST_MAX + SLOT_CYCLES - 1) / SLOT_CYCLES;
+  localparam int unsigned ISSUED_COUNT_W = $clog2(ISSUED_DEPTH + 1);
+  localparam int unsigned ISSUED_AGE_W = $clog2(GRANT_EST_MAX + 1);
+
+  // Pipeline phases, from the matching strobe to the cycle before the grant strobe
+  localparam phase_t CAPTURE_PHASE = 2'd3;
+  localparam phase_t EDGE_PHASE = 2'd0;
+  localparam phase_t FIRST_FILL_PHASE = 2'd1;
+  localparam phase_t SECOND_FILL_PHASE = 2'd2;
+
+  typedef logic [NPORTS-1:0] port_mask_t;
+  typedef logic [NCLASSES-1:0] class_mask_t;
+  typedef logic [ISSUED_COUNT_W-1:0] issued_count_t;
+  typedef logic [ISSUED_AGE_W-1:0] issued_age_t;
+
+  // Bits at or above the lowest set bit, with a log-depth prefix OR
+  function automatic port_mask_t at_or_above(input port_mask_t request);
+    port_mask_t covered;
+    covered = request;
+    for (int unsigned span = 1; span < NPORTS; span = span * 2) begin
+      covered = covered | (covered << span);
+    end
+    return covered;
+  endfunction
+
+  function automatic port_mask_t lowest_set(input port_mask_t request);
+    return request & ~(at_or_above(request) << 1);
+  endfunction
+
+  // Round-robin pick: first request at or after the pointer, which is held as
+  // the mask of ports at or after it
+  function automatic port_mask_t first_at_or_after(input port_mask_t request,
+                                                   input port_mask_t from_pointer);
+    port_mask_t preferred;
+    preferred = request & from_pointer;
+    if (|preferred) begin
+      return lowest_set(preferred);
+    end
+    return lowest_set(request);
+  endfunction
+
+  function automatic port_t onehot_index(input port_mask_t onehot);
+    port_t index;
+    index = '0;
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      index = index | (onehot[port] ? port_t'(port) : '0);
+    end
+    return index;
+  endfunction
+
+  // Pointer mask one past a one-hot partner
+  function automatic port_mask_t from_after(input port_mask_t onehot);
+    return at_or_above({onehot[NPORTS-2:0], onehot[NPORTS-1]});
+  endfunction
+
+  // Boosted classes first, then class order (class 0 is the high class)
+  function automatic class_t pick_class(input class_mask_t eligible, input class_mask_t boost);
+    class_mask_t candidates;
+    class_t cls;
+    candidates = |(eligible & boost) ? eligible & boost : eligible;
+    cls = '0;
+    for (int cls_index = NCLASSES - 1; cls_index >= 0; cls_index--) begin
+      if (candidates[cls_index]) begin
+        cls = class_t'(cls_index);
+      end
+    end
+    return cls;
+  endfunction
+
+  // Own grants not yet in the estimate
+
+  grant_t        [ISSUED_DEPTH-1:0][NPORTS-1:0]               issued_grant_q;
+  issued_age_t   [ISSUED_DEPTH-1:0]                           issued_age_q;
+  logic          [ISSUED_DEPTH-1:0]                           issued_live;
+  issued_count_t [      NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] issued_count;
+  grant_t        [      NPORTS-1:0]                           grant_next;
+  logic                                                       issue;
+
+  assign issue = slot_phase == SECOND_FILL_PHASE;
+
+  // Retire by age
+  always_comb begin
+    for (int unsigned entry = 0; entry < ISSUED_DEPTH; entry++) begin
+      issued_live[entry] = issued_age_q[entry] < issued_age_t'(GRANT_EST_MAX);
+    end
+  end
+
+  // Grant sets, newest first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_grant_q <= '0;
+    end else if (issue) begin
+      issued_grant_q[0] <= grant_next;
+      for (int unsigned entry = 1; entry < ISSUED_DEPTH; entry++) begin
+        issued_grant_q[entry] <= issued_grant_q[entry-1];
+      end
+    end
+  end
+
+  // Cycles since each strobe, saturating once retired
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_age_q <= {ISSUED_DEPTH{issued_age_t'(GRANT_EST_MAX)}};
+    end else begin
+      for (int unsigned entry = 0; entry < ISSUED_DEPTH; entry++) begin
+        if (issue && entry == 0) begin
+          issued_age_q[entry] <= '0;
+        end else if (issue) begin
+          issued_age_q[entry] <= issued_live[entry-1] ? issued_age_q[entry-1] + 1'b1
+                                                      : issued_age_q[entry-1];
+        end else if (issued_live[entry]) begin
+          issued_age_q[entry] <= issued_age_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Live grants per VOQ
+  always_comb begin
+    issued_count = '0;
+    for (int unsigned entry = 0; entry < ISSUED_DEPTH; entry++) begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        grant_t grant;
+        grant = issued_grant_q[entry][input_port];
+        if (issued_live[entry] && grant.valid) begin
+          issued_count[input_port][grant.port][grant.cls] =
+              issued_count[input_port][grant.port][grant.cls] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Capture: matching, open VOQs and boost flags
+
+  logic                                               capture;
+  logic                                               match_present_q;
+  match_info_t                                        match_info_q;
+  port_mask_t                                         match_assigned_q;
+  port_t       [NPORTS-1:0]                           match_output_q;
+  slot_t                                              match_tx_slot_q;
+  logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_open_q;
+  logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_boost_q;
+
+  assign capture = slot_phase == CAPTURE_PHASE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_present_q <= 1'b0;
+    end else if (capture) begin
+      match_present_q <= auction_commit_info.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture && auction_commit_info.valid) begin
+      match_info_q     <= auction_commit_info;
+      match_assigned_q <= auction_commit_assigned;
+      match_output_q   <= auction_commit_output;
+      match_tx_slot_q  <= slot_count + slot_t'(TX_SLOT_AHEAD);
+    end
+  end
+
+  // Estimate less own grants
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+          for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+            voq_open_q[input_port][output_port][cls] <=
+                weight_estimate[input_port][output_port][cls]
+                > occ_t'(issued_count[input_port][output_port][cls]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      voq_boost_q <= weight_boost;
+    end
+  end
+
+  // Edge check: pair eligibility with credit and fence, matching edges
+
+  logic                                 edge_stage;
+  class_mask_t [NPORTS-1:0][NPORTS-1:0] pair_class_ok;
+  port_mask_t  [NPORTS-1:0]             pair_eligible;
+  class_t      [NPORTS-1:0][NPORTS-1:0] pair_class;
+  port_mask_t  [NPORTS-1:0]             edge_onehot;
+  port_mask_t  [NPORTS-1:0]             edge_kept_onehot;
+  port_mask_t                           edge_kept;
+  class_t      [NPORTS-1:0]             edge_class;
+  port_mask_t                           output_taken;
+
+  port_mask_t  [NPORTS-1:0]             pair_eligible_q;
+  class_t      [NPORTS-1:0][NPORTS-1:0] pair_class_q;
+  port_mask_t  [NPORTS-1:0]             edge_kept_onehot_q;
+  class_t      [NPORTS-1:0]             edge_class_q;
+  port_mask_t                           edge_dropped_q;
+  port_mask_t                           input_idle_q;
+  port_mask_t                           output_idle_q;
+
+  assign edge_stage = slot_phase == EDGE_PHASE;
+
+  // Eligible classes per pair
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        pair_class_ok[input_port][output_port] = voq_open_q[input_port][output_port]
+            & credit_available[output_port]
+            & {NCLASSES{fence_scheduled[input_port] && fence_scheduled[output_port]}};
+        pair_eligible[input_port][output_port] = |pair_class_ok[input_port][output_port];
+        pair_class[input_port][output_port] = pick_class(pair_class_ok[input_port][output_port],
+                                                         voq_boost_q[input_port][output_port]);
+      end
+    end
+  end
+
+  // Matching edges kept
+  always_comb begin
+    output_taken = '0;
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      edge_class[input_port] = '0;
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        edge_onehot[input_port][output_port] = match_present_q && match_assigned_q[input_port]
+            && match_output_q[input_port] == port_t'(output_port);
+        edge_kept_onehot[input_port][output_port] = edge_onehot[input_port][output_port]
+            && pair_eligible[input_port][output_port];
+        if (edge_kept_onehot[input_port][output_port]) begin
+          edge_class[input_port] = edge_class[input_port] | pair_class[input_port][output_port];
+        end
+        output_taken[output_port] = output_taken[output_port]
+            | edge_kept_onehot[input_port][output_port];
+      end
+      edge_kept[input_port] = |edge_kept_onehot[input_port];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (edge_stage) begin
+      pair_eligible_q <= pair_eligible;
+      pair_class_q    <= pair_class;
+      edge_class_q    <= edge_class;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_kept_onehot_q <= '0;
+      edge_dropped_q     <= '0;
+      input_idle_q       <= '0;
+      output_idle_q      <= '0;
+    end else if (edge_stage) begin
+      edge_kept_onehot_q <= edge_kept_onehot;
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        edge_dropped_q[input_port] <= |edge_onehot[input_port] && !edge_kept[input_port];
+      end
+      input_idle_q  <= {NPORTS{match_present_q}} & ~edge_kept;
+      output_idle_q <= {NPORTS{match_present_q}} & ~output_taken;
+    end
+  end
+
+  // Fill: two request, grant and accept iterations over idle eligible pairs
+
+  port_mask_t [NPORTS-1:0] grant_from_q;
+  port_mask_t [NPORTS-1:0] accept_from_q;
+  port_mask_t [NPORTS-1:0] fill_request;
+  port_mask_t [NPORTS-1:0] first_offer;
+  port_mask_t [NPORTS-1:0] first_accept;
+  port_mask_t [NPORTS-1:0] first_accept_q;
+  port_mask_t [NPORTS-1:0] second_request_q;
+  port_mask_t              output_matched_first;
+  port_mask_t [NPORTS-1:0] first_accept_by_output;
+  port_mask_t [NPORTS-1:0] second_offer;
+  port_mask_t [NPORTS-1:0] second_accept;
+
+  // Requests, [input][output]
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      fill_request[input_port] = pair_eligible_q[input_port] & output_idle_q
+          & {NPORTS{input_idle_q[input_port]}};
+    end
+  end
+
+  // First iteration
+  always_comb begin
+    port_mask_t column;
+    port_mask_t output_grant;
+    first_offer = '0;
+    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        column[input_port] = fill_request[input_port][output_port];
+      end
+      output_grant = first_at_or_after(column, grant_from_q[output_port]);
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        first_offer[input_port][output_port] = output_grant[input_port];
+      end
+    end
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      first_accept[input_port] =
+          first_at_or_after(first_offer[input_port], accept_from_q[input_port]);
+    end
+  end
+
+  // Second-iteration requests
+  // An input that was offered an output in the first iteration accepted one,
+  // so the offer flag is its matched flag without waiting for the accept tree.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_accept_q   <= '0;
+      second_request_q <= '0;
+    end else if (slot_phase == FIRST_FILL_PHASE) begin
+      first_accept_q <= first_accept;
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        second_request_q[input_port] <=
+            fill_request[input_port] & {NPORTS{!(|first_offer[input_port])}};
+      end
+    end
+  end
+
+  // Second iteration
+  always_comb begin
+    port_mask_t column;
+    port_mask_t output_grant;
+    output_matched_first = '0;
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      output_matched_first = output_matched_first | first_accept_q[input_port];
+    end
+    second_offer = '0;
+    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        column[input_port] = second_request_q[input_port][output_port];
+      end
+      output_grant = first_at_or_after(column, grant_from_q[output_port]) &
+          {NPORTS{!output_matched_first[output_port]}};
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        second_offer[input_port][output_port] = output_grant[input_port];
+      end
+    end
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      second_accept[input_port] =
+          first_at_or_after(second_offer[input_port], accept_from_q[input_port]);
+    end
+  end
+
+  // Pointers move on first-iteration accepts only
+  always_comb begin
+    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        first_accept_by_output[output_port][input_port] = first_accept_q[input_port][output_port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_from_q <= {NPORTS{port_mask_t'('1)}};
+    end else if (issue) begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        if (|first_accept_q[input_port]) begin
+          accept_from_q[input_port] <= from_after(first_accept_q[input_port]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_from_q <= {NPORTS{port_mask_t'('1)}};
+    end else if (issue) begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        if (output_matched_first[output_port]) begin
+          grant_from_q[output_port] <= from_after(first_accept_by_output[output_port]);
+        end
+      end
+    end
+  end
+
+  // Grant sets and strobes
+
+  port_mask_t edge_granted;
+  port_mask_t dropped_edge;
+
+  // Final grants, with the fence applied once more
+  always_comb begin
+    port_mask_t fill_onehot;
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      edge_granted[input_port] = fence_scheduled[input_port]
+          && |(edge_kept_onehot_q[input_port] & fence_scheduled);
+      dropped_edge[input_port] = edge_dropped_q[input_port]
+          || (|edge_kept_onehot_q[input_port] && !edge_granted[input_port]);
+      fill_onehot = (first_accept_q[input_port] | second_accept[input_port]) & fence_scheduled
+          & {NPORTS{fence_scheduled[input_port]}};
+      if (edge_granted[input_port]) begin
+        grant_next[input_port].valid = 1'b1;
+        grant_next[input_port].port  = match_output_q[input_port];
+        grant_next[input_port].cls   = edge_class_q[input_port];
+      end else begin
+        grant_next[input_port].valid = |fill_onehot;
+        grant_next[input_port].port  = onehot_index(fill_onehot);
+        grant_next[input_port].cls   = '0;
+        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+          grant_next[input_port].cls = grant_next[input_port].cls
+              | (fill_onehot[output_port] ? pair_class_q[input_port][output_port] : '0);
+        end
+      end
+    end
+  end
+
+  logic       grant_strobe_q;
+  port_mask_t dropped_edge_q;
+  logic       matching_q;
+  logic       converged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_strobe_q <= 1'b0;
+      dropped_edge_q <= '0;
+      matching_q     <= 1'b0;
+      converged_q    <= 1'b0;
+    end else begin
+      grant_strobe_q <= issue;
+      dropped_edge_q <= issue ? dropped_edge : '0;
+      matching_q     <= issue && match_present_q;
+      converged_q    <= issue && match_present_q && match_info_q.converged;
+    end
+  end
+
+  assign commit_grant = issued_grant_q[0];
+  assign commit_grant_strobe = grant_strobe_q;
+  assign commit_csr_dropped_edge = dropped_edge_q;
+  assign commit_csr_matching = matching_q;
+  assign commit_csr_converged = converged_q;
+
+  // Trace of the matching as received; the capture registers hold it through the strobe
+  assign trace_valid = matching_q;
+  assign trace_slot = match_tx_slot_q;
+  assign trace_info = match_info_q;
+  assign trace_match_valid = match_assigned_q;
+  assign trace_match_output = match_output_q;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/commit/chx_commit.sv

@@ -1,0 +1,1 @@
+rtl/credit/chx_credit_checker.sv

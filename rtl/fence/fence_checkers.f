@@ -1,0 +1,1 @@
+rtl/fence/chx_fence_checker.sv
