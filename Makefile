@@ -10,13 +10,18 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-# Verilator -Wall and slang on each shipped build
+# Verilator -Wall and slang on each shipped build, Verible lint and format on every RTL file
 lint:
 	@for top in $(BUILDS); do \
 	  echo "lint: verilator $$top"; \
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/chx.f -f rtl/chx_checkers.f --top-module $$top || exit 1; \
 	  echo "lint: slang $$top"; \
 	  slang -q --top $$top $$(python3 -c "import sys; sys.path.insert(0, 'dv'); from tb.runner import read_filelist; print(' '.join(str(p) for p in read_filelist('rtl/chx.f')))") || exit 1; \
+	done
+	@echo "lint: verible"
+	@verible-verilog-lint --rules_config=.rules.verible_lint $$(git ls-files 'rtl/*.sv')
+	@for file in $$(git ls-files 'rtl/*.sv'); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted by verible-verilog-format"; exit 1; }; \
 	done
 	@echo "lint: PASS"
 

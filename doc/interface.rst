@@ -264,7 +264,7 @@ Every port sends one cell in every slot. Word ``k`` of the cell of tx slot ``t``
 Receive and alignment
 ~~~~~~~~~~~~~~~~~~~~~
 
-A card may start its cells at any of the four phases, but it keeps its phase. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded.
+A card may start its cells at any of the four phases, but it keeps its phase. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded. A framing error found after the cell's slot has begun (word 2 or 3 of a cell at phase 2, word 3 of a cell at phase 1) cannot stop the cell: its words from the cut on are sent as zero, and the cell is marked with a CRC error and a PCS error and counted as a framing error and a payload error.
 
 Loop contract
 ~~~~~~~~~~~~~
@@ -339,20 +339,20 @@ A class counts toward a pair's weight only while the output has credit for it. T
 Auction
 ~~~~~~~
 
-Four contexts share one four-stage datapath. The cycle of the 16-cycle frame is ``4 (slot mod 4) + phase``. Context ``k`` starts its matchings in frame cycle ``5k mod 16`` and runs one iteration every four cycles, four iterations a matching, back to back. When a matching starts, the context latches the weight matrix (its snapshot), epsilon and the scheduled mask, unassigns every input and keeps its prices from its previous matching.
+Four contexts share one four-stage datapath. The cycle of the 16-cycle frame is ``4 (slot mod 4) + phase``. Context ``k`` starts its matchings in frame cycle ``5k mod 16`` and runs one iteration every four cycles, four iterations a matching, back to back. When a matching starts, the context latches the weight matrix (its snapshot), epsilon and the scheduled mask, unassigns every input and keeps its prices from its previous matching. The latch takes the values of the cycle before the start (frame cycle ``5k - 1 mod 16``). After reset, contexts 1, 2 and 3 start their first matchings in cycles 5, 10 and 15 and context 0 in cycle 16.
 
-Snapshot discount: a pair weighs zero in the snapshot if the cells of its counted classes, capped at 3, number no more than the other three contexts' inputs currently assigned to that pair.
+Snapshot discount: a pair weighs zero in the snapshot if the cells of its counted classes number no more than the other three contexts' inputs assigned to that pair in the latch cycle. The cell count reaches the auction capped at 3, and a capped count of 3 stands for three or more, so it is never discounted. An assignment counts from the cycle after the iteration that made it, so in the latch cycle of context ``k`` the contexts ``k - 1``, ``k - 2`` and ``k - 3`` (mod 4) show their current matchings after one, two and three iterations. A context that has not started since reset holds no assignment.
 
 One iteration of context ``k`` with rotation pointer ``r`` works as follows. Every unassigned scheduled input ``i`` bids.
 
 1. For every scheduled output ``j``, the value is ``W[i][j] - p[j]`` (signed).
 2. The input's choice ``j*`` is the output of largest value; among equal values the first output at or after ``r`` in the order ``r, r+1, ..., NPORTS-1, 0, ...`` wins. ``v`` is that value and ``u`` is the largest value over the other scheduled outputs.
 3. The increment is ``v - u + epsilon``. With one scheduled output the increment is ``max(v, 0) + epsilon``.
-4. Every output that receives bids takes the largest increment; equal increments go to the first input at or after ``r`` in the same rotating order. The output's price becomes ``p[j] + increment``, saturated at 2\ :sup:`18` - 1, and every saturation is counted. The winner is assigned to the output and the previous owner, if any, becomes unassigned.
+4. Every output that receives bids takes the largest increment; equal increments go to the first input at or after ``r`` in the same rotating order. The output's price becomes ``p[j] + increment``, saturated at 2\ :sup:`18` - 1. An iteration in which at least one price saturates counts once in PRICE_SATURATIONS. The winner is assigned to the output and the previous owner, if any, becomes unassigned.
 
-In the first iteration of a matching, the minimum price over the scheduled outputs at the start of the matching (zero if there are none) is subtracted from every output's price after step 4, with a floor at zero. A matching has converged when every scheduled input holds an output after the fourth iteration. A context's pointer ``r`` is the number of matchings it has started since reset, mod ``NPORTS``. Prices reset to zero.
+In the first iteration of a matching, the minimum price over the scheduled outputs at the start of the matching (zero if there are none) is subtracted from every output's price after step 4, with a floor at zero. A matching has converged when every scheduled input holds an output after the fourth iteration. A context's pointer ``r`` is the number of matchings it started since reset before this one, mod ``NPORTS``, so its first matching uses ``r = 0``. Prices reset to zero.
 
-Finished matchings are delivered to commit at phase 3, one a slot, in the order in which they finish.
+Finished matchings are delivered to commit at phase 3, one a slot, in the order in which they finish. A matching that starts in cycle ``s`` is delivered in the first phase-3 cycle at or after ``s + 16``. It carries the context, the converged flag, the latched epsilon and its weight, the sum of the snapshot weights of its assigned pairs. An input that holds no output is delivered with output 0.
 
 Commit
 ~~~~~~

@@ -8,3 +8,4 @@
 -f rtl/weight/weight_checkers.f
 -f rtl/commit/commit_checkers.f
 -f rtl/credit/credit_checkers.f
+-f rtl/auction/auction_checkers.f

@@ -32,11 +32,12 @@ for module, body in design["modules"].items():
         count += 1
         size = int(data["parameters"]["SIZE"], 2)
         width = int(data["parameters"]["WIDTH"], 2)
-        if size * width > 4096 and "chx_rf_1r1w" not in module:
+        source = data.get("attributes", {}).get("src", "")
+        if size * width > 4096 and "chx_rf_1r1w.sv" not in source:
             bad.append(f"{module} {cell}: {size} x {width} = {size * width} bits")
 print(f"elab: {count} inferred memories checked against the 4,096-bit rule")
 if bad:
-    print("elab: FAIL, memories over 4,096 bits outside chx_rf_1r1w:")
+    print("elab: FAIL, memories over 4,096 bits outside the register-file wrapper chx_rf_1r1w:")
     print("\n".join(bad))
     sys.exit(1)
 PY
