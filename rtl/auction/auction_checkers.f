@@ -1,0 +1,1 @@
+rtl/auction/chx_auction_checker.sv

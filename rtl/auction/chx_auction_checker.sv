@@ -1,0 +1,129 @@
+// Auction assertions
+
+module chx_auction_checker
+  import chx_pkg::*;
+  import chx_auction_pkg::*;
+#(
+    parameter int unsigned NPORTS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input frame_t frame,
+    input phase_t slot_phase,
+    input frame_ctl_t frame_ctl_q,
+    // Only the context fields of the later stages are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input stage_ctl_t s2_ctl_q,
+    input stage_ctl_t s3_ctl_q,
+    input match_info_t auction_commit_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ctx_t s4_context_q,
+    input logic s4_finish,
+    input logic holding_pending_q,
+    input logic [NCONTEXTS-1:0] ctx_start_q,
+    input logic [NCONTEXTS-1:0] ctx_running_q,
+    input weight_t [NCONTEXTS-1:0][NPORTS-1:0][NPORTS-1:0] ctx_snapshot_q,
+    input weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot_q,
+    input logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_assigned_q,
+    input port_t [NCONTEXTS-1:0][NPORTS-1:0] ctx_output_q,
+    input logic [NPORTS-1:0] auction_commit_assigned,
+    input port_t [NPORTS-1:0] auction_commit_output
+);
+
+  // Control follows the slot counter
+  assert property (@(posedge clk) disable iff (!rst_n) frame_ctl_q == frame_control(frame))
+  else $error("auction: stage control %p does not match frame %0d", frame_ctl_q, frame);
+
+  // Context k owns the cycles of phase k
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_ctl_q.stage.context_id == ctx_t'(slot_phase))
+  else
+    $error(
+        "auction: context %0d in stage 1 at phase %0d", frame_ctl_q.stage.context_id, slot_phase
+    );
+
+  // No two contexts share a stage
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_ctl_q.stage.context_id != s2_ctl_q.context_id
+      && frame_ctl_q.stage.context_id != s3_ctl_q.context_id
+      && frame_ctl_q.stage.context_id != s4_context_q
+      && s2_ctl_q.context_id != s3_ctl_q.context_id
+      && s2_ctl_q.context_id != s4_context_q
+      && s3_ctl_q.context_id != s4_context_q)
+  else
+    $error(
+        "auction: stages hold contexts %0d %0d %0d %0d",
+        frame_ctl_q.stage.context_id,
+        s2_ctl_q.context_id,
+        s3_ctl_q.context_id,
+        s4_context_q
+    );
+
+  // Stage 1 reads its own context's snapshot
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_running_q[frame_ctl_q.stage.context_id]
+      |-> s1_snapshot_q == ctx_snapshot_q[frame_ctl_q.stage.context_id])
+  else $error("auction: stage 1 snapshot differs from context %0d", frame_ctl_q.stage.context_id);
+
+  // One start at a time
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_start_q))
+  else $error("auction: several contexts started at once (%b)", ctx_start_q);
+
+  // A finished matching never overwrites an undelivered one
+  assert property (@(posedge clk) disable iff (!rst_n) s4_finish |-> !holding_pending_q)
+  else $error("auction: matching of context %0d finished while another waits", s4_context_q);
+
+  // Delivery at phase 3 only
+  assert property (@(posedge clk) disable iff (!rst_n)
+      auction_commit_info.valid |-> slot_phase == phase_t'(SLOT_CYCLES - 1))
+  else $error("auction: matching delivered at phase %0d", slot_phase);
+
+  // Assignments are partial permutations
+  for (genvar lower = 0; lower < NPORTS; lower++) begin : g_lower
+    for (genvar upper = lower + 1; upper < NPORTS; upper++) begin : g_upper
+      for (genvar context_index = 0; context_index < NCONTEXTS; context_index++) begin : g_context
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(ctx_assigned_q[context_index][lower] && ctx_assigned_q[context_index][upper]
+              && ctx_output_q[context_index][lower] == ctx_output_q[context_index][upper]))
+        else
+          $error(
+              "auction: context %0d inputs %0d and %0d both hold output %0d",
+              context_index,
+              lower,
+              upper,
+              ctx_output_q[context_index][lower]
+          );
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          auction_commit_info.valid |-> !(auction_commit_assigned[lower]
+            && auction_commit_assigned[upper]
+            && auction_commit_output[lower] == auction_commit_output[upper]))
+      else
+        $error(
+            "auction: delivered inputs %0d and %0d both hold output %0d",
+            lower,
+            upper,
+            auction_commit_output[lower]
+        );
+    end
+  end
+
+  // Assigned outputs exist on builds with fewer ports than the port field can name
+  if (NPORTS < (1 << PORT_W)) begin : g_output_range
+    for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_input
+      assert property (@(posedge clk) disable iff (!rst_n)
+          auction_commit_info.valid && auction_commit_assigned[input_index]
+          |-> auction_commit_output[input_index] < port_t'(NPORTS))
+      else
+        $error(
+            "auction: input %0d assigned to output %0d",
+            input_index,
+            auction_commit_output[input_index]
+        );
+    end
+  end
+
+endmodule
+
+bind chx_auction chx_auction_checker #(.NPORTS(NPORTS)) u_auction_checker (.*);

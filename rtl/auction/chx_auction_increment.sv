@@ -1,0 +1,160 @@
+// Auction stage 3: bid prices and the first output comparison
+
+module chx_auction_increment
+  import chx_pkg::*;
+  import chx_auction_pkg::*;
+#(
+    parameter int unsigned NPORTS = 8
+) (
+    input logic clk,
+    input port_t [NPORTS-1:0] s3_choice,
+    input value_t [NPORTS-1:0] s3_best_value,
+    input value_t [NPORTS-1:0] s3_second_value,
+    input logic [NPORTS-1:0] s3_bidder,
+    input price_t [NPORTS-1:0] s3_price,
+    input logic [NPORTS-1:0] s3_priority,
+    input logic s3_first,
+    input logic [NPORTS-1:0] s3_assigned,
+    input port_t [NPORTS-1:0] s3_output,
+    input weight_t [NPORTS-1:0] s3_held_weight,
+    input weight_t s3_epsilon,
+    input price_t s3_renorm_price,
+    output logic [NPORTS-1:0] s4_bidder,
+    output port_t [NPORTS-1:0] s4_choice,
+    output logic [NPORTS-1:0][NPORTS-1:0] s4_choice_onehot,
+    output logic [NPORTS-1:0][NPORTS-1:0] s4_loses,
+    output price_t [NPORTS-1:0] s4_bid_price,
+    output logic [NPORTS-1:0] s4_saturated,
+    output price_t [NPORTS-1:0] s4_kept_price,
+    output logic [NPORTS-1:0] s4_got_bid,
+    output logic [NPORTS-1:0] s4_keep,
+    output weight_t [NPORTS-1:0] s4_weight_choice,
+    output weight_t [NPORTS-1:0] s4_weight_kept
+);
+
+  localparam int unsigned INDEX_W = $clog2(NPORTS);
+  localparam int unsigned SUM_W = BID_W + 1;
+  localparam int unsigned RANK_W = KEY_W + 2;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [RANK_W-1:0] rank_t;
+
+  logic [NPORTS-1:0][NPORTS-1:0] choice_onehot;
+  logic [NPORTS-1:0][NPORTS-1:0] loses;
+  logic [NPORTS-1:0] got_bid;
+  logic [NPORTS-1:0] keep;
+  price_t [NPORTS-1:0] choice_price;
+  price_t [NPORTS-1:0] bid_price;
+  logic [NPORTS-1:0] saturated;
+  price_t [NPORTS-1:0] kept_price;
+  weight_t [NPORTS-1:0] weight_choice;
+  price_t saturated_price;
+
+  // Price of the chosen output
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      choice_price[input_index] = s3_price[s3_choice[input_index][INDEX_W-1:0]];
+    end
+  end
+
+  // Saturated price after renormalization
+  always_comb begin
+    saturated_price = PRICE_MAX - s3_renorm_price;
+  end
+
+  // Bid price per input
+  // The bid p + (v - u + eps) and its renormalized form are each one multi-operand sum of
+  // registered terms, so the increment never sits alone on the path. Every term but u is
+  // nonnegative and v >= u, so both sums lie in 0 .. 2^20 - 1.
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      saturated[input_index] = sum_t'({1'b0, choice_price[input_index]})
+          + sum_t'(s3_best_value[input_index])
+          - sum_t'(s3_second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
+          > sum_t'({1'b0, PRICE_MAX});
+      bid_price[input_index] = saturated[input_index] ? saturated_price
+          : price_t'(sum_t'({1'b0, choice_price[input_index]}) + sum_t'(s3_best_value[input_index])
+          - sum_t'(s3_second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
+          - sum_t'({1'b0, s3_renorm_price}));
+    end
+  end
+
+  // Renormalized price of outputs without a bid
+  always_comb begin
+    for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
+      if (s3_price[output_index] >= s3_renorm_price) begin
+        kept_price[output_index] = s3_price[output_index] - s3_renorm_price;
+      end else begin
+        kept_price[output_index] = '0;
+      end
+    end
+  end
+
+  // Bid decode
+  always_comb begin
+    got_bid = '0;
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
+        choice_onehot[input_index][output_index] = s3_bidder[input_index]
+            && s3_choice[input_index] == port_t'(output_index);
+      end
+      got_bid = got_bid | choice_onehot[input_index];
+    end
+  end
+
+  // Displacement of held outputs
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      keep[input_index] = !s3_first && s3_assigned[input_index]
+          && !got_bid[s3_output[input_index][INDEX_W-1:0]];
+    end
+  end
+
+  // Pairwise increment comparison
+  // One comparison per input pair serves every output, because only inputs that chose the
+  // same output compete. Epsilon is common to both increments and drops out, so the sign of
+  // (2v_lo + pri_lo - 2u_lo) - (2v_hi + pri_hi - 2u_hi) ranks the pair in one sum. The lower
+  // input wins equal keys.
+  always_comb begin
+    loses = '0;
+    for (int unsigned lower = 0; lower < NPORTS; lower++) begin
+      for (int unsigned upper = lower + 1; upper < NPORTS; upper++) begin
+        logic  same_choice;
+        rank_t rank_difference;
+        logic  lower_wins;
+        same_choice = s3_bidder[lower] && s3_bidder[upper] && s3_choice[lower] == s3_choice[upper];
+        rank_difference = rank_t'($signed({s3_best_value[lower], s3_priority[lower]})) -
+            rank_t'($signed({s3_second_value[lower], 1'b0})) -
+            rank_t'($signed({s3_best_value[upper], s3_priority[upper]})) +
+            rank_t'($signed({s3_second_value[upper], 1'b0}));
+        lower_wins = !rank_difference[RANK_W-1];
+        loses[lower][upper] = same_choice && !lower_wins;
+        loses[upper][lower] = same_choice && lower_wins;
+      end
+    end
+  end
+
+  // Snapshot weight of the chosen pair, recovered as value plus price
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      weight_choice[input_index] = weight_t'(s3_best_value[input_index]
+          + value_t'({1'b0, choice_price[input_index]}));
+    end
+  end
+
+  // Stage 4 registers
+  always_ff @(posedge clk) begin
+    s4_bidder <= s3_bidder;
+    s4_choice <= s3_choice;
+    s4_choice_onehot <= choice_onehot;
+    s4_loses <= loses;
+    s4_bid_price <= bid_price;
+    s4_saturated <= saturated;
+    s4_kept_price <= kept_price;
+    s4_got_bid <= got_bid;
+    s4_keep <= keep;
+    s4_weight_choice <= weight_choice;
+    s4_weight_kept <= s3_held_weight;
+  end
+
+endmodule

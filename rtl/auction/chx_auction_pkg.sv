@@ -1,0 +1,91 @@
+// Churu-XBAR auction definitions
+
+package chx_auction_pkg;
+
+  import chx_pkg::*;
+
+  // Frame and iteration counting
+  localparam int unsigned SLOT_CYCLES = 1 << PHASE_W;
+  localparam int unsigned FRAME_W = CTX_W + PHASE_W;
+  localparam int unsigned FRAME_CYCLES = 1 << FRAME_W;
+  localparam int unsigned ITER_W = $clog2(NITER);
+
+  // Context k starts in frame cycle k * START_STAGGER, one slot and one cycle after context k-1
+  localparam int unsigned START_STAGGER = SLOT_CYCLES + 1;
+
+  // Arithmetic widths
+  localparam int unsigned VALUE_W = PRICE_W + 1;
+  localparam int unsigned KEY_W = VALUE_W + 1;
+  localparam int unsigned INC_W = PRICE_W + 1;
+  localparam int unsigned BID_W = PRICE_W + 2;
+  localparam int unsigned MIN_W = PRICE_W + 1;
+  localparam int unsigned CLAIM_W = 2;
+  localparam int unsigned PAIR_CELLS_W = 2;
+
+  // A capped pair count of three stands for three or more cells, so it is never fully claimed
+  localparam logic [PAIR_CELLS_W-1:0] PAIR_CELLS_MANY = '1;
+
+  typedef logic [FRAME_W-1:0] frame_t;
+  typedef logic [ITER_W-1:0] iteration_t;
+  typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic signed [KEY_W-1:0] key_t;
+  typedef logic [INC_W-1:0] increment_t;
+  typedef logic [BID_W-1:0] bid_t;
+  typedef logic [MIN_W-1:0] min_price_t;
+  typedef logic [CLAIM_W-1:0] claim_t;
+
+  // A key is the value with the rotating-priority bit below it, so one signed compare ranks both
+  localparam key_t KEY_NONE = {1'b1, {(KEY_W - 1) {1'b0}}};
+  localparam min_price_t MIN_NONE = {1'b1, {PRICE_W{1'b0}}};
+
+  // Best and second-best keys of one input over a range of outputs
+  typedef struct packed {
+    key_t  best;
+    port_t choice;
+    key_t  second;
+  } top_two_t;
+
+  // Stage control of one cycle
+  typedef struct packed {
+    ctx_t context_id;
+    logic first;
+    logic last;
+  } stage_ctl_t;
+
+  typedef struct packed {
+    stage_ctl_t stage;
+    logic [NCONTEXTS-1:0] latch;
+  } frame_ctl_t;
+
+  // Merge two top-two results, the lower-indexed range winning equal keys
+  function automatic top_two_t top_two_merge(input top_two_t lower, input top_two_t upper);
+    top_two_t merged;
+    if (lower.best >= upper.best) begin
+      merged.best   = lower.best;
+      merged.choice = lower.choice;
+      merged.second = (lower.second >= upper.best) ? lower.second : upper.best;
+    end else begin
+      merged.best   = upper.best;
+      merged.choice = upper.choice;
+      merged.second = (upper.second >= lower.best) ? upper.second : lower.best;
+    end
+    return merged;
+  endfunction
+
+  // Control of the cycle with a given frame position
+  function automatic frame_ctl_t frame_control(input frame_t frame);
+    frame_ctl_t control;
+    iteration_t iteration;
+    control.stage.context_id = ctx_t'(frame[PHASE_W-1:0]);
+    // The context's start has the phase of this cycle, so the iteration is a slot difference
+    iteration = iteration_t'(frame[FRAME_W-1:PHASE_W]
+        - ctx_t'((control.stage.context_id * START_STAGGER) >> PHASE_W));
+    control.stage.first = iteration == '0;
+    control.stage.last = iteration == iteration_t'(NITER - 1);
+    for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+      control.latch[context_index] = frame == frame_t'(context_index * START_STAGGER - 1);
+    end
+    return control;
+  endfunction
+
+endpackage
