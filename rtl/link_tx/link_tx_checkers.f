@@ -1,0 +1,1 @@
+rtl/link_tx/chx_link_tx_checker.sv

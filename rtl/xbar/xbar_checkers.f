@@ -1,0 +1,1 @@
+rtl/xbar/chx_xbar_checker.sv
