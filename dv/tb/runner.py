@@ -1,12 +1,17 @@
 """Build and run cocotb tests on Verilator from the project's file lists."""
 
+import fcntl
+import hashlib
 import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("CHX_BUILD", REPO / "build"))
+# A mutant run points this at a patched copy of the tree
+RTL_ROOT = Path(os.environ.get("CHX_RTL_ROOT", REPO))
 
 VERILATOR_ARGS = [
     "--assert",
@@ -25,12 +30,20 @@ VERILATOR_ARGS = [
     "20000",
 ]
 
+# CHX_COVERAGE=1 builds with line, branch and cover-property coverage and adds the cover points;
+# each test writes coverage.dat into its own test folder
+COVERAGE = os.environ.get("CHX_COVERAGE") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILELIST = "rtl/coverage/cover.f"
+# CHX_BUILD_JOBS caps the C++ build threads on a loaded machine
+BUILD_JOBS = int(os.environ.get("CHX_BUILD_JOBS", os.cpu_count() or 2))
+
 
 def read_filelist(path):
     """Return the source files named by a .f file, nested -f lists included."""
     path = Path(path)
     if not path.is_absolute():
-        path = REPO / path
+        path = RTL_ROOT / path
     sources = []
     for line in path.read_text().splitlines():
         line = line.split("//")[0].strip()
@@ -41,42 +54,95 @@ def read_filelist(path):
         elif line.startswith("+") or line.startswith("-"):
             continue
         else:
-            sources.append(REPO / line)
+            sources.append(RTL_ROOT / line)
     return sources
 
 
+def _build_stamp(build_dir, toplevel, sources, build_args, parameters):
+    """Stamp file named by a hash of everything that selects the build."""
+    key = repr((toplevel, [str(source) for source in sources], build_args, sorted((parameters or {}).items())))
+    return Path(build_dir) / f"build_{hashlib.sha1(key.encode()).hexdigest()[:16]}.stamp"
+
+
+def _build_current(build_dir, toplevel, sources, build_args, parameters):
+    """True when the simulator of this exact build exists and is newer than every source.
+
+    The cocotb runner reruns Verilator and recompiles every C++ file on each call, so an unchanged
+    build is skipped here."""
+    stamp = _build_stamp(build_dir, toplevel, sources, build_args, parameters)
+    binary = Path(build_dir) / toplevel
+    if not stamp.exists() or not binary.exists():
+        return False
+    built = min(stamp.stat().st_mtime, binary.stat().st_mtime)
+    return all(Path(source).stat().st_mtime < built for source in sources)
+
+
+def _build(runner, sources, toplevel, parameters, build_args, build_dir):
+    """Build the simulator and stamp it, so later runs of the same build skip this."""
+    runner.build(
+        sources=sources,
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        build_args=VERILATOR_ARGS + ["-j", str(BUILD_JOBS)] + list(build_args),
+        build_dir=build_dir,
+        always=False,
+        timescale=("1ns", "1ps"),
+    )
+    _build_stamp(build_dir, toplevel, sources, VERILATOR_ARGS + list(build_args), parameters).write_text("built\n")
+
+
 def run(name, toplevel, filelists, test_module, module_dir, parameters=None, testcase=None,
-        extra_sources=(), build_args=(), plusargs=(), extra_env=None, seed=1):
+        extra_sources=(), build_args=(), plusargs=(), extra_env=None, seed=1, build_name=None):
     """Build `toplevel` into build/<name> and run the cocotb module `test_module` found in `module_dir`.
 
+    With `build_name`, the simulator is built once into build/<build_name> under a file lock, so
+    parallel pytest workers share it, and the test runs in build/<name>.
     Raises when a cocotb test fails, so a pytest wrapper fails with it."""
     sources = []
     for filelist in filelists:
         sources += read_filelist(filelist)
     sources += [Path(s) for s in extra_sources]
-    build_dir = BUILD / name
+    build_args = list(build_args)
+    if COVERAGE:
+        sources += read_filelist(COVERAGE_FILELIST)
+        build_args += COVERAGE_ARGS
+    build_dir = BUILD / (build_name or name)
+    test_dir = BUILD / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    test_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_args=VERILATOR_ARGS + ["-j", str(os.cpu_count() or 2)] + list(build_args),
-        build_dir=build_dir,
-        always=False,
-        timescale=("1ns", "1ps"),
-    )
+    with open(BUILD / f"{build_name or name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            if _build_current(build_dir, toplevel, sources, VERILATOR_ARGS + list(build_args), parameters):
+                runner.sources = sources
+                runner.verilog_sources = []
+                runner.vhdl_sources = []
+            else:
+                _build(runner, sources, toplevel, parameters, build_args, build_dir)
+        except Exception:
+            print(f"runner: build failed for {name}", flush=True)
+            raise
     env = {"PYTHONPATH": os.pathsep.join([str(module_dir), str(REPO / "dv"), os.environ.get("PYTHONPATH", "")])}
+    # The cocotb runner replaces PYTHONPATH with sys.path, so the test's folders go there too
+    for folder in (str(REPO / "dv"), str(module_dir)):
+        if folder not in sys.path:
+            sys.path.insert(0, folder)
     env.update(extra_env or {})
+    # Every register starts from a random value unless the caller chose the initial state
+    plusargs = list(plusargs)
+    if not any(arg.startswith("+verilator+rand+reset") for arg in plusargs):
+        plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
         testcase=testcase,
         build_dir=build_dir,
-        test_dir=build_dir,
-        plusargs=list(plusargs),
+        test_dir=test_dir,
+        plusargs=plusargs,
         extra_env=env,
         seed=seed,
-        results_xml=f"{name}_results.xml",
+        results_xml=str(Path(test_dir) / f"{test_module}_{testcase or 'all'}_results.xml"),
     )
     from cocotb_tools.runner import get_results
 

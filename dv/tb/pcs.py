@@ -1,0 +1,189 @@
+"""PCS model of one fabric link: word serialization, card phase, link status and error injection.
+
+The uplink carries one word per cycle. A card at phase p (0 to 3) puts word k of the cell that enters
+the crossbar in slot s on the receive pins in cycle 4s - 2 - p + k (interface specification, Receive
+and alignment), so its cells are back to back and it keeps its phase. The downlink cell of tx slot t
+has word k in cycle 4t + 3 + k.
+
+Every injected fault is written to ``PcsPort.injections`` so tests can predict the fabric's counters
+exactly.
+"""
+
+from dataclasses import dataclass
+
+from tb import crc
+
+# Injection kinds on the uplink
+HEADER_BIT = "header_bit"  # flip one bit of bytes 0-15: header error
+PAYLOAD_BIT = "payload_bit"  # flip one bit of bytes 16-255: payload error on a data cell
+PCS_HEADER = "pcs_header"  # PCS error flag on word 0: header error
+PCS_PAYLOAD = "pcs_payload"  # PCS error flag on word 1, 2 or 3: payload error on a data cell
+FRAMING_GAP = "framing_gap"  # valid low on word 1: words not back to back, cell discarded
+FRAMING_SOP = "framing_sop"  # start-of-cell also on word 2: start-of-cell inside a cell
+LINK_DOWN = "link_down"  # cell sent while link_up is low: the PCS presents no valid word, the cell is lost
+UPLINK_KINDS = (HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, LINK_DOWN)
+
+# Injection kind on the downlink, applied before the card reads the cell
+DOWN_HEADER_BIT = "down_header_bit"
+
+# Word 1 reaches the pins before the cell's slot begins at every phase, so a gap there always discards
+# the cell; a later cut is forwarded marked (interface specification, Receive and alignment)
+FRAMING_GAP_WORD = 1
+FRAMING_SOP_WORD = 2
+
+
+@dataclass
+class Injection:
+    """One injected fault: slot the cell enters (uplink) or tx slot (downlink), kind, and the cell it hit."""
+
+    slot: int
+    port: int
+    kind: str
+    cell_type: int
+    detail: int
+
+
+@dataclass
+class UplinkWord:
+    """Pin values of one port for one cycle."""
+
+    valid: int
+    sop: int
+    error: int
+    data: bytes
+
+
+IDLE_WORD = bytes(crc.WORD_BYTES)
+SILENT = UplinkWord(0, 0, 0, IDLE_WORD)
+
+
+class PcsPort:
+    """PCS of one port.
+
+    Attributes a test may set:
+      phase: the card's word phase (0 to 3), fixed per card.
+      link_up: level driven on pcs_rx_link_up; while it is low the PCS presents no valid word and
+        cells the card sends are lost on the link (logged as LINK_DOWN).
+      sending: False stops the uplink (valid low) from the next cell boundary on, which the fabric sees
+        as framing loss.
+      header_error_rate, payload_error_rate, pcs_header_rate, pcs_payload_rate: per-cell probability
+        of that uplink fault; down_header_error_rate likewise on downlink headers.
+      errors_enabled: random faults are drawn only while this is True.
+    One-shot faults: ``schedule(slot, kind)`` hits the cell entering in that slot (uplink kinds) or the
+    downlink cell of that tx slot (DOWN_HEADER_BIT).
+    """
+
+    def __init__(self, port, phase, rng):
+        self.port = port
+        self.phase = phase
+        self.rng = rng
+        self.link_up = 1
+        self.sending = True
+        self.header_error_rate = 0.0
+        self.payload_error_rate = 0.0
+        self.pcs_header_rate = 0.0
+        self.pcs_payload_rate = 0.0
+        self.down_header_error_rate = 0.0
+        self.errors_enabled = False
+        self.scheduled = {}
+        self.injections = []
+        self.loaded = 0
+        self.first_load_slot = None
+        self._words = None
+        self._flags = None
+        self._down_words = []
+
+    def schedule(self, slot, kind):
+        """Inject fault `kind` into the cell of `slot` (entering slot on the uplink, tx slot on the downlink)."""
+        self.scheduled.setdefault(slot, []).append(kind)
+
+    def injected(self, kind=None, cell_type=None, first_slot=0, last_slot=None):
+        """Return the injections of a kind and cell type within a slot range (None matches every value)."""
+        return [
+            injection
+            for injection in self.injections
+            if (kind is None or injection.kind == kind)
+            and (cell_type is None or injection.cell_type == cell_type)
+            and injection.slot >= first_slot
+            and (last_slot is None or injection.slot <= last_slot)
+        ]
+
+    def _draw(self, rate):
+        return rate > 0.0 and self.errors_enabled and self.rng.random() < rate
+
+    def _uplink_faults(self, slot):
+        kinds = list(self.scheduled.pop(slot, ()))
+        for kind, rate in (
+            (HEADER_BIT, self.header_error_rate),
+            (PAYLOAD_BIT, self.payload_error_rate),
+            (PCS_HEADER, self.pcs_header_rate),
+            (PCS_PAYLOAD, self.pcs_payload_rate),
+        ):
+            if self._draw(rate):
+                kinds.append(kind)
+        return kinds
+
+    def load_cell(self, slot, cell, cell_type):
+        """Serialize the cell entering in `slot`, applying the faults due for it."""
+        flags = [[1, 1 if word == 0 else 0, 0] for word in range(crc.CELL_WORDS)]
+        if not self.link_up:
+            self.injections.append(Injection(slot, self.port, LINK_DOWN, cell_type, 0))
+            self._words = None
+            return
+        for kind in self._uplink_faults(slot):
+            if kind == HEADER_BIT:
+                detail = int(self.rng.integers(0, crc.HDR_BYTES * 8))
+                cell = crc.flip_bit(cell, detail)
+            elif kind == PAYLOAD_BIT:
+                detail = int(self.rng.integers(crc.HDR_BYTES * 8, crc.CELL_BYTES * 8))
+                cell = crc.flip_bit(cell, detail)
+            elif kind == PCS_HEADER:
+                detail = 0
+                flags[0][2] = 1
+            elif kind == PCS_PAYLOAD:
+                detail = int(self.rng.integers(1, crc.CELL_WORDS))
+                flags[detail][2] = 1
+            elif kind == FRAMING_GAP:
+                detail = FRAMING_GAP_WORD
+                flags[FRAMING_GAP_WORD][0] = 0
+            elif kind == FRAMING_SOP:
+                detail = FRAMING_SOP_WORD
+                flags[FRAMING_SOP_WORD][1] = 1
+            else:
+                raise ValueError(f"port {self.port}: unknown uplink fault {kind}")
+            self.injections.append(Injection(slot, self.port, kind, cell_type, detail))
+        self._words = crc.cell_words(cell)
+        self._flags = flags
+        self.loaded += 1
+        if self.first_load_slot is None:
+            self.first_load_slot = slot
+
+    def uplink_word(self, word_index):
+        """Return the UplinkWord for word `word_index` of the loaded cell."""
+        if self._words is None:
+            return SILENT
+        valid, sop, error = self._flags[word_index]
+        if not valid:
+            return UplinkWord(0, 0, 0, IDLE_WORD)
+        return UplinkWord(1, sop, error, self._words[word_index])
+
+    def stop(self):
+        """Drop the loaded cell, as a link that went quiet."""
+        self._words = None
+
+    def downlink_header(self, tx_slot, header):
+        """Return the 16 header bytes the card reads for tx slot `tx_slot`, after downlink faults."""
+        kinds = list(self.scheduled.pop(("down", tx_slot), ()))
+        if self._draw(self.down_header_error_rate):
+            kinds.append(DOWN_HEADER_BIT)
+        fields, _ = crc.header_fields(header)
+        cell_type = (fields >> crc.DOWN_TYPE_LOW) & crc.TYPE_MASK
+        for kind in kinds:
+            detail = int(self.rng.integers(0, crc.HDR_BYTES * 8))
+            header = crc.flip_bit(header, detail)
+            self.injections.append(Injection(tx_slot, self.port, kind, cell_type, detail))
+        return header
+
+    def schedule_downlink(self, tx_slot):
+        """Corrupt one header bit of the downlink cell of `tx_slot` before the card reads it."""
+        self.scheduled.setdefault(("down", tx_slot), []).append(DOWN_HEADER_BIT)

@@ -1,0 +1,277 @@
+"""Top-level fence tests: a port failing under traffic (use case 3), failure by corrupted headers, a fence
+while every auction context holds the port, and readmission only with no grant in flight (DR-7)."""
+
+import os
+
+import cocotb
+import pytest
+
+from tb import crc
+from tb.env import Env, diagonal_rates, uniform_rates
+from tb.top_run import cases, run_top
+
+LOAD = 0.8
+WARMUP_SLOTS = {8: 400, 32: 150}
+FAILED_SLOTS = {8: 1500, 32: 400}
+READMIT_SLOTS = {8: 600, 32: 250}
+LEAVE_MATCHING_SLOTS = 8
+# Detection takes two slots (three header errors take three), the mask one more, forwarding one more
+DETECT_SLOTS = {"link": 2, "headers": 3, "admin": 2}
+MASK_AND_FORWARD_SLOTS = 2
+OTHER_PORTS_LOSS = 0.01
+RESYNC_SLACK_SLOTS = 8
+DR7_LATENCY = 40
+CREDIT_PROBE_LIMIT = 12
+
+
+def report_round(nports):
+    """Slots of one full report round (interface specification, Loop contract)."""
+    return 32 if nports == 32 else 2 * nports
+
+
+async def start_env(dut, watchdog_slots, **kwargs):
+    env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")), **kwargs)
+    env.set_watchdog(4 * watchdog_slots)
+    await env.start()
+    return env
+
+
+def check_port_isolated(env, port, since_slot, method, until_slot):
+    """From `since_slot` + 8 slots to `until_slot` no matching names `port`; from the detection bound of
+    `method` plus two slots to `until_slot`, no grant names it and no data cell moves to or from it."""
+    for record in env.trace:
+        if not 4 * (since_slot + LEAVE_MATCHING_SLOTS) <= record.cycle < 4 * until_slot:
+            continue
+        inputs = [i for i, o in record.match.items() if i == port or o == port]
+        granted = [i for i, (o, _) in record.grants.items() if i == port or o == port]
+        if inputs or granted:
+            env.fail(
+                f"tx slot {record.slot} (cycle {record.cycle}): port {port} failed at slot {since_slot} but the "
+                f"matching {record.match} or grants {record.grants} still name it"
+            )
+    limit = since_slot + DETECT_SLOTS[method] + MASK_AND_FORWARD_SLOTS
+    for card in env.cards:
+        for grant in card.grant_log:
+            if limit <= grant.tx_slot < until_slot and (card.port == port or grant.port == port):
+                env.fail(f"tx slot {grant.tx_slot}: grant {card.port} -> {grant.port} after port {port} failed at {since_slot}")
+        for key, cell in card.received.items():
+            source = cell.source
+            if limit <= cell.tx_slot < until_slot and (card.port == port or source == port):
+                env.fail(f"tx slot {cell.tx_slot}: cell {source} -> {card.port} moved after port {port} failed at {since_slot}")
+
+
+def carried_between_others(env, port, first_slot, last_slot):
+    """Cells delivered in tx slots first .. last-1 between ports other than `port`."""
+    return sum(
+        1
+        for card in env.cards
+        if card.port != port
+        for cell in card.received.values()
+        if cell.source != port and first_slot <= cell.tx_slot < last_slot
+    )
+
+
+def check_readmission(env, port, readmit_slot):
+    """The port went DOWN, then RESYNC, then UP no sooner than one full report round after RESYNC, and no
+    grant issued to or from it after UP was answered idle (no stale tracker state)."""
+    full = env.cards[port].fence_history
+    history = [(slot, state) for slot, state in full if slot >= readmit_slot]
+    states = [state for _, state in history]
+    if crc.FENCE_RESYNC not in states:
+        env.fail(f"port {port}: no RESYNC after slot {readmit_slot}: fence history {full}")
+    index = states.index(crc.FENCE_RESYNC)
+    if states[index : index + 2] != [crc.FENCE_RESYNC, crc.FENCE_UP]:
+        env.fail(f"port {port}: fence history after slot {readmit_slot}: {history}, expected RESYNC then UP")
+    resync_slot, up_slot = history[index][0], history[index + 1][0]
+    round_slots = report_round(env.nports)
+    if up_slot - resync_slot < round_slots:
+        env.fail(f"port {port}: RESYNC at tx slot {resync_slot}, UP at {up_slot}, sooner than one round of {round_slots}")
+    for card in env.cards:
+        for answer in card.answers:
+            grant = answer.grant
+            involved = card.port == port or grant.port == port
+            if involved and grant.tx_slot is not None and grant.tx_slot >= up_slot and answer.empty:
+                env.fail(
+                    f"tx slot {grant.tx_slot}: grant {card.port} -> ({grant.port}, {grant.cls}) after readmission "
+                    f"of port {port} found the VOQ empty"
+                )
+    return resync_slot, up_slot
+
+
+async def failure_run(dut, fail_port, method):
+    """Run load 0.8 diagonal, fail `fail_port` by `method` (None, "link", "headers"), keep it failed, restore
+    it and wait for readmission. Returns the env and the failure and restore slots."""
+    env = await start_env(dut, 20000)
+    await env.bring_up()
+    nports = env.nports
+    first = env.slot + 2
+    fail_slot = first + WARMUP_SLOTS[nports]
+    restore_slot = fail_slot + FAILED_SLOTS[nports]
+    last = restore_slot + READMIT_SLOTS[nports]
+    env.set_load(diagonal_rates(nports, LOAD), first, last)
+    await env.wait_slot(fail_slot)
+    pcs = env.pcs[fail_port]
+    if method == "link":
+        pcs.link_up = 0
+    elif method == "headers":
+        pcs.header_error_rate = 1.0
+        pcs.errors_enabled = True
+    await env.wait_slot(restore_slot)
+    pcs.link_up = 1
+    pcs.header_error_rate = 0.0
+    pcs.errors_enabled = False
+    await env.wait_slot(last)
+    return env, fail_slot, restore_slot, last
+
+
+async def port_failure(dut, method):
+    fail_port = 3
+    clean_env, fail_slot, restore_slot, last = await failure_run(dut, fail_port, None)
+    clean_carried = carried_between_others(clean_env, fail_port, fail_slot, restore_slot)
+    clean_env.stop()
+    env, fail_slot, restore_slot, last = await failure_run(dut, fail_port, method)
+    if method == "headers":
+        # The first corrupted cell enters after the cell already on the link
+        fail_slot = env.pcs[fail_port].injections[0].slot
+    check_port_isolated(env, fail_port, fail_slot, method, restore_slot)
+    carried = carried_between_others(env, fail_port, fail_slot, restore_slot)
+    env.log.info(f"port {fail_port} failed by {method}: other ports carried {carried}, {clean_carried} without the failure")
+    if carried < (1.0 - OTHER_PORTS_LOSS) * clean_carried:
+        env.fail(f"other ports carried {carried} cells while port {fail_port} was down, {clean_carried} without: above 1% loss")
+    check_readmission(env, fail_port, restore_slot)
+    await env.drain()
+    counters = await env.check_accounting(allow_fabric_drops=True)
+    if method == "headers":
+        injected = len(env.pcs[fail_port].injections)
+        if counters[fail_port]["HEADER_ERRORS"] != injected:
+            env.fail(f"port {fail_port}: HEADER_ERRORS {counters[fail_port]['HEADER_ERRORS']}, expected {injected}")
+
+
+@cocotb.test()
+async def port_failure_link_down(dut):
+    """Use case 3: under load 0.8, port 3's link_up drops. Port 3 leaves every matching within 8 slots
+    (trace matchings and grants), no grant names it and no cell moves to or from it from 4 slots on,
+    the other ports carry at least 99% of what they carry in a run without the failure (same seed), every
+    lost cell is counted, and after link_up returns the port is readmitted through RESYNC after one full
+    report round with no grant answered idle."""
+    await port_failure(dut, "link")
+
+
+@cocotb.test()
+async def port_failure_bad_headers(dut):
+    """Use case 3 by header errors: every uplink header of port 3 is corrupted while link_up and
+    start-of-cell stay correct. Three header errors in a row fence it; the same checks as for a link
+    failure follow, and HEADER_ERRORS counts every corrupted header."""
+    await port_failure(dut, "headers")
+
+
+def context_hooks(dut):
+    """The auction's per-context test registers."""
+    return dut.u_top.u_sched.u_auction
+
+
+def contexts_holding_output(dut, nports, output):
+    """Contexts whose snapshot gives `output` a nonzero weight from some input and schedule it."""
+    auction = context_hooks(dut)
+    holding = []
+    for context in range(4):
+        scheduled = int(auction.ctx_scheduled_q[context].value)
+        weights = [int(auction.ctx_snapshot_q[context][i][output].value) for i in range(nports)]
+        if scheduled >> output & 1 and any(weights):
+            holding.append(context)
+    return holding
+
+
+@cocotb.test()
+async def fence_with_all_contexts(dut):
+    """A fence while all four contexts hold grants to the port: every input sends to output 2 and the
+    fence (admin disable) lands when every context's snapshot weighs output 2. The port leaves every
+    matching within 8 slots, no cell reaches it afterwards, the reclaimed grants are counted, and after
+    readmission its credit is whole: with its egress card not draining, the fabric grants exactly
+    CREDIT_LIMIT cells to it and no more."""
+    env = await start_env(dut, 8000)
+    nports = env.nports
+    target = 2
+    await env.bring_up()
+    rates = uniform_rates(nports, 0.0)
+    for port in range(nports):
+        rates[port, target, 0] = 0.9 / nports * 2
+    first = env.slot + 2
+    env.set_load(rates, first, first + 400)
+    await env.wait_slot(first + 200)
+    for _ in range(64):
+        if len(contexts_holding_output(dut, nports, target)) == 4:
+            break
+        await env.wait_slots(1)
+    else:
+        env.fail(f"slot {env.slot}: contexts holding output {target}: {contexts_holding_output(dut, nports, target)}")
+    fence_slot = env.slot
+    mask = ((1 << nports) - 1) & ~(1 << target)
+    await env.configure(admin_enable=mask)
+    check_slot = env.slot
+    await env.wait_slots(LEAVE_MATCHING_SLOTS + 8)
+    check_port_isolated(env, target, check_slot, "admin", env.slot)
+    env.log.info(f"fence at slot {fence_slot}, apply done at {check_slot}")
+    env.stop_load(env.slot)
+    await env.wait_slots(env.latency + 8)
+    await env.configure(
+        admin_enable=(1 << nports) - 1,
+        credit_limits={target: (CREDIT_PROBE_LIMIT, CREDIT_PROBE_LIMIT)},
+    )
+    await env.drain()
+    await env.wait_slots(report_round(nports) + 2 * env.latency)
+    if env.cards[target].fence_state != crc.FENCE_UP:
+        env.fail(f"slot {env.slot}: port {target} is {env.cards[target].fence_state} after readmission, expected UP")
+    await env.check_accounting(allow_fabric_drops=True)
+    egress = env.cards[target]
+    egress.drain_rate = 0.0
+    probe_slot = env.slot
+    env.cards[0].add_cells(target, 0, 3 * CREDIT_PROBE_LIMIT, probe_slot)
+    await env.wait_slots(8 * env.latency + 100)
+    granted = sum(1 for grant in env.cards[0].grant_log if grant.tx_slot >= probe_slot and grant.port == target)
+    if granted != CREDIT_PROBE_LIMIT:
+        env.fail(
+            f"slot {env.slot}: output {target} granted {granted} cells with its card holding every one, "
+            f"expected exactly its credit limit {CREDIT_PROBE_LIMIT}"
+        )
+    egress.drain_rate = float("inf")
+    await env.drain()
+
+
+@cocotb.test()
+async def readmission_waits_for_grants(dut):
+    """DR-7: with L = 40, port 5 is admin-disabled under load and enabled again at once. It must not reach
+    UP before every grant issued to or from it before the fence has reached its answer slot, and no grant
+    after readmission finds its VOQ empty."""
+    env = await start_env(dut, 8000, latency=DR7_LATENCY)
+    nports = env.nports
+    port = 5
+    await env.bring_up(timeout_slots=400)
+    first = env.slot + 2
+    env.set_load(uniform_rates(nports, 0.6), first, first + 600)
+    await env.wait_slot(first + 200)
+    everyone = (1 << nports) - 1
+    await env.configure(admin_enable=everyone & ~(1 << port))
+    fence_slot = env.slot
+    await env.wait_slots(2)
+    await env.configure(admin_enable=everyone)
+    await env.wait_slot(fence_slot + 3 * DR7_LATENCY)
+    before = [
+        grant.tx_slot
+        for card in env.cards
+        for grant in card.grant_log
+        if grant.tx_slot <= fence_slot + DETECT_SLOTS["admin"] + MASK_AND_FORWARD_SLOTS
+        and (card.port == port or grant.port == port)
+    ]
+    last_answer = max(before) + DR7_LATENCY
+    _, up_slot = check_readmission(env, port, fence_slot)
+    if up_slot < last_answer:
+        env.fail(f"port {port}: UP at tx slot {up_slot}, before the last in-flight grant's answer slot {last_answer}")
+    await env.wait_slot(first + 600)
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+
+
+@pytest.mark.parametrize(("nports", "testcase"), cases(["port_failure_link_down", "port_failure_bad_headers", "fence_with_all_contexts", "readmission_waits_for_grants"], ((8, "port_failure_link_down"), (8, "port_failure_bad_headers"), (32, "port_failure_link_down"), (32, "port_failure_bad_headers"), (32, "fence_with_all_contexts"), (32, "readmission_waits_for_grants"))))
+def test_top_fence(nports, testcase):
+    run_top(__file__, nports, testcase)
