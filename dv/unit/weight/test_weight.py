@@ -1,0 +1,263 @@
+"""Unit tests of the weight unit against the reference model in weight_model.py.
+
+Every test compares the estimates, weights, pair cells and epsilon with the model in every cycle
+(weight_bench.py). Each directed test also checks the hand-computed values of its scenario."""
+
+import random
+from pathlib import Path
+
+import cocotb
+
+from weight_bench import WeightBench
+from weight_model import WEIGHT_MAX, epsilon_latency, tree_stages
+
+WATCHDOG_US = 400
+SETTLE_CYCLES = 6
+
+
+def loader(entries):
+    """Stimulus that sends (input, output, class, estimate, boost) entries, one per input per cycle."""
+    pending = list(entries)
+
+    def stimulus(bench, cycle):
+        used = set()
+        for entry in list(pending):
+            if entry[0] not in used:
+                used.add(entry[0])
+                bench.inputs.updates[entry[0]] = entry[1:]
+                pending.remove(entry)
+
+    return stimulus
+
+
+async def started(dut):
+    bench = WeightBench(dut)
+    await bench.start()
+    await bench.run(2)
+    return bench
+
+
+async def settle_and_read(bench, pair, stimulus=None):
+    await bench.run(SETTLE_CYCLES, stimulus)
+    weights, cells, _, _, eps = bench.read_outputs()
+    row, output = pair
+    index = row * bench.nports + output
+    return weights[index], cells[index], eps
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def weights_with_hi_shift(dut):
+    """w = min(8191, (q_hi << hi_shift) + q_lo) for hi_shift 0, 1, 4, 9, 12 and 15."""
+    bench = await started(dut)
+    pair = (1, 2)
+    await bench.run(2, loader([(1, 2, 0, 5, 0), (1, 2, 1, 3, 0)]))
+    for shift in (0, 1, 4, 9, 12, 15):
+        bench.inputs.cfg["hi_shift"] = shift
+        weight, _, _ = await settle_and_read(bench, pair)
+        want = min(WEIGHT_MAX, (5 << shift) + 3)
+        assert weight == want, f"pair {pair} hi_shift {shift}: weight {weight} expected {want}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def credit_masking(dut):
+    """A class counts only while its output has credit for it."""
+    bench = await started(dut)
+    pair = (1, 2)
+    await bench.run(2, loader([(1, 2, 0, 5, 0), (1, 2, 1, 3, 0)]))
+    for credit, want in (([True, True], 13), ([False, True], 3), ([True, False], 10), ([False, False], 0)):
+        bench.inputs.credit[2] = credit
+        weight, _, _ = await settle_and_read(bench, pair)
+        assert weight == want, f"pair {pair} credit (hi, lo) {credit}: weight {weight} expected {want}"
+    bench.inputs.credit[2] = [True, True]
+    bench.inputs.credit[3] = [False, False]
+    weight, _, _ = await settle_and_read(bench, pair)
+    assert weight == 13, f"pair {pair}: credit of output 3 changed its weight to {weight}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def boost_with_and_without_credit(dut):
+    """boost_add counts only for a boosted class that has credit and a nonzero estimate."""
+    bench = await started(dut)
+    pair = (0, 1)
+    await bench.run(2, loader([(0, 1, 0, 2, 1), (0, 1, 1, 4, 0)]))
+    cases = (
+        ([True, True], 1032),
+        ([False, True], 4),
+        ([True, False], 1028),
+    )
+    for credit, want in cases:
+        bench.inputs.credit[1] = credit
+        weight, _, _ = await settle_and_read(bench, pair)
+        assert weight == want, f"pair {pair} credit (hi, lo) {credit} boost on hi: weight {weight} expected {want}"
+    bench.inputs.credit[1] = [True, True]
+    weight, _, _ = await settle_and_read(bench, pair, loader([(0, 1, 0, 2, 0), (0, 1, 1, 0, 1)]))
+    assert weight == 4, f"pair {pair} boost on an empty class: weight {weight} expected 4"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def saturation_at_8191(dut):
+    """Shifted high class, the sum and the boost each saturate at 8191."""
+    bench = await started(dut)
+    pair = (2, 0)
+    cases = (
+        (1, 1024, [(2, 0, 0, 4095, 0), (2, 0, 1, 0, 0)], 8190),
+        (2, 1024, [(2, 0, 0, 4095, 0), (2, 0, 1, 0, 0)], 8191),
+        (1, 1024, [(2, 0, 0, 4095, 0), (2, 0, 1, 1, 0)], 8191),
+        (15, 1024, [(2, 0, 0, 1, 0), (2, 0, 1, 0, 0)], 8191),
+        (1, 1024, [(2, 0, 0, 3500, 0), (2, 0, 1, 1000, 1)], 8191),
+        (1, 8191, [(2, 0, 0, 0, 0), (2, 0, 1, 1, 1)], 8191),
+        (1, 191, [(2, 0, 0, 4000, 0), (2, 0, 1, 0, 0)], 8000),
+        (1, 191, [(2, 0, 0, 4000, 1), (2, 0, 1, 0, 0)], 8191),
+    )
+    for shift, boost_add, entries, want in cases:
+        bench.inputs.cfg["hi_shift"] = shift
+        bench.inputs.cfg["boost_add"] = boost_add
+        weight, _, _ = await settle_and_read(bench, pair, loader(entries))
+        assert weight == want, f"pair {pair} shift {shift} boost_add {boost_add} {entries}: weight {weight} != {want}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def unscheduled_rows_and_columns(dut):
+    """Rows and columns of unscheduled ports weigh zero; pair cells are not masked."""
+    bench = await started(dut)
+    n = bench.nports
+    entries = [(row, output, cls, 1 + (row + output + cls) % 5, 0) for row in range(n) for output in range(n)
+               for cls in range(2)]
+    await bench.run(2 * n + SETTLE_CYCLES, loader(entries))
+    bench.inputs.scheduled[3] = False
+    await bench.run(SETTLE_CYCLES)
+    weights, cells, _, _, _ = bench.read_outputs()
+    for index, weight in enumerate(weights):
+        row, output = divmod(index, n)
+        if 3 in (row, output):
+            assert weight == 0, f"pair {row},{output} of unscheduled port 3 weighs {weight}"
+            assert cells[index] == 3, f"pair {row},{output}: pair cells {cells[index]} expected 3 (not masked)"
+        else:
+            assert weight > 0, f"pair {row},{output} of scheduled ports weighs zero"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def pair_cells(dut):
+    """Pair cells are min(3, sum of counted estimates)."""
+    bench = await started(dut)
+    pair = (3, 4)
+    cases = (
+        ([True, True], [(3, 4, 0, 1, 0), (3, 4, 1, 1, 0)], 2),
+        ([True, True], [(3, 4, 0, 2, 0), (3, 4, 1, 2, 0)], 3),
+        ([True, True], [(3, 4, 0, 4095, 0), (3, 4, 1, 0, 0)], 3),
+        ([True, False], [(3, 4, 0, 1, 0), (3, 4, 1, 5, 0)], 1),
+        ([False, False], [(3, 4, 0, 1, 0), (3, 4, 1, 5, 0)], 0),
+        ([True, True], [(3, 4, 0, 0, 0), (3, 4, 1, 0, 0)], 0),
+    )
+    for credit, entries, want in cases:
+        bench.inputs.credit[4] = credit
+        _, cells, _ = await settle_and_read(bench, pair, loader(entries))
+        assert cells == want, f"pair {pair} credit {credit} {entries}: pair cells {cells} expected {want}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def epsilon_modes_and_latency(dut):
+    """Epsilon is max(1, Q* >> eps_shift) or max(1, eps_const); Q* arrives after the stated latency."""
+    bench = await started(dut)
+    n = bench.nports
+    await bench.run(16)
+    _, _, _, _, eps = bench.read_outputs()
+    assert eps == 1, f"epsilon {eps} with an all-zero matrix, expected 1"
+
+    # Update at cycle k: weight in k+3, epsilon in k+3+tree_stages+1
+    update_cycle = bench.cycle
+    seen = {}
+
+    def observe(bench, cycle):
+        if cycle == update_cycle:
+            bench.inputs.updates[n - 1] = (n - 2, 0, 100, 0)
+        weights, _, _, _, eps = bench.read_outputs()
+        seen.setdefault(("weight", weights[(n - 1) * n + n - 2]), cycle)
+        seen.setdefault(("epsilon", eps), cycle)
+
+    await bench.run(16, observe)
+    weight_cycle = seen[("weight", 200)] - update_cycle
+    epsilon_cycle = seen[("epsilon", 25)] - update_cycle
+    dut._log.info(f"NPORTS={n}: update to weight {weight_cycle} cycles, to epsilon {epsilon_cycle} cycles "
+                  f"({tree_stages(n)} tree stages)")
+    assert weight_cycle == 3, f"update to weight took {weight_cycle} cycles, expected 3"
+    assert epsilon_cycle == 3 + epsilon_latency(n), f"update to epsilon took {epsilon_cycle} cycles"
+
+    checks = (
+        ({"eps_shift": 0}, 200),
+        ({"eps_shift": 8}, 1),
+        ({"eps_shift": 7}, 1),
+        ({"eps_shift": 6}, 3),
+        ({"eps_constant_mode": 1, "eps_const": 0}, 1),
+        ({"eps_constant_mode": 1, "eps_const": 77}, 77),
+        ({"eps_constant_mode": 1, "eps_const": 8191}, 8191),
+        ({"eps_constant_mode": 0, "eps_shift": 3}, 25),
+    )
+    for fields, want in checks:
+        bench.inputs.cfg.update(fields)
+        await bench.run(2)
+        _, _, _, _, eps = bench.read_outputs()
+        assert eps == want, f"epsilon {eps} with {fields} and Q* 200, expected {want}"
+
+
+def random_stimulus(rng, busy=True):
+    def stimulus(bench, cycle):
+        n = bench.nports
+        inputs = bench.inputs
+        for row in range(n):
+            if busy and rng.random() < 0.7:
+                estimate = rng.choice([0, rng.randrange(1, 4), rng.randrange(4096), rng.randrange(4096)])
+                inputs.updates[row] = (rng.randrange(n), rng.randrange(2), estimate, rng.random() < 0.3)
+        for output in range(n):
+            for cls in range(2):
+                if rng.random() < 0.05:
+                    inputs.credit[output][cls] = not inputs.credit[output][cls]
+        if rng.random() < 0.02:
+            port = rng.randrange(n)
+            inputs.scheduled[port] = not inputs.scheduled[port]
+        if rng.random() < 0.03:
+            inputs.cfg["hi_shift"] = rng.randrange(16)
+            inputs.cfg["boost_add"] = rng.choice([0, 1024, rng.randrange(8192)])
+            inputs.cfg["eps_constant_mode"] = int(rng.random() < 0.3)
+            inputs.cfg["eps_shift"] = rng.randrange(16)
+            inputs.cfg["eps_const"] = rng.choice([0, 1, rng.randrange(8192)])
+
+    return stimulus
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def random_updates_credit_mask_and_cfg(dut):
+    """Random updates, credit, scheduled mask and configuration, checked every cycle."""
+    bench = await started(dut)
+    bench.log_every = 1000
+    cycles = 3000 if bench.nports <= 8 else 300
+    await bench.run(cycles, random_stimulus(random.Random(21)))
+    assert bench.checked_cycles >= cycles, f"only {bench.checked_cycles} cycles checked"
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def reset_in_mid_traffic(dut):
+    """A reset in mid-traffic clears estimates, weights and pair cells and sets epsilon to 1."""
+    bench = await started(dut)
+    rng = random.Random(4)
+    cycles = 200 if bench.nports <= 8 else 60
+    await bench.run(cycles, random_stimulus(rng))
+    await bench.reset(cycles=3)
+    # Updates from the first cycle out of reset on
+    await bench.run(cycles, random_stimulus(rng))
+    assert bench.checked_cycles >= 2 * cycles, f"only {bench.checked_cycles} cycles checked"
+
+
+def test_weight():
+    from tb import runner
+    here = Path(__file__).resolve().parent
+    for nports in (8, 32):
+        runner.run(
+            name=f"weight_{nports}p",
+            toplevel="chx_weight",
+            filelists=["rtl/common/common.f", "rtl/weight/weight.f", "rtl/weight/weight_checkers.f"],
+            test_module="test_weight",
+            module_dir=here,
+            parameters={"NPORTS": nports},
+            extra_env={"CHX_NPORTS": str(nports)},
+        )

@@ -1,0 +1,224 @@
+"""Cycle driver and checker for the weight unit.
+
+Every cycle the bench drives the estimate updates, credit, scheduled mask and configuration that a
+stimulus function returns, and compares every output with the reference model at the unit's latencies."""
+
+import os
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from weight_model import CFG_LATENCY, MASK_LATENCY, WEIGHT_LATENCY, WeightModel, epsilon, epsilon_latency
+
+CLOCK_PS = 2084  # nearest even period to 480 MHz; the clock needs equal halves
+WEIGHT_W = 13
+OCC_W = 12
+UPDATE_W = 20
+PAIR_CELLS_W = 2
+
+CFG_FIELDS = [
+    ("loop_latency", 7),
+    ("eps_constant_mode", 1),
+    ("eps_shift", 4),
+    ("eps_const", 13),
+    ("hi_shift", 4),
+    ("age_threshold", 12),
+    ("boost_add", 13),
+    ("voq_limit", 12),
+    ("degrade_threshold", 11),
+    ("clear_threshold", 11),
+    ("fence_on_degrade", 1),
+]
+
+DEFAULT_CFG = {
+    "loop_latency": 8,
+    "eps_constant_mode": 0,
+    "eps_shift": 3,
+    "eps_const": 1,
+    "hi_shift": 1,
+    "age_threshold": 256,
+    "boost_add": 1024,
+    "voq_limit": 4095,
+    "degrade_threshold": 64,
+    "clear_threshold": 8,
+    "fence_on_degrade": 0,
+}
+
+
+def nports_from_env():
+    return int(os.environ.get("CHX_NPORTS", "8"))
+
+
+def pack_cfg(cfg):
+    value = 0
+    for name, width in CFG_FIELDS:
+        assert 0 <= cfg[name] < (1 << width), f"cfg field {name} = {cfg[name]} does not fit {width} bits"
+        value = (value << width) | cfg[name]
+    return value
+
+
+def unpack(value, count, width):
+    mask = (1 << width) - 1
+    return [(value >> (index * width)) & mask for index in range(count)]
+
+
+class Inputs:
+    """Inputs of one cycle."""
+
+    def __init__(self, nports, cfg):
+        self.updates = {}
+        self.credit = [[True, True] for _ in range(nports)]
+        self.scheduled = [True] * nports
+        self.cfg = dict(cfg)
+
+    def copy(self):
+        other = Inputs(len(self.scheduled), self.cfg)
+        other.credit = [list(pair) for pair in self.credit]
+        other.scheduled = list(self.scheduled)
+        return other
+
+
+class WeightBench:
+    """Drives chx_weight and checks it cycle by cycle against WeightModel."""
+
+    def __init__(self, dut, log_every=0):
+        self.dut = dut
+        self.nports = nports_from_env()
+        self.model = WeightModel(self.nports)
+        self.log_every = log_every
+        self.inputs = Inputs(self.nports, DEFAULT_CFG)
+        self.cycle = 0
+        self.checked_cycles = 0
+        self._history = {}
+        self._states = {}
+        self._weights = {}
+        self._release = False
+
+    async def start(self, reset_cycles=5):
+        Clock(self.dut.clk, CLOCK_PS, unit="ps").start()
+        self.dut.rst_n.value = 0
+        self._drive(Inputs(self.nports, DEFAULT_CFG))
+        for _ in range(reset_cycles):
+            await FallingEdge(self.dut.clk)
+        self._restart()
+
+    async def reset(self, cycles=3):
+        """Assert reset in mid-traffic and check the outputs it forces."""
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            self._check_reset_values("in reset")
+        self._restart()
+
+    def _restart(self):
+        self.cycle = 0
+        self.model.reset()
+        self._history = {}
+        self._states = {}
+        self._weights = {}
+        self._release = True
+
+    async def run(self, cycles, stimulus=None):
+        """Run `cycles` cycles; stimulus(bench, cycle) edits bench.inputs (persistent) and sets updates."""
+        # Watchdog: the loop is bounded by the cycle count; a stalled simulator trips the test timeout.
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            if self._release:
+                self.dut.rst_n.value = 1
+                self._release = False
+            cycle = self.cycle
+            self.inputs.updates = {}
+            if stimulus:
+                stimulus(self, cycle)
+            self._check(cycle)
+            self._drive(self.inputs)
+            self._history[cycle] = self.inputs.copy()
+            self._states[cycle] = self.model.snapshot()
+            self.model.apply(self.inputs.updates)
+            for old in [key for key in self._history if key < cycle - 16]:
+                del self._history[old]
+                del self._states[old]
+                self._weights.pop(old, None)
+            if self.log_every and cycle and cycle % self.log_every == 0:
+                self.dut._log.info(f"cycle {cycle}: {self.checked_cycles} cycles checked")
+            self.cycle += 1
+
+    def _drive(self, inputs):
+        dut = self.dut
+        updates = 0
+        for row, (output, cls, estimate, boost) in inputs.updates.items():
+            value = (1 << 19) | (output << 14) | (cls << 13) | (estimate << 1) | int(boost)
+            updates |= value << (row * UPDATE_W)
+        dut.track_weight_update.value = updates
+        credit = 0
+        for output, pair in enumerate(inputs.credit):
+            credit |= (int(pair[0]) | (int(pair[1]) << 1)) << (2 * output)
+        dut.credit_available.value = credit
+        dut.fence_scheduled.value = sum(int(bit) << port for port, bit in enumerate(inputs.scheduled))
+        dut.cfg.value = pack_cfg(inputs.cfg)
+
+    def read_outputs(self):
+        dut = self.dut
+        n = self.nports
+        weights = unpack(dut.weight_matrix.value.to_unsigned(), n * n, WEIGHT_W)
+        cells = unpack(dut.weight_pair_cells.value.to_unsigned(), n * n, PAIR_CELLS_W)
+        estimates = unpack(dut.weight_estimate.value.to_unsigned(), n * n * 2, OCC_W)
+        boosts = unpack(dut.weight_boost.value.to_unsigned(), n * n * 2, 1)
+        return weights, cells, estimates, boosts, dut.weight_epsilon.value.to_unsigned()
+
+    def _check_reset_values(self, where):
+        weights, cells, estimates, boosts, eps = self.read_outputs()
+        assert not any(weights) and not any(cells), f"{where}: weights or pair cells not zero"
+        assert not any(estimates) and not any(boosts), f"{where}: estimates or boosts not zero"
+        assert eps == 1, f"{where}: epsilon {eps}, expected 1"
+
+    def expected_weights(self, cycle):
+        """Weight matrix and pair cells expected in `cycle`, or None before the pipeline holds known values."""
+        source = cycle - WEIGHT_LATENCY
+        mask = cycle - MASK_LATENCY
+        if cycle - WEIGHT_LATENCY - CFG_LATENCY not in self._history:
+            return None
+        inputs = self._history[source]
+        masked = self._history[mask]
+        hi_shift = self._history[source - CFG_LATENCY].cfg["hi_shift"]
+        boost_add = self._history[mask - CFG_LATENCY].cfg["boost_add"]
+        weights = WeightModel.matrix(self._states[source], inputs.credit, hi_shift, boost_add, masked.scheduled)
+        return weights, WeightModel.cells(self._states[source], inputs.credit)
+
+    def _check(self, cycle):
+        n = self.nports
+        weights, cells, estimates, boosts, eps = self.read_outputs()
+        if cycle == 0:
+            self._check_reset_values("cycle 0 after reset")
+            self._weights[cycle] = [0] * (n * n)
+            return
+
+        want_estimates, want_boosts = self.model.snapshot()
+        if estimates != want_estimates or boosts != want_boosts:
+            for index in range(n * n * 2):
+                pair, cls = divmod(index, 2)
+                row, output = divmod(pair, n)
+                got = (estimates[index], boosts[index])
+                want = (want_estimates[index], want_boosts[index])
+                assert got == want, (f"cycle {cycle} input {row} output {output} class {cls}: "
+                                     f"estimate, boost {got} expected {want}")
+
+        expected = self.expected_weights(cycle)
+        if expected is not None:
+            want_weights, want_cells = expected
+            if weights != want_weights or cells != want_cells:
+                for index in range(n * n):
+                    row, output = divmod(index, n)
+                    assert weights[index] == want_weights[index], (
+                        f"cycle {cycle} pair {row},{output}: weight {weights[index]} expected {want_weights[index]}")
+                    assert cells[index] == want_cells[index], (
+                        f"cycle {cycle} pair {row},{output}: pair cells {cells[index]} expected {want_cells[index]}")
+            self._weights[cycle] = want_weights
+
+        source = cycle - epsilon_latency(n)
+        if source in self._weights and cycle - 1 in self._history:
+            want_eps = epsilon(max(self._weights[source]), self._history[cycle - 1].cfg)
+            assert eps == want_eps, (f"cycle {cycle}: epsilon {eps} expected {want_eps} "
+                                     f"(Q* {max(self._weights[source])} from cycle {source})")
+        self.checked_cycles += 1

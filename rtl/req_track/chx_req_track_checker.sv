@@ -1,0 +1,75 @@
+// VOQ request tracker checker
+
+module chx_req_track_checker
+  import chx_pkg::*;
+#(
+    parameter int unsigned NPORTS = 8
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input occ_t                                     voq_limit,
+    input est_update_t [NPORTS-1:0]                 track_weight_update,
+    input logic        [NPORTS-1:0]                 answer_in_compute,
+    input logic        [NPORTS-1:0][INFLIGHT_W-1:0] in_flight_current,
+    input occ_t        [NPORTS-1:0]                 occupancy_written,
+    input logic        [NPORTS-1:0]                 report_in_issue,
+    input occ_t        [NPORTS-1:0]                 report_occupancy_issue,
+    input logic        [NPORTS-1:0]                 event_port_in_range
+);
+
+  for (genvar port = 0; port < NPORTS; port++) begin : g_port
+
+    // In-flight count
+    assert property (@(posedge clk) disable iff (!rst_n)
+        answer_in_compute[port] |-> in_flight_current[port] != '0)
+    else $error("req_track port %0d: answer with no grant in flight", port);
+
+    // Estimate bounds
+    assert property (@(posedge clk) disable iff (!rst_n)
+        report_in_issue[port] |-> report_occupancy_issue[port] <= voq_limit)
+    else
+      $error(
+          "req_track port %0d: occupancy %0d above limit %0d",
+          port,
+          report_occupancy_issue[port],
+          voq_limit
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        track_weight_update[port].valid |->
+        track_weight_update[port].estimate <= occupancy_written[port])
+    else
+      $error(
+          "req_track port %0d: estimate %0d above occupancy %0d",
+          port,
+          track_weight_update[port].estimate,
+          occupancy_written[port]
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        track_weight_update[port].valid && track_weight_update[port].boost |->
+        track_weight_update[port].estimate != '0)
+    else $error("req_track port %0d: boost on an empty VOQ", port);
+
+    // Answer and grant ports
+    assert property (@(posedge clk) disable iff (!rst_n) event_port_in_range[port])
+    else $error("req_track port %0d: answer or grant names a port at or above %0d", port, NPORTS);
+
+  end
+
+endmodule
+
+bind chx_req_track chx_req_track_checker #(
+    .NPORTS(NPORTS)
+) u_req_track_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .voq_limit             (cfg.voq_limit),
+    .track_weight_update   (track_weight_update),
+    .answer_in_compute     (answer_in_compute),
+    .in_flight_current     (in_flight_current),
+    .occupancy_written     (occupancy_written),
+    .report_in_issue       (report_in_issue),
+    .report_occupancy_issue(report_occupancy_issue),
+    .event_port_in_range   (event_port_in_range)
+);

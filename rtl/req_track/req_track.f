@@ -1,0 +1,1 @@
+rtl/req_track/chx_req_track.sv

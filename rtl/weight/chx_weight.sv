@@ -1,0 +1,229 @@
+// Pair weights, Q* and epsilon
+
+module chx_weight
+  import chx_pkg::*;
+#(
+    parameter int unsigned NPORTS = 8
+) (
+    input  logic                                                 clk,
+    // The bound checker samples rst_n in its disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                 rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // The weight unit reads the weight and epsilon fields only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                                                 cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  est_update_t [NPORTS-1:0]                             track_weight_update,
+    input  logic        [NPORTS-1:0][NCLASSES-1:0]               credit_available,
+    input  logic        [NPORTS-1:0]                             fence_scheduled,
+    output weight_t     [NPORTS-1:0][  NPORTS-1:0]               weight_matrix,
+    output logic        [NPORTS-1:0][  NPORTS-1:0][         1:0] weight_pair_cells,
+    output weight_t                                              weight_epsilon,
+    output occ_t        [NPORTS-1:0][  NPORTS-1:0][NCLASSES-1:0] weight_estimate,
+    output logic        [NPORTS-1:0][  NPORTS-1:0][NCLASSES-1:0] weight_boost
+);
+
+  localparam int unsigned PAIRS = NPORTS * NPORTS;
+  localparam int unsigned PAIR_CELLS_W = 2;
+  localparam int unsigned PAIR_CELLS_MAX = 3;
+  localparam int unsigned SHIFT_SPAN_W = OCC_W + (1 << SHIFT_W) - 1;
+  localparam int unsigned TREE_RADIX_W = 2;
+  localparam int unsigned TREE_STAGES = ($clog2(PAIRS) + TREE_RADIX_W - 1) / TREE_RADIX_W;
+  localparam weight_t EPSILON_MIN = WEIGHT_W'(1);
+
+  typedef logic [PAIR_CELLS_W-1:0] pair_cells_t;
+  // Wide enough for the high term, the low term and boost_add together
+  typedef logic [WEIGHT_W+1:0] weight_sum_t;
+
+  // Nodes left after a number of four-way tree stages
+  function automatic int unsigned tree_width(input int unsigned stage);
+    int unsigned width = PAIRS;
+    for (int unsigned level = 0; level < stage; level++) begin
+      width = (width + (1 << TREE_RADIX_W) - 1) >> TREE_RADIX_W;
+    end
+    return width;
+  endfunction
+
+  function automatic weight_t weight_max(input weight_t left, input weight_t right);
+    return (right > left) ? right : left;
+  endfunction
+
+  // A counted estimate of at least three cells caps the pair count
+  function automatic pair_cells_t capped_cells(input occ_t estimate);
+    if (estimate >= OCC_W'(PAIR_CELLS_MAX)) begin
+      return pair_cells_t'(PAIR_CELLS_MAX);
+    end
+    return pair_cells_t'(estimate);
+  endfunction
+
+  weight_t     [NPORTS-1:0][NPORTS-1:0] hi_term_s1;
+  occ_t        [NPORTS-1:0][NPORTS-1:0] lo_term_s1;
+  logic        [NPORTS-1:0][NPORTS-1:0] boosted_s1;
+  pair_cells_t [NPORTS-1:0][NPORTS-1:0] pair_cells_s1;
+
+  for (genvar row = 0; row < NPORTS; row++) begin : g_row
+
+    occ_t        [ NPORTS-1:0][NCLASSES-1:0] estimate_q;
+    logic        [ NPORTS-1:0][NCLASSES-1:0] boost_q;
+    logic        [ NPORTS-1:0][NCLASSES-1:0] estimate_write;
+    weight_t     [ NPORTS-1:0]               hi_term;
+    occ_t        [ NPORTS-1:0]               lo_term;
+    logic        [ NPORTS-1:0]               boosted;
+    pair_cells_t [ NPORTS-1:0]               pair_cells;
+    weight_t     [ NPORTS-1:0]               weight_next;
+    logic        [SHIFT_W-1:0]               hi_shift_q;
+    weight_t                                 boost_add_q;
+
+    // Live estimate write decode
+    always_comb begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+          estimate_write[output_port][cls] = track_weight_update[row].valid &&
+              track_weight_update[row].port == PORT_W'(output_port) &&
+              track_weight_update[row].cls == CLASS_W'(cls);
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        estimate_q <= '0;
+        boost_q <= '0;
+      end else begin
+        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+          for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+            if (estimate_write[output_port][cls]) begin
+              estimate_q[output_port][cls] <= track_weight_update[row].estimate;
+              boost_q[output_port][cls] <= track_weight_update[row].boost;
+            end
+          end
+        end
+      end
+    end
+
+    assign weight_estimate[row] = estimate_q;
+    assign weight_boost[row] = boost_q;
+
+    // Each row keeps its own copy of the shift and the boost so that no configuration net spans the array.
+    always_ff @(posedge clk) begin
+      hi_shift_q  <= cfg.hi_shift;
+      boost_add_q <= cfg.boost_add;
+    end
+
+    // Credit-masked class terms
+    always_comb begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        occ_t hi_counted;
+        logic [SHIFT_SPAN_W-1:0] hi_shifted;
+        logic [PAIR_CELLS_W:0] cells_sum;
+
+        hi_counted = credit_available[output_port][CLASS_HI] ?
+            estimate_q[output_port][CLASS_HI] : '0;
+        lo_term[output_port] = credit_available[output_port][CLASS_LO] ?
+            estimate_q[output_port][CLASS_LO] : '0;
+
+        hi_shifted = SHIFT_SPAN_W'(hi_counted) << hi_shift_q;
+        hi_term[output_port] = (|hi_shifted[SHIFT_SPAN_W-1:WEIGHT_W]) ?
+            WEIGHT_MAX : hi_shifted[WEIGHT_W-1:0];
+
+        boosted[output_port] =
+            (boost_q[output_port][CLASS_HI] && hi_counted != '0) ||
+            (boost_q[output_port][CLASS_LO] && lo_term[output_port] != '0);
+
+        cells_sum = (PAIR_CELLS_W + 1)'(capped_cells(hi_counted)) +
+            (PAIR_CELLS_W + 1)'(capped_cells(lo_term[output_port]));
+        pair_cells[output_port] = (cells_sum >= (PAIR_CELLS_W + 1)'(PAIR_CELLS_MAX)) ?
+            pair_cells_t'(PAIR_CELLS_MAX) : cells_sum[PAIR_CELLS_W-1:0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      hi_term_s1[row] <= hi_term;
+      lo_term_s1[row] <= lo_term;
+      boosted_s1[row] <= boosted;
+      pair_cells_s1[row] <= pair_cells;
+    end
+
+    // The low term joins the sum here so that the shifter and the adder sit in separate stages.
+    always_comb begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        weight_sum_t weight_sum;
+        weight_sum = weight_sum_t'(hi_term_s1[row][output_port]) +
+            weight_sum_t'(lo_term_s1[row][output_port]) +
+            (boosted_s1[row][output_port] ? weight_sum_t'(boost_add_q) : '0);
+        weight_next[output_port] = (weight_sum > weight_sum_t'(WEIGHT_MAX)) ?
+            WEIGHT_MAX : weight_sum[WEIGHT_W-1:0];
+        if (!fence_scheduled[row] || !fence_scheduled[output_port]) begin
+          weight_next[output_port] = '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight_matrix[row] <= '0;
+        weight_pair_cells[row] <= '0;
+      end else begin
+        weight_matrix[row] <= weight_next;
+        weight_pair_cells[row] <= pair_cells_s1[row];
+      end
+    end
+
+  end
+
+  // Q* max tree, four inputs per stage
+  for (genvar stage = 0; stage < TREE_STAGES; stage++) begin : g_tree
+    localparam int unsigned IN_WIDTH = tree_width(stage);
+    localparam int unsigned OUT_WIDTH = tree_width(stage + 1);
+
+    weight_t [ IN_WIDTH-1:0] level_in;
+    weight_t [OUT_WIDTH-1:0] level_max;
+    weight_t [OUT_WIDTH-1:0] level_max_q;
+
+    if (stage == 0) begin : g_leaves
+      assign level_in = weight_matrix;
+    end else begin : g_inner
+      assign level_in = g_tree[stage-1].level_max_q;
+    end
+
+    // Balanced two-level compare within each node
+    always_comb begin
+      for (int unsigned node = 0; node < OUT_WIDTH; node++) begin
+        weight_t [(1<<TREE_RADIX_W)-1:0] leaves;
+        for (int unsigned leaf = 0; leaf < (1 << TREE_RADIX_W); leaf++) begin
+          leaves[leaf] = ((node << TREE_RADIX_W) + leaf < IN_WIDTH) ?
+              level_in[(node<<TREE_RADIX_W)+leaf] : '0;
+        end
+        level_max[node] =
+            weight_max(weight_max(leaves[0], leaves[1]), weight_max(leaves[2], leaves[3]));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      level_max_q <= level_max;
+    end
+  end
+
+  // Epsilon
+  weight_t q_star;
+  weight_t epsilon_next;
+
+  assign q_star = g_tree[TREE_STAGES-1].level_max_q[0];
+
+  always_comb begin
+    epsilon_next = cfg.eps_constant_mode ? cfg.eps_const : (q_star >> cfg.eps_shift);
+    if (epsilon_next < EPSILON_MIN) begin
+      epsilon_next = EPSILON_MIN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_epsilon <= EPSILON_MIN;
+    end else begin
+      weight_epsilon <= epsilon_next;
+    end
+  end
+
+endmodule

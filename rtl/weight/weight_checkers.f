@@ -1,0 +1,1 @@
+rtl/weight/chx_weight_checker.sv
