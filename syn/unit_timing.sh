@@ -66,7 +66,8 @@ cells=$(awk '$NF == "cells" {print $1; exit}' "$out/stat.txt")
 flops=$(awk '$NF ~ /DFF/ {s+=$1} END {print s+0}' "$out/stat.txt")
 echo "unit_timing: $top cells $cells flops $flops"
 
-# Place, buffer and time; resets are unbuffered before placement, so only data pins are timed
+# Place, buffer and time. Pins stay unplaced, because the wide units have more pins than a small die edge
+# holds; resets are unbuffered before placement, so only data pins are timed
 lef_dir=$platform/lef
 cat > "$out/sta.tcl" <<TCL
 read_lef $lef_dir/asap7_tech_1x_201209.lef
@@ -80,7 +81,6 @@ set_output_delay 0 -clock clk [all_outputs]
 set_false_path -from [get_ports rst_n]
 initialize_floorplan -utilization 40 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
 source $platform/openRoad/make_tracks.tcl
-place_pins -hor_layers M4 -ver_layers M5
 global_placement -skip_io -density 0.5
 source $platform/setRC.tcl
 estimate_parasitics -placement
