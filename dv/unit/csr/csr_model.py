@@ -1,0 +1,264 @@
+"""Cycle model of the register block, written from the register description (doc/registers.rst).
+
+Every transfer takes one wait state: the slave acts in the first access cycle (PSEL, PENABLE, no PREADY)
+and answers with PREADY in the next. A read returns the value of the setup cycle. Writes take effect at
+the end of the first access cycle. An
+accepted apply copies the shadows at the end of the next phase-3 cycle, from that cycle on.
+Counters saturate, and a clearing write counts the events of its own cycle."""
+
+import re
+from dataclasses import dataclass, field
+from pathlib import Path
+
+REGS_HEADER = Path(__file__).resolve().parents[3] / "sw" / "chx_regs.h"
+
+COUNTER_MAX = (1 << 32) - 1
+L_MIN, L_MAX = 2, 64
+PORT_COUNTERS = ("CELLS_RX", "FORWARDED", "HEADER_ERRORS", "MISMATCHES", "UNEXPECTED", "EMPTY_SLOTS",
+                 "PAYLOAD_ERRORS", "FRAMING_ERRORS", "FENCED", "PCS_ERRORS", "PROTOCOL_ERRORS", "RECONCILES",
+                 "DROPPED_EDGES")
+GLOBAL_COUNTERS = ("MATCHINGS", "CONVERGED", "PRICE_SATURATIONS")
+SHADOW_REGS = ("LOOP_LATENCY", "EPSILON", "WEIGHT", "AGE_THRESHOLD", "VOQ_LIMIT", "WINDOW", "FENCE_CTRL")
+IRQ_STATE_CHANGE, IRQ_DEGRADED, IRQ_PROTOCOL_ERROR, IRQ_COUNTER_SATURATION = 1, 2, 4, 8
+
+# Writable bits of each shadow word, from the field table
+SHADOW_MASKS = {
+    "LOOP_LATENCY": 0x0000007F,
+    "EPSILON": 0x1FFF00F1,
+    "WEIGHT": 0x1FFF000F,
+    "AGE_THRESHOLD": 0x00000FFF,
+    "VOQ_LIMIT": 0x00000FFF,
+    "WINDOW": 0x07FF07FF,
+    "FENCE_CTRL": 0x00000001,
+}
+SHADOW_RESET = {
+    "LOOP_LATENCY": 8,
+    "EPSILON": (1 << 16) | (3 << 4),
+    "WEIGHT": (1024 << 16) | 1,
+    "AGE_THRESHOLD": 256,
+    "VOQ_LIMIT": 4095,
+    "WINDOW": (8 << 16) | 64,
+    "FENCE_CTRL": 0,
+}
+CREDIT_LIMIT_RESET = (64 << 16) | 64
+IRQ_MASK = 0xF
+
+
+def read_header(path=REGS_HEADER):
+    """Numeric #defines of the register header, without the CHX_ prefix."""
+    values = {}
+    pattern = re.compile(r"^#define\s+CHX_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\s*$")
+    for line in Path(path).read_text().splitlines():
+        match = pattern.match(line.strip())
+        if match:
+            values[match.group(1)] = int(match.group(2), 0)
+    return values
+
+
+HEADER = read_header()
+PORT_BASE = 0x1000
+PORT_STRIDE = 0x100
+
+
+def global_addr(name):
+    return HEADER[f"{name}_ADDR"]
+
+
+def port_addr(name, port):
+    return PORT_BASE + PORT_STRIDE * port + HEADER[f"{name}_OFFSET"]
+
+
+def lane_mask(strobe):
+    return sum(0xFF << (8 * lane) for lane in range(4) if (strobe >> lane) & 1)
+
+
+@dataclass
+class Inputs:
+    """Inputs of one cycle other than the APB ones."""
+    phase: int = 0
+    none_in_flight: bool = True
+    fence_state: list = field(default_factory=list)
+    port_events: list = field(default_factory=list)  # per port, per PORT_COUNTERS index, count
+    global_events: list = field(default_factory=lambda: [0, 0, 0])
+    state_change: int = 0
+    degraded: int = 0
+    protocol_any: bool = False
+
+
+@dataclass
+class Apb:
+    psel: int = 0
+    penable: int = 0
+    pwrite: int = 0
+    paddr: int = 0
+    pwdata: int = 0
+    pstrb: int = 0
+
+
+class CsrModel:
+    """Expected outputs of chx_csr cycle by cycle; `expect` before `step` in every cycle."""
+
+    def __init__(self, nports):
+        self.nports = nports
+        self.reset()
+
+    def reset(self):
+        self.shadow = dict(SHADOW_RESET)
+        self.live = dict(SHADOW_RESET)
+        self.admin_shadow = 0
+        self.admin_live = 0
+        self.credit_shadow = [CREDIT_LIMIT_RESET] * self.nports
+        self.credit_live = [CREDIT_LIMIT_RESET] * self.nports
+        self.port_counters = [[0] * len(PORT_COUNTERS) for _ in range(self.nports)]
+        self.global_counters = [0] * len(GLOBAL_COUNTERS)
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.apply_pending = False
+        self.latency_apply = False
+        self.pready = False
+        self.pslverr = False
+        self.prdata = 0
+        self.setup_read = 0
+        self.copies = 0
+
+    def expect(self):
+        return dict(pready=self.pready, pslverr=self.pslverr, prdata=self.prdata, live=dict(self.live),
+                    admin=self.admin_live, credit=list(self.credit_live), latency_apply=self.latency_apply,
+                    irq=bool(self.irq_status & self.irq_enable))
+
+    def decode(self, addr):
+        """(kind, name, port) of a byte address; kind is None for an unmapped address."""
+        addr &= ~3
+        for name in SHADOW_REGS + ("ID", "APPLY", "ADMIN_ENABLE", "IRQ_STATUS", "IRQ_ENABLE", "PORT_STATE_0",
+                                   "PORT_STATE_1") + GLOBAL_COUNTERS:
+            if addr == global_addr(name):
+                return ("global", name, None)
+        if addr >= PORT_BASE:
+            port, offset = divmod(addr - PORT_BASE, PORT_STRIDE)
+            if port < self.nports:
+                if offset == HEADER["CREDIT_LIMIT_OFFSET"]:
+                    return ("port", "CREDIT_LIMIT", port)
+                for name in PORT_COUNTERS:
+                    if offset == HEADER[f"{name}_OFFSET"]:
+                        return ("port", name, port)
+        return (None, None, None)
+
+    def read_value(self, name, port, fence_state):
+        if name == "ID":
+            return (0x434858 << 8) | self.nports
+        if name == "APPLY":
+            return 0
+        if name in SHADOW_REGS:
+            return self.shadow[name]
+        if name == "ADMIN_ENABLE":
+            return self.admin_shadow
+        if name == "IRQ_STATUS":
+            return self.irq_status
+        if name == "IRQ_ENABLE":
+            return self.irq_enable
+        if name in GLOBAL_COUNTERS:
+            return self.global_counters[GLOBAL_COUNTERS.index(name)]
+        if name in ("PORT_STATE_0", "PORT_STATE_1"):
+            first = 0 if name == "PORT_STATE_0" else 16
+            return sum(fence_state[p] << (2 * (p - first)) for p in range(first, min(first + 16, self.nports)))
+        if name == "CREDIT_LIMIT":
+            return self.credit_shadow[port]
+        return self.port_counters[port][PORT_COUNTERS.index(name)]
+
+    def apply_refused(self, inputs):
+        latency = self.shadow["LOOP_LATENCY"]
+        if not L_MIN <= latency <= L_MAX:
+            return True
+        busy = any(state != 0 for state in inputs.fence_state) or not inputs.none_in_flight
+        return latency != self.live["LOOP_LATENCY"] and busy
+
+    def step(self, apb, inputs):
+        """Apply the inputs of the current cycle and advance to the next."""
+        if apb.psel and not apb.penable:
+            kind, name, port = self.decode(apb.paddr)
+            self.setup_read = self.read_value(name, port, inputs.fence_state) if kind is not None else 0
+        access = apb.psel and apb.penable and not self.pready
+        kind, name, port = self.decode(apb.paddr) if access else (None, None, None)
+        error = False
+        read_data = 0
+        clear_port = None
+        clear_global = None
+        irq_clear = 0
+        apply_accepted = False
+        writes = []
+        if access:
+            if kind is None:
+                error = True
+            elif apb.pwrite and name in ("ID", "PORT_STATE_0", "PORT_STATE_1"):
+                error = True
+            elif apb.pwrite and name == "APPLY" and (apb.pstrb & 1) and (apb.pwdata & 1):
+                error = self.apply_refused(inputs)
+                apply_accepted = not error
+            if not apb.pwrite and not error:
+                read_data = self.setup_read
+            if apb.pwrite and not error:
+                mask = lane_mask(apb.pstrb)
+                if name in PORT_COUNTERS:
+                    clear_port = (port, PORT_COUNTERS.index(name))
+                elif name in GLOBAL_COUNTERS:
+                    clear_global = GLOBAL_COUNTERS.index(name)
+                elif name == "IRQ_STATUS":
+                    irq_clear = apb.pwdata & mask & IRQ_MASK
+                else:
+                    writes.append((name, port, mask))
+
+        # Counters
+        saturated = False
+        for p in range(self.nports):
+            for index in range(len(PORT_COUNTERS)):
+                old = self.port_counters[p][index]
+                events = inputs.port_events[p][index]
+                new = events if clear_port == (p, index) else min(COUNTER_MAX, old + events)
+                saturated |= old != COUNTER_MAX and new == COUNTER_MAX
+                self.port_counters[p][index] = new
+        for index in range(len(GLOBAL_COUNTERS)):
+            old = self.global_counters[index]
+            events = inputs.global_events[index]
+            new = events if clear_global == index else min(COUNTER_MAX, old + events)
+            saturated |= old != COUNTER_MAX and new == COUNTER_MAX
+            self.global_counters[index] = new
+
+        # Interrupt status
+        cause = 0
+        cause |= IRQ_STATE_CHANGE if inputs.state_change else 0
+        cause |= IRQ_DEGRADED if inputs.degraded else 0
+        cause |= IRQ_PROTOCOL_ERROR if inputs.protocol_any else 0
+        cause |= IRQ_COUNTER_SATURATION if saturated else 0
+        self.irq_status = (self.irq_status & ~irq_clear) | cause
+
+        # Copy at the slot boundary, from the shadows before this cycle's write
+        copy = (self.apply_pending or apply_accepted) and inputs.phase == 3
+        self.latency_apply = copy and self.shadow["LOOP_LATENCY"] != self.live["LOOP_LATENCY"]
+        if copy:
+            self.live = dict(self.shadow)
+            self.admin_live = self.admin_shadow
+            self.credit_live = list(self.credit_shadow)
+            self.apply_pending = False
+            self.copies += 1
+        elif apply_accepted:
+            self.apply_pending = True
+
+        # Register writes
+        for name, wport, mask in writes:
+            data = apb.pwdata
+            if name in SHADOW_REGS:
+                keep = self.shadow[name] & ~mask
+                self.shadow[name] = (keep | (data & mask)) & SHADOW_MASKS[name]
+            elif name == "ADMIN_ENABLE":
+                ports = (1 << self.nports) - 1
+                self.admin_shadow = ((self.admin_shadow & ~mask) | (data & mask)) & ports
+            elif name == "IRQ_ENABLE":
+                self.irq_enable = ((self.irq_enable & ~mask) | (data & mask)) & IRQ_MASK
+            elif name == "CREDIT_LIMIT":
+                self.credit_shadow[wport] = ((self.credit_shadow[wport] & ~mask) | (data & mask)) & 0xFFFFFFFF
+
+        # Response
+        self.pready = bool(access)
+        self.pslverr = bool(access and error)
+        self.prdata = read_data if access and not apb.pwrite and not error else 0
+        return dict(access=access, error=error, copy=copy)

@@ -1,0 +1,77 @@
+// Register block assertions
+
+module chx_csr_checker
+  import chx_pkg::*;
+#(
+    parameter int unsigned NPORTS = 8
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   apb_psel,
+    input logic                                   apb_penable,
+    input logic    [APB_DATA_W-1:0]               apb_prdata,
+    input logic                                   apb_pready,
+    input logic                                   apb_pslverr,
+    input phase_t                                 slot_phase,
+    input cfg_t                                   cfg,
+    input logic    [    NPORTS-1:0]               cfg_admin_enable,
+    input credit_t [    NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
+    input logic                                   cfg_latency_apply
+);
+
+  localparam phase_t PHASE_FIRST = '0;
+
+  // APB response
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> $past(
+      apb_psel && apb_penable && !apb_pready
+  ))
+  else $error("csr: PREADY without an access in the previous cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready)
+  else $error("csr: PREADY high for two cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready)
+  else $error("csr: PSLVERR without PREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_prdata == '0)
+  else $error("csr: read data %h with PSLVERR", apb_prdata);
+
+  // Live configuration moves only at a slot boundary
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      cfg
+  ) || !$stable(
+      cfg_admin_enable
+  ) || !$stable(
+      cfg_credit_limit
+  ) |-> slot_phase == PHASE_FIRST)
+  else $error("csr: live configuration changed in phase %0d", slot_phase);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_latency_apply |-> slot_phase == PHASE_FIRST &&
+      int'(cfg.loop_latency) >= L_MIN && int'(cfg.loop_latency) <= L_MAX)
+  else $error("csr: latency apply to %0d in phase %0d", cfg.loop_latency, slot_phase);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_latency_apply |-> cfg.loop_latency != $past(
+      cfg.loop_latency
+  ))
+  else $error("csr: latency apply without a latency change");
+
+endmodule
+
+bind chx_csr chx_csr_checker #(
+    .NPORTS(NPORTS)
+) u_csr_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .apb_psel         (apb_psel),
+    .apb_penable      (apb_penable),
+    .apb_prdata       (apb_prdata),
+    .apb_pready       (apb_pready),
+    .apb_pslverr      (apb_pslverr),
+    .slot_phase       (slot_phase),
+    .cfg              (cfg),
+    .cfg_admin_enable (cfg_admin_enable),
+    .cfg_credit_limit (cfg_credit_limit),
+    .cfg_latency_apply(cfg_latency_apply)
+);

@@ -1,0 +1,1 @@
+rtl/csr/chx_csr_checker.sv

@@ -1,0 +1,1 @@
+rtl/slot_ctl/chx_slot_ctl.sv

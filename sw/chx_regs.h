@@ -1,0 +1,145 @@
+/* Churu-XBAR register map */
+
+#ifndef CHX_REGS_H
+#define CHX_REGS_H
+
+/* Byte addresses on the APB4 port; bits 1:0 of an address are ignored. */
+
+/* Global registers */
+#define CHX_ID_ADDR                 0x0000u
+#define CHX_APPLY_ADDR              0x0004u
+#define CHX_LOOP_LATENCY_ADDR       0x0008u
+#define CHX_EPSILON_ADDR            0x000Cu
+#define CHX_WEIGHT_ADDR             0x0010u
+#define CHX_AGE_THRESHOLD_ADDR      0x0014u
+#define CHX_VOQ_LIMIT_ADDR          0x0018u
+#define CHX_WINDOW_ADDR             0x001Cu
+#define CHX_FENCE_CTRL_ADDR         0x0020u
+#define CHX_ADMIN_ENABLE_ADDR       0x0024u
+#define CHX_IRQ_STATUS_ADDR         0x0028u
+#define CHX_IRQ_ENABLE_ADDR         0x002Cu
+#define CHX_MATCHINGS_ADDR          0x0030u
+#define CHX_CONVERGED_ADDR          0x0034u
+#define CHX_PRICE_SATURATIONS_ADDR  0x0038u
+#define CHX_PORT_STATE_0_ADDR       0x0040u
+#define CHX_PORT_STATE_1_ADDR       0x0044u
+
+/* Per-port registers, port p at CHX_PORT_BASE(p) */
+#define CHX_PORT_BASE(p)            (0x1000u + 0x100u * (unsigned)(p))
+#define CHX_CREDIT_LIMIT_OFFSET     0x00u
+#define CHX_CELLS_RX_OFFSET         0x40u
+#define CHX_FORWARDED_OFFSET        0x44u
+#define CHX_HEADER_ERRORS_OFFSET    0x48u
+#define CHX_MISMATCHES_OFFSET       0x4Cu
+#define CHX_UNEXPECTED_OFFSET       0x50u
+#define CHX_EMPTY_SLOTS_OFFSET      0x54u
+#define CHX_PAYLOAD_ERRORS_OFFSET   0x58u
+#define CHX_FRAMING_ERRORS_OFFSET   0x5Cu
+#define CHX_FENCED_OFFSET           0x60u
+#define CHX_PCS_ERRORS_OFFSET       0x64u
+#define CHX_PROTOCOL_ERRORS_OFFSET  0x68u
+#define CHX_RECONCILES_OFFSET       0x6Cu
+#define CHX_DROPPED_EDGES_OFFSET    0x70u
+
+#define CHX_CREDIT_LIMIT_ADDR(p)    (CHX_PORT_BASE(p) + CHX_CREDIT_LIMIT_OFFSET)
+#define CHX_CELLS_RX_ADDR(p)        (CHX_PORT_BASE(p) + CHX_CELLS_RX_OFFSET)
+#define CHX_FORWARDED_ADDR(p)       (CHX_PORT_BASE(p) + CHX_FORWARDED_OFFSET)
+#define CHX_HEADER_ERRORS_ADDR(p)   (CHX_PORT_BASE(p) + CHX_HEADER_ERRORS_OFFSET)
+#define CHX_MISMATCHES_ADDR(p)      (CHX_PORT_BASE(p) + CHX_MISMATCHES_OFFSET)
+#define CHX_UNEXPECTED_ADDR(p)      (CHX_PORT_BASE(p) + CHX_UNEXPECTED_OFFSET)
+#define CHX_EMPTY_SLOTS_ADDR(p)     (CHX_PORT_BASE(p) + CHX_EMPTY_SLOTS_OFFSET)
+#define CHX_PAYLOAD_ERRORS_ADDR(p)  (CHX_PORT_BASE(p) + CHX_PAYLOAD_ERRORS_OFFSET)
+#define CHX_FRAMING_ERRORS_ADDR(p)  (CHX_PORT_BASE(p) + CHX_FRAMING_ERRORS_OFFSET)
+#define CHX_FENCED_ADDR(p)          (CHX_PORT_BASE(p) + CHX_FENCED_OFFSET)
+#define CHX_PCS_ERRORS_ADDR(p)      (CHX_PORT_BASE(p) + CHX_PCS_ERRORS_OFFSET)
+#define CHX_PROTOCOL_ERRORS_ADDR(p) (CHX_PORT_BASE(p) + CHX_PROTOCOL_ERRORS_OFFSET)
+#define CHX_RECONCILES_ADDR(p)      (CHX_PORT_BASE(p) + CHX_RECONCILES_OFFSET)
+#define CHX_DROPPED_EDGES_ADDR(p)   (CHX_PORT_BASE(p) + CHX_DROPPED_EDGES_OFFSET)
+
+/* ID */
+#define CHX_ID_NPORTS_SHIFT         0
+#define CHX_ID_NPORTS_MASK          0x000000FFu
+#define CHX_ID_MAGIC_SHIFT          8
+#define CHX_ID_MAGIC_MASK           0xFFFFFF00u
+#define CHX_ID_MAGIC                0x434858u
+
+/* APPLY */
+#define CHX_APPLY_GO_SHIFT          0
+#define CHX_APPLY_GO_MASK           0x00000001u
+
+/* LOOP_LATENCY */
+#define CHX_LOOP_LATENCY_SHIFT      0
+#define CHX_LOOP_LATENCY_MASK       0x0000007Fu
+#define CHX_LOOP_LATENCY_MIN        2u
+#define CHX_LOOP_LATENCY_MAX        64u
+#define CHX_LOOP_LATENCY_RESET      0x00000008u
+
+/* EPSILON */
+#define CHX_EPSILON_CONSTANT_MODE_SHIFT 0
+#define CHX_EPSILON_CONSTANT_MODE_MASK  0x00000001u
+#define CHX_EPSILON_SHIFT_SHIFT     4
+#define CHX_EPSILON_SHIFT_MASK      0x000000F0u
+#define CHX_EPSILON_CONST_SHIFT     16
+#define CHX_EPSILON_CONST_MASK      0x1FFF0000u
+#define CHX_EPSILON_RESET           0x00010030u
+
+/* WEIGHT */
+#define CHX_WEIGHT_HI_SHIFT_SHIFT   0
+#define CHX_WEIGHT_HI_SHIFT_MASK    0x0000000Fu
+#define CHX_WEIGHT_BOOST_ADD_SHIFT  16
+#define CHX_WEIGHT_BOOST_ADD_MASK   0x1FFF0000u
+#define CHX_WEIGHT_RESET            0x04000001u
+
+/* AGE_THRESHOLD */
+#define CHX_AGE_THRESHOLD_SHIFT     0
+#define CHX_AGE_THRESHOLD_MASK      0x00000FFFu
+#define CHX_AGE_THRESHOLD_RESET     0x00000100u
+
+/* VOQ_LIMIT */
+#define CHX_VOQ_LIMIT_SHIFT         0
+#define CHX_VOQ_LIMIT_MASK          0x00000FFFu
+#define CHX_VOQ_LIMIT_RESET         0x00000FFFu
+
+/* WINDOW */
+#define CHX_WINDOW_DEGRADE_SHIFT    0
+#define CHX_WINDOW_DEGRADE_MASK     0x000007FFu
+#define CHX_WINDOW_CLEAR_SHIFT      16
+#define CHX_WINDOW_CLEAR_MASK       0x07FF0000u
+#define CHX_WINDOW_RESET            0x00080040u
+
+/* FENCE_CTRL */
+#define CHX_FENCE_CTRL_ON_DEGRADE_SHIFT 0
+#define CHX_FENCE_CTRL_ON_DEGRADE_MASK  0x00000001u
+#define CHX_FENCE_CTRL_RESET        0x00000000u
+
+/* ADMIN_ENABLE: bit p enables port p */
+#define CHX_ADMIN_ENABLE_PORT(p)    (1u << (p))
+#define CHX_ADMIN_ENABLE_RESET      0x00000000u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define CHX_IRQ_STATE_CHANGE        0x00000001u
+#define CHX_IRQ_DEGRADED            0x00000002u
+#define CHX_IRQ_PROTOCOL_ERROR      0x00000004u
+#define CHX_IRQ_COUNTER_SATURATION  0x00000008u
+#define CHX_IRQ_MASK                0x0000000Fu
+
+/* PORT_STATE_0 and PORT_STATE_1: two bits per port */
+#define CHX_PORT_STATE_ADDR(p)      (CHX_PORT_STATE_0_ADDR + 4u * ((unsigned)(p) / 16u))
+#define CHX_PORT_STATE_SHIFT(p)     (2u * ((unsigned)(p) % 16u))
+#define CHX_PORT_STATE_MASK(p)      (0x3u << CHX_PORT_STATE_SHIFT(p))
+#define CHX_PORT_STATE_DOWN         0u
+#define CHX_PORT_STATE_RESYNC       1u
+#define CHX_PORT_STATE_UP           2u
+#define CHX_PORT_STATE_DEGRADED     3u
+
+/* CREDIT_LIMIT */
+#define CHX_CREDIT_LIMIT_CLASS0_SHIFT 0
+#define CHX_CREDIT_LIMIT_CLASS0_MASK  0x0000FFFFu
+#define CHX_CREDIT_LIMIT_CLASS1_SHIFT 16
+#define CHX_CREDIT_LIMIT_CLASS1_MASK  0xFFFF0000u
+#define CHX_CREDIT_LIMIT_RESET      0x00400040u
+
+/* Counters */
+#define CHX_COUNTER_MAX             0xFFFFFFFFu
+
+#endif /* CHX_REGS_H */
