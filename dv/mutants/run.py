@@ -1,0 +1,80 @@
+"""Run each mutant of the table against its test on a patched copy of the RTL.
+
+Usage: python3 dv/mutants/run.py [--jobs N] [ID ...]
+A mutant is killed when its test fails, the testbench's cycle watchdog included. A build error is no kill.
+Exits 1 when a mutant survives that the table does not waive, or when a row cannot be applied."""
+
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+WAIVERS = Path(__file__).with_name("waivers.tsv")
+WORK = REPO / "build" / "mutants"
+
+
+def apply(row, root):
+    """Copy the RTL to root and replace the row's line; return False when the line no longer matches."""
+    if root.exists():
+        shutil.rmtree(root)
+    shutil.copytree(REPO / "rtl", root / "rtl")
+    path = root / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_one(row):
+    root = WORK / f"m{row['id']}"
+    if not apply(row, root):
+        return row, "line gone", ""
+    env = dict(os.environ, CHX_RTL_ROOT=str(root), CHX_BUILD=str(root / "build"))
+    result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-m", "not long", str(REPO / row["test"])],
+                            cwd=REPO, env=env, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    (root / "pytest.log").write_text(log)
+    if "runner: build failed" in log:
+        return row, "build error", log
+    return row, ("killed" if result.returncode != 0 else "survived"), log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    waived = {}
+    if WAIVERS.exists():
+        waived = {row["id"]: row["reason"] for row in csv.DictReader(WAIVERS.open(), delimiter="\t")}
+    WORK.mkdir(parents=True, exist_ok=True)
+    failures = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, _ in pool.map(run_one, rows):
+            note = ""
+            if verdict == "survived" and row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            elif verdict in ("survived", "line gone", "build error"):
+                failures += 1
+            print(f"mutant {row['id']:>3} {row['unit']:<10} {row['kind']:<8} {verdict}{note}: "
+                  f"{row['file']}:{row['line']}  {row['old']}  ->  {row['new']}", flush=True)
+    total = len(rows)
+    print(f"mutants: {total - failures} passed, {failures} failed")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
