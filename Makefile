@@ -6,7 +6,7 @@ BUILDS := chx_top_8p chx_top_32p
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-full timing synth pnr model clean ci
+.PHONY: all lint elab test test-full timing mutants clean ci
 
 all: lint elab test
 
@@ -44,7 +44,16 @@ timing:
 	syn/unit_timing.sh chx_commit $(BUILD)/timing/commit32 -G NPORTS=32 -f rtl/common/common.f -f rtl/commit/commit.f
 	syn/unit_timing.sh chx_link_rx $(BUILD)/timing/link_rx -f rtl/common/common.f -f rtl/link_rx/link_rx.f
 
+# Planted faults, each applied to a copy of the RTL and run against its test
+mutants:
+	python3 dv/mutants/run.py --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 ))
+
 ci: lint elab test
 
 clean:
 	rm -rf $(BUILD)
+# SymbiYosys proofs of commit, slot_ctl, credit and fence, then each planted fault's counterexample
+.PHONY: formal
+formal:
+	CHX_BUILD=$(abspath $(BUILD)) dv/formal/run.sh
+	CHX_BUILD=$(abspath $(BUILD)) dv/formal/run.sh faults

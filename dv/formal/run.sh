@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Run the formal proofs, or plant each fault of faults.txt and expect a counterexample
+
+set -u
+cd "$(dirname "$0")"
+BUILD_DIR=${CHX_BUILD:-../../build/f1}/formal
+PROOFS="commit slot_ctl credit fence"
+export TMPDIR=/tmp
+mkdir -p "$BUILD_DIR"
+BUILD_DIR=$(cd "$BUILD_DIR" && pwd)
+failed=0
+
+# Status word of a finished sby run
+status_of() {
+  awk '/DONE \(/ { sub(/.*DONE \(/, ""); sub(/,.*/, ""); print }' "$1/logfile.txt" 2>/dev/null
+}
+
+if [ "${1:-}" != "faults" ]; then
+  for proof in $PROOFS; do
+    echo "formal: $proof running"
+    timeout 300 sby -f -d "$BUILD_DIR/$proof" "$proof.sby" > "$BUILD_DIR/$proof.log" 2>&1
+    status=$(status_of "$BUILD_DIR/$proof")
+    echo "formal: $proof ${status:-TIMEOUT}"
+    [ "$status" = "PASS" ] || failed=1
+  done
+else
+  index=0
+  while IFS='|' read -r proof source old new; do
+    index=$((index + 1))
+    work="$BUILD_DIR/fault_$index"
+    rm -rf "$work" && mkdir -p "$work"
+    # Plant the fault on a copy of the unit source
+    python3 -c 'import sys
+text = open(sys.argv[1]).read()
+old = sys.argv[2].replace("\\n", "\n")
+new = sys.argv[3].replace("\\n", "\n")
+assert text.count(old) == 1, "fault text not found once"
+open(sys.argv[4], "w").write(text.replace(old, new))' "../../$source" "$old" "$new" "$work/$(basename "$source")" || {
+      failed=1
+      continue
+    }
+    sed "s#\.\./\.\./$source#$work/$(basename "$source")#" "$proof.sby" > "$work/$proof.sby"
+    timeout 300 sby -f -d "$work/run" "$work/$proof.sby" > "$work/run.log" 2>&1
+    status=$(status_of "$work/run")
+    cex=$(grep -m1 -o 'failed assertion .*' "$work/run/logfile.txt")
+    echo "fault $index $proof ${status:-TIMEOUT}: $source '$old' -> '$new' ($cex)"
+    [ "$status" = "FAIL" ] || failed=1
+  done < <(grep -v '^#' faults.txt)
+fi
+
+[ "$failed" = 0 ] && echo "formal: PASS" || { echo "formal: FAIL"; exit 1; }
