@@ -6,7 +6,7 @@ BUILDS := chx_top_8p chx_top_32p
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-full timing mutants clean ci
+.PHONY: all lint elab test test-full test-sched-long occupancy timing mutants clean ci
 
 all: lint elab test
 
@@ -36,6 +36,14 @@ test:
 # Every test, with the long acceptance runs
 test-full:
 	python3 -m pytest -q -n $(JOBS) dv
+
+# Use case 1 at loads 0.90, 0.95 and 0.98
+test-sched-long:
+	python3 -m pytest -q -n 3 dv/tests/test_top_sched.py -k "sustained or occupancy"
+
+# Max-weight reference, delay cost and loop model figures on the diagonal pattern
+occupancy:
+	python3 dv/model/occupancy_study.py
 
 # Each long-path unit alone at the slow ASAP7 corner, 2,083 ps
 timing:

@@ -341,7 +341,7 @@ Auction
 
 Four contexts share one four-stage datapath. The cycle of the 16-cycle frame is ``4 (slot mod 4) + phase``. Context ``k`` starts its matchings in frame cycle ``5k mod 16`` and runs one iteration every four cycles, four iterations a matching, back to back. When a matching starts, the context latches the weight matrix (its snapshot), epsilon and the scheduled mask, unassigns every input and keeps its prices from its previous matching. The latch takes the values of the cycle before the start (frame cycle ``5k - 1 mod 16``). After reset, contexts 1, 2 and 3 start their first matchings in cycles 5, 10 and 15 and context 0 in cycle 16.
 
-Snapshot discount: a pair weighs zero in the snapshot if the cells of its counted classes number no more than the other three contexts' inputs assigned to that pair in the latch cycle. The cell count reaches the auction capped at 3, and a capped count of 3 stands for three or more, so it is never discounted. An assignment counts from the cycle after the iteration that made it, so in the latch cycle of context ``k`` the contexts ``k - 1``, ``k - 2`` and ``k - 3`` (mod 4) show their current matchings after one, two and three iterations. A context that has not started since reset holds no assignment.
+Snapshot discount: a pair weighs zero in the snapshot if the cells of its counted classes number no more than the other three contexts' inputs assigned to that pair in the latch cycle. The cell count reaches the auction capped at 3, and a capped count of 3 stands for three or more, so it is never discounted. An assignment counts from the cycle after the iteration that made it: a context whose matching started in cycle ``y`` shows, in cycle ``x``, its assignment after ``floor((x - y) / 4)`` iterations (at most four), and a context whose next matching starts in cycle ``x`` still shows its previous matching's final assignment. A context that has not started since reset holds no assignment.
 
 One iteration of context ``k`` with rotation pointer ``r`` works as follows. Every unassigned scheduled input ``i`` bids.
 

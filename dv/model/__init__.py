@@ -1,0 +1,1 @@
+"""Churu-XBAR transaction-level reference models."""

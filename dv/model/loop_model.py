@@ -1,0 +1,277 @@
+"""Slot-accurate loop model of the fabric and its line cards, for occupancy and delay budgets.
+
+The model follows the interface specification: cards report per section Loop contract, the
+tracker charges grants per section VOQ tracking, four interleaved auction contexts latch
+snapshots of estimates that are several slots old, commit checks edges and fills on live
+estimates, and each grant is answered L slots after its tx slot. Credit never binds at the
+default limit in these runs and is left out.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# Import as part of the model package or as a flat module on the path
+try:
+    from . import weight_model
+    from .auction_model import AuctionContexts, discount
+    from .commit_model import CommitModel
+    from .params import CLASS_HI, NCLASSES, NCONTEXTS, NITER, OCC_MOD, STAGES
+    from .tracker_model import TrackerModel
+except ImportError:
+    import weight_model
+    from auction_model import AuctionContexts, discount
+    from commit_model import CommitModel
+    from params import CLASS_HI, NCLASSES, NCONTEXTS, NITER, OCC_MOD, STAGES
+    from tracker_model import TrackerModel
+
+CYCLES_PER_SLOT = 4
+FRAME_CYCLES = NCONTEXTS * CYCLES_PER_SLOT
+CONTEXT_START_STRIDE = 5
+COMMIT_PHASE = 3
+COMMIT_TO_TX_SLOTS = 2
+
+
+@dataclass
+class LoopTiming:
+    """Cycle offsets of the scheduler path, from the contract's timeline.
+
+    A slot s's tracker events (answer, reports, and the grant for tx slot s+1) reach the
+    snapshot from cycle 4s + snapshot_visible and commit's live estimate from 4s + commit_visible."""
+
+    loop_latency: int = 3
+    snapshot_visible: int = 10
+    commit_visible: int = 9
+
+
+@dataclass
+class LoopConfig:
+    """Scheduler configuration (register reset values unless set)."""
+
+    hi_shift: int = 1
+    boost_add: int = 1024
+    age_threshold: int = 256
+    eps_constant_mode: bool = False
+    eps_shift: int = 3
+    eps_const: int = 1
+
+
+@dataclass
+class LoopStats:
+    """Figures of one run after warm-up."""
+
+    occupancy: list = field(default_factory=list)
+    occupancy_ungranted: list = field(default_factory=list)
+    offered: int = 0
+    carried: int = 0
+    write_offs: int = 0
+    matchings: int = 0
+    converged: int = 0
+    dropped_edges: int = 0
+    filled: int = 0
+    sojourn: list = field(default_factory=list)
+
+
+class LineCardModel:
+    """Card side of one port: VOQ counts, served grant counts and the two report fields."""
+
+    def __init__(self, port, nports):
+        self.port = port
+        self.nports = nports
+        self.nvoqs = nports * NCLASSES
+        self.cells = [[] for _ in range(self.nvoqs)]
+        self.served = [0] * self.nvoqs
+        self.changed_at = [None] * self.nvoqs
+
+    def voq(self, output, cls):
+        """Return the VOQ index of (output, cls)."""
+        return output * NCLASSES + cls
+
+    def occupancy(self):
+        """Return the cells held."""
+        return sum(len(q) for q in self.cells)
+
+    def answer(self, output, cls, slot):
+        """Serve a grant at its answer slot. Return the arrival slot of the cell sent, or None if empty."""
+        index = self.voq(output, cls)
+        if not self.cells[index]:
+            return None
+        self.served[index] = (self.served[index] + 1) % OCC_MOD
+        self._mark(index, slot)
+        return self.cells[index].pop(0)
+
+    def arrive(self, output, cls, slot):
+        """Queue one arrival."""
+        index = self.voq(output, cls)
+        self.cells[index].append(slot)
+        self._mark(index, slot)
+
+    def _mark(self, index, slot):
+        """Note an unreported change, keeping the oldest one."""
+        if self.changed_at[index] is None:
+            self.changed_at[index] = slot
+
+    def _field(self, index):
+        """Return a report field (output, cls, occupancy, grant_count) and clear the VOQ's change."""
+        self.changed_at[index] = None
+        return (index // NCLASSES, index % NCLASSES, len(self.cells[index]), self.served[index])
+
+    def reports(self, slot):
+        """Return the valid report fields of the cell entering in `slot`, A then B."""
+        if self.nports * NCLASSES <= 16:
+            index_a = slot % self.nvoqs
+            pending = [(t, i) for i, t in enumerate(self.changed_at) if t is not None and i != index_a]
+            fields = [self._field(index_a)]
+            if pending:
+                fields.append(self._field(min(pending)[1]))
+            return fields
+        half = self.nvoqs // 2
+        return [self._field(slot % half), self._field(half + slot % half)]
+
+
+class LoopModel:
+    """Fabric loop: cards, tracker, weights, four auction contexts and commit."""
+
+    def __init__(self, nports, timing=None, config=None, discount_rule=discount, contexts=None):
+        self.n = nports
+        self.timing = timing or LoopTiming()
+        self.config = config or LoopConfig()
+        self.discount_rule = discount_rule
+        self.cards = [LineCardModel(p, nports) for p in range(nports)]
+        self.tracker = TrackerModel(nports, age_threshold=self.config.age_threshold)
+        self.contexts = contexts or AuctionContexts(nports)
+        self.commit = CommitModel(nports)
+        self.scheduled = [True] * nports
+        self.credit = [[True] * NCLASSES for _ in range(nports)]
+        self.estimate_history = {}
+        self.context_start = [None] * NCONTEXTS
+        self.context_result = [None] * NCONTEXTS
+        self.deliveries = {}
+        self.grants_by_tx = {}
+        self.answers_by_slot = {}
+
+    # State snapshots
+    def _tracker_state(self):
+        """Return (estimates, boosts) [input][output][class] from the tracker."""
+        n = self.n
+        estimates = [[[self.tracker.estimate(i, o, c) for c in range(NCLASSES)] for o in range(n)] for i in range(n)]
+        boosts = [[[self.tracker.record(i, o, c).boost for c in range(NCLASSES)] for o in range(n)] for i in range(n)]
+        return estimates, boosts
+
+    def _visible(self, cycle, offset):
+        """Return the latest tracker state visible at `cycle` with the given offset."""
+        return self.estimate_history[max(-1, (cycle - offset) // CYCLES_PER_SLOT)]
+
+    def _current_assignment(self, context, cycle):
+        """Return a context's assignment in `cycle`: an iteration's assignment counts from the cycle after it."""
+        start = self.context_start[context]
+        if start is None or start > cycle:
+            return [None] * self.n
+        done = min(NITER, (cycle - start) // STAGES)
+        if done == 0:
+            return [None] * self.n
+        return self.context_result[context]["iterations"][done - 1]["assigned"]
+
+    # Auction starts
+    def _start_context(self, context, cycle):
+        """Latch a snapshot and run the context's matching; queue it for commit."""
+        estimates, boosts = self._visible(cycle, self.timing.snapshot_visible)
+        cfg = self.config
+        weights = weight_model.weight_matrix(
+            estimates, boosts, self.credit, self.scheduled, cfg.hi_shift, cfg.boost_add, self.n
+        )
+        cells = weight_model.pair_cells(estimates, self.credit, self.n)
+        others = [self._current_assignment(k, cycle - 1) for k in range(NCONTEXTS) if k != context]
+        snapshot = self.discount_rule(weights, cells, others, self.n)
+        epsilon = weight_model.epsilon(weights, cfg.eps_constant_mode, cfg.eps_shift, cfg.eps_const)
+        result = self.contexts.start(context, snapshot, epsilon, self.scheduled)
+        self.context_start[context] = cycle
+        self.context_result[context] = result
+        finish = cycle + NITER * STAGES
+        delivery_cycle = finish + (COMMIT_PHASE - finish) % CYCLES_PER_SLOT
+        self.deliveries[delivery_cycle // CYCLES_PER_SLOT] = result
+
+    # Commit
+    def _commit(self, slot, result):
+        """Grant the matching delivered in `slot` for tx slot slot + 2."""
+        cycle = slot * CYCLES_PER_SLOT + COMMIT_PHASE
+        estimates, boosts = self._visible(cycle, self.timing.commit_visible)
+        seen_through = (cycle - self.timing.commit_visible) // CYCLES_PER_SLOT
+        tx_slot = slot + COMMIT_TO_TX_SLOTS
+        effective = [[list(estimates[i][o]) for o in range(self.n)] for i in range(self.n)]
+        for earlier in range(seen_through + 2, tx_slot):
+            for i, grant in enumerate(self.grants_by_tx.get(earlier, [])):
+                if grant is not None:
+                    effective[i][grant[0]][grant[1]] -= 1
+        outcome = self.commit.commit(result["assigned"], effective, boosts, self.credit, self.scheduled)
+        self.grants_by_tx[tx_slot] = outcome["grants"]
+        return outcome
+
+    def run(self, arrivals, warmup, classes=None):
+        """Run over a slots x n x n arrival array. Return LoopStats after warm-up."""
+        n = self.n
+        stats = LoopStats()
+        self.estimate_history[-1] = self._tracker_state()
+        for slot in range(arrivals.shape[0]):
+            measuring = slot >= warmup
+
+            # Serve the answers of this slot at the cards
+            answers = [None] * n
+            for i, grant in enumerate(self.grants_by_tx.get(slot - self.timing.loop_latency, [None] * n)):
+                if grant is None:
+                    continue
+                arrival_slot = self.cards[i].answer(grant[0], grant[1], slot)
+                forwarded = arrival_slot is not None
+                answers[i] = (grant[0], grant[1], forwarded)
+                if measuring:
+                    stats.carried += forwarded
+                    stats.write_offs += not forwarded
+                    if forwarded:
+                        stats.sojourn.append(slot - arrival_slot)
+
+            # Apply the slot's tracker events in order
+            reports = [self.cards[i].reports(slot) for i in range(n)]
+            grants = [
+                None if g is None else (g[0], g[1]) for g in self.grants_by_tx.get(slot + 1, [None] * n)
+            ]
+            self.tracker.apply_slot(slot, answers, reports, grants)
+            self.estimate_history[slot] = self._tracker_state()
+            self.estimate_history.pop(slot - 8, None)
+
+            # Start the contexts whose frame cycle falls in this slot
+            for phase in range(CYCLES_PER_SLOT):
+                cycle = slot * CYCLES_PER_SLOT + phase
+                for context in range(NCONTEXTS):
+                    if cycle % FRAME_CYCLES == (CONTEXT_START_STRIDE * context) % FRAME_CYCLES:
+                        self._start_context(context, cycle)
+
+            # Commit the matching delivered in this slot
+            result = self.deliveries.pop(slot, None)
+            if result is not None:
+                outcome = self._commit(slot, result)
+                if measuring:
+                    stats.matchings += 1
+                    stats.converged += result["converged"]
+                    stats.dropped_edges += sum(outcome["dropped"])
+                    stats.filled += sum(outcome["filled"])
+            self.grants_by_tx.pop(slot - self.timing.loop_latency - 1, None)
+
+            # Take the slot's arrivals after the reports
+            for i, o in zip(*np.nonzero(arrivals[slot])):
+                for _ in range(int(arrivals[slot, i, o])):
+                    cls = CLASS_HI if classes is None else int(classes[slot, i, o])
+                    self.cards[i].arrive(int(o), cls, slot)
+                    stats.offered += measuring
+
+            # Sample occupancy, with and without cells already granted
+            if measuring:
+                total = sum(card.occupancy() for card in self.cards)
+                in_flight = sum(
+                    1
+                    for t in range(slot - self.timing.loop_latency + 1, slot + COMMIT_TO_TX_SLOTS + 1)
+                    for g in self.grants_by_tx.get(t, [])
+                    if g is not None
+                )
+                stats.occupancy.append(total)
+                stats.occupancy_ungranted.append(total - in_flight)
+        return stats

@@ -1,0 +1,114 @@
+"""VOQ tracker reference model per the interface specification, section VOQ tracking."""
+
+from dataclasses import dataclass
+
+# Import as part of the model package or as a flat module on the path
+try:
+    from .params import AGE_MOD, NCLASSES, OCC_MOD
+except ImportError:
+    from params import AGE_MOD, NCLASSES, OCC_MOD
+
+
+@dataclass
+class VoqRecord:
+    """Fabric state of one VOQ (input, output, class)."""
+
+    occupancy: int = 0
+    report_count: int = 0
+    charged: int = 0
+    in_flight: int = 0
+    age_stamp: int = 0
+    boost: bool = False
+
+    def estimate(self):
+        """Return max(0, Q - ((G - C) mod 4096))."""
+        return max(0, self.occupancy - (self.charged - self.report_count) % OCC_MOD)
+
+
+@dataclass
+class TrackerEvents:
+    """Counts the tracker raises per ingress port."""
+
+    reconciles: int = 0
+    occupancy_clamps: int = 0
+    bad_report_ports: int = 0
+    write_offs: int = 0
+
+
+class TrackerModel:
+    """Per VOQ Q, C, G, F, T and boost, updated in the specified event order."""
+
+    def __init__(self, nports, age_threshold=256, voq_limit=OCC_MOD - 1):
+        self.nports = nports
+        self.age_threshold = age_threshold
+        self.voq_limit = voq_limit
+        self.records = [[[VoqRecord() for _ in range(NCLASSES)] for _ in range(nports)] for _ in range(nports)]
+        self.events = [TrackerEvents() for _ in range(nports)]
+
+    def record(self, ingress, output, cls):
+        """Return the record of VOQ (ingress, output, cls)."""
+        return self.records[ingress][output][cls]
+
+    def estimate(self, ingress, output, cls):
+        """Return the estimate of VOQ (ingress, output, cls)."""
+        return self.records[ingress][output][cls].estimate()
+
+    def _age(self, record, before, now, stamp):
+        """Apply the age rule after an event that moved the estimate from `before`."""
+        after = record.estimate()
+        if stamp or (before == 0 and after > 0):
+            record.age_stamp = now % AGE_MOD
+            record.boost = False
+            return
+        if after > 0 and (now - record.age_stamp) % AGE_MOD >= self.age_threshold:
+            record.boost = True
+
+    def answer(self, ingress, output, cls, forwarded, now):
+        """Apply the answer slot of a grant: F falls, and G falls unless the cell was forwarded."""
+        record = self.records[ingress][output][cls]
+        before = record.estimate()
+        record.in_flight -= 1
+        if not forwarded:
+            record.charged = (record.charged - 1) % OCC_MOD
+            self.events[ingress].write_offs += 1
+        self._age(record, before, now, stamp=False)
+
+    def report(self, ingress, output, cls, occupancy, grant_count, now):
+        """Apply one report field: clamp, reconcile G to C + F, take Q and C. Return False if refused."""
+        if output >= self.nports:
+            self.events[ingress].bad_report_ports += 1
+            return False
+        record = self.records[ingress][output][cls]
+        before = record.estimate()
+        if occupancy > self.voq_limit:
+            occupancy = self.voq_limit
+            self.events[ingress].occupancy_clamps += 1
+        if (record.charged - grant_count) % OCC_MOD != record.in_flight % OCC_MOD:
+            record.charged = (grant_count + record.in_flight) % OCC_MOD
+            self.events[ingress].reconciles += 1
+        record.occupancy = occupancy
+        record.report_count = grant_count % OCC_MOD
+        self._age(record, before, now, stamp=False)
+        return True
+
+    def grant(self, ingress, output, cls, now):
+        """Charge a grant: G and F rise and the age stamp restarts."""
+        record = self.records[ingress][output][cls]
+        before = record.estimate()
+        record.charged = (record.charged + 1) % OCC_MOD
+        record.in_flight += 1
+        self._age(record, before, now, stamp=True)
+
+    def apply_slot(self, now, answers, reports, grants):
+        """Apply one slot's events in the specified order: answer, report A, report B, grant.
+
+        answers: per ingress None or (output, cls, forwarded).
+        reports: per ingress a list of (output, cls, occupancy, grant_count) for the valid fields A then B.
+        grants: per ingress None or (output, cls)."""
+        for ingress in range(self.nports):
+            if answers[ingress] is not None:
+                self.answer(ingress, *answers[ingress], now)
+            for field in reports[ingress]:
+                self.report(ingress, *field, now)
+            if grants[ingress] is not None:
+                self.grant(ingress, *grants[ingress], now)

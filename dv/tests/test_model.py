@@ -1,0 +1,387 @@
+"""Hand-worked checks of the Python reference models against the interface specification."""
+
+import numpy as np
+import pytest
+from scipy.optimize import linear_sum_assignment
+
+from model import loop_model, mwm_model, weight_model
+from model.auction_model import AuctionContexts, discount, run_matching
+from model.commit_model import CommitModel
+from model.credit_model import CreditModel
+from model.params import CLASS_HI, CLASS_LO, PRICE_MAX, WEIGHT_MAX
+from model.tracker_model import TrackerModel
+
+ALL8 = 0xFF
+
+
+def expect(label, seen, expected):
+    """Fail with the label, the expected and the seen values."""
+    assert seen == expected, f"{label}: expected {expected}, seen {seen}"
+
+
+# Auction
+
+
+def test_auction_dr1_zero_rows_bid():
+    """DR-1: 8 ports, eps 1, one nonzero row (w00 30, w01 45), carried p1 40. Zero rows bid, so the
+    matching holds four inputs after four iterations and is not converged; its weight 30 is not held to W* - n*eps."""
+    weights = [[0] * 8 for _ in range(8)]
+    weights[0][0] = 30
+    weights[0][1] = 45
+    prices = [0, 40, 0, 0, 0, 0, 0, 0]
+    result = run_matching(weights, 1, ALL8, prices, 0, 8)
+    expect("iteration 1 assigned", result["iterations"][0]["assigned"], [0] + [None] * 7)
+    expect("iteration 1 prices", result["iterations"][0]["prices"], [26, 40, 0, 0, 0, 0, 0, 0])
+    expect("assigned", result["assigned"], [0, 2, 3, 4, None, None, None, None])
+    expect("prices", result["prices"], [26, 40, 1, 1, 1, 0, 0, 0])
+    expect("converged", result["converged"], False)
+    expect("weight", result["weight"], 30)
+    expect("input prices untouched", prices, [0, 40, 0, 0, 0, 0, 0, 0])
+
+
+def test_auction_renormalizes_after_first_iteration():
+    """The starting minimum over scheduled outputs (10) is subtracted after iteration 1's write-back."""
+    result = run_matching([[5, 0], [0, 5]], 1, 0b11, [10, 12], 0, 2)
+    expect("iteration 1 prices", result["iterations"][0]["prices"], [8, 6])
+    expect("assigned", result["assigned"], [0, 1])
+    expect("converged", result["converged"], True)
+    expect("weight", result["weight"], 10)
+
+
+def test_auction_saturation_counted_then_renormalized():
+    """A price that passes 2^18 - 1 saturates and is counted; renormalization then subtracts the start minimum."""
+    result = run_matching([[100, 0], [0, 0]], 1, 0b11, [PRICE_MAX - 2, PRICE_MAX - 2], 0, 2)
+    expect("saturations", result["saturations"], 1)
+    expect("iteration 1 prices", result["iterations"][0]["prices"], [2, 0])
+    expect("iteration 1 assigned", result["iterations"][0]["assigned"], [0, None])
+    expect("prices", result["prices"], [2, 3])
+    expect("assigned", result["assigned"], [0, 1])
+
+
+def test_auction_lone_output_and_unscheduled_floor():
+    """One scheduled port: the increment is max(v, 0) + eps; unscheduled prices floor at zero (DR-8)."""
+    weights = [[0] * 4 for _ in range(4)]
+    weights[1][1] = 7
+    result = run_matching(weights, 2, 0b0010, [2, 3, 0, 0], 0, 4)
+    expect("prices", result["prices"], [0, 6, 0, 0])
+    expect("assigned", result["assigned"], [None, 1, None, None])
+    expect("converged", result["converged"], True)
+    negative = run_matching([[0] * 4 for _ in range(4)], 2, 0b0010, [0, 5, 0, 0], 0, 4)
+    expect("negative lone value prices", negative["prices"], [0, 2, 0, 0])
+
+
+def test_auction_rotating_ties():
+    """All weights equal, pointer 2: outputs and inputs break ties from 2 on, one winner per iteration."""
+    result = run_matching([[10] * 4 for _ in range(4)], 1, 0xF, [0] * 4, 2, 4)
+    expect("assigned per iteration", [it["assigned"] for it in result["iterations"]], [
+        [None, None, 2, None],
+        [None, None, 2, 3],
+        [0, None, 2, 3],
+        [0, 1, 2, 3],
+    ])
+    expect("prices", result["prices"], [1, 2, 1, 1])
+    expect("weight", result["weight"], 40)
+
+
+def test_auction_displacement():
+    """An unassigned input outbids the owner of output 0 in iteration 2; the owner rebids in iteration 3."""
+    result = run_matching([[5, 0, 0], [10, 9, 0], [0, 9, 0]], 1, 0b111, [0, 0, 0], 0, 3)
+    expect("per iteration", [(it["assigned"], it["prices"]) for it in result["iterations"]], [
+        ([0, None, 1], [6, 10, 0]),
+        ([None, 0, 1], [11, 10, 0]),
+        ([2, 0, 1], [11, 10, 7]),
+        ([2, 0, 1], [11, 10, 7]),
+    ])
+    expect("weight", result["weight"], 19)
+
+
+def test_auction_lemma2_on_converged_random():
+    """On random matrices with carried prices, every converged matching weighs at least W* - n*eps."""
+    rng = np.random.default_rng(7)
+    checked = 0
+    for trial in range(200):
+        n = 8
+        weights = rng.integers(0, WEIGHT_MAX + 1, (n, n)) >> rng.integers(0, 8)
+        epsilon = max(1, int(weights.max()) >> 3) if trial % 2 else 1
+        rows, cols = linear_sum_assignment(weights, maximize=True)
+        best = int(weights[rows, cols].sum())
+        prices = [0] * n
+        for matching in range(6):
+            result = run_matching(weights.tolist(), epsilon, ALL8, prices, matching % n, n)
+            prices = result["prices"]
+            if result["converged"]:
+                checked += 1
+                assert result["weight"] >= best - n * epsilon, (
+                    f"trial {trial} matching {matching}: weight {result['weight']} below W* {best} - {n}*{epsilon}"
+                )
+    assert checked > 100, f"only {checked} converged matchings checked"
+
+
+def test_discount_rules():
+    """A pair weighs zero when its cells are no more than the other contexts' claims (DR-12); a capped
+    count of 3 stands for three or more and is never discounted."""
+    weights = [[5] * 4 for _ in range(4)]
+    cells = [[3] * 4 for _ in range(4)]
+    cells[0][0] = 2
+    cells[3][3] = 0
+    others = [[0, 1, 2, None], [0, 1, 2, None], [None, None, 2, None]]
+    snapshot = discount(weights, cells, others, 4)
+    expect("two cells, two claims", snapshot[0][0], 0)
+    expect("three cells, two claims", snapshot[1][1], 5)
+    expect("three capped cells, three claims", snapshot[2][2], 5)
+    expect("no cells", snapshot[3][3], 0)
+    expect("unclaimed", snapshot[0][1], 5)
+
+
+def test_contexts_carry_prices_and_pointer():
+    """Each context keeps its own prices and counts its own matchings for the pointer."""
+    contexts = AuctionContexts(4)
+    first = contexts.start(1, [[10] * 4 for _ in range(4)], 1, 0xF)
+    expect("context 1 prices", contexts.prices[1], first["prices"])
+    expect("context 0 prices", contexts.prices[0], [0, 0, 0, 0])
+    expect("context 1 started", contexts.started, [0, 1, 0, 0])
+    second = contexts.start(1, [[10] * 4 for _ in range(4)], 1, 0xF)
+    expect("second matching", second, run_matching([[10] * 4 for _ in range(4)], 1, 0xF, first["prices"], 1, 4))
+
+
+# Tracker
+
+
+def test_tracker_grant_answer_report():
+    """A report of 3 cells, a grant, its forwarded answer and the next report give estimates 3, 2, 2, 2."""
+    tracker = TrackerModel(8)
+    tracker.report(1, 2, CLASS_HI, 3, 0, now=10)
+    expect("after report", tracker.estimate(1, 2, CLASS_HI), 3)
+    tracker.grant(1, 2, CLASS_HI, now=10)
+    expect("after grant", tracker.estimate(1, 2, CLASS_HI), 2)
+    tracker.answer(1, 2, CLASS_HI, forwarded=True, now=14)
+    expect("after answer", tracker.estimate(1, 2, CLASS_HI), 2)
+    tracker.report(1, 2, CLASS_HI, 2, 1, now=14)
+    expect("after report", tracker.estimate(1, 2, CLASS_HI), 2)
+    expect("reconciles", tracker.events[1].reconciles, 0)
+
+
+def test_tracker_write_off_and_reconcile():
+    """An empty answer writes the grant off; a served cell the fabric dropped is repaired by reconcile."""
+    tracker = TrackerModel(8)
+    tracker.report(0, 0, CLASS_LO, 4, 100, now=0)
+    expect("first report reconciles G from reset", tracker.events[0].reconciles, 1)
+    tracker.grant(0, 0, CLASS_LO, now=0)
+    tracker.answer(0, 0, CLASS_LO, forwarded=False, now=3)
+    record = tracker.record(0, 0, CLASS_LO)
+    expect("write-off G", record.charged, 100)
+    expect("write-offs", tracker.events[0].write_offs, 1)
+    tracker.report(0, 0, CLASS_LO, 3, 101, now=4)
+    expect("reconciled G", record.charged, 101)
+    expect("reconciles", tracker.events[0].reconciles, 2)
+    expect("estimate", tracker.estimate(0, 0, CLASS_LO), 3)
+
+
+def test_tracker_report_and_grant_as_count_wraps():
+    """Corner case: one slot holds the answer, a report whose count wraps 4095 to 0, and a new grant."""
+    tracker = TrackerModel(8)
+    tracker.report(2, 5, CLASS_HI, 6, 4095, now=0)
+    expect("first report reconciles G from reset", tracker.events[2].reconciles, 1)
+    tracker.grant(2, 5, CLASS_HI, now=0)
+    expect("G wrapped", tracker.record(2, 5, CLASS_HI).charged, 0)
+    expect("estimate", tracker.estimate(2, 5, CLASS_HI), 5)
+    answers = [None] * 8
+    answers[2] = (5, CLASS_HI, True)
+    reports = [[] for _ in range(8)]
+    reports[2] = [(5, CLASS_HI, 5, 0)]
+    grants = [None] * 8
+    grants[2] = (5, CLASS_HI)
+    tracker.apply_slot(4, answers, reports, grants)
+    record = tracker.record(2, 5, CLASS_HI)
+    expect("no reconcile across the wrap", tracker.events[2].reconciles, 1)
+    expect("G", record.charged, 1)
+    expect("F", record.in_flight, 1)
+    expect("estimate", tracker.estimate(2, 5, CLASS_HI), 4)
+
+
+def test_tracker_clamp_and_bad_port():
+    """An occupancy above the limit is clamped and counted; a port at or above NPORTS is refused."""
+    tracker = TrackerModel(8, voq_limit=100)
+    tracker.report(3, 1, CLASS_HI, 200, 0, now=0)
+    expect("clamped", tracker.estimate(3, 1, CLASS_HI), 100)
+    expect("clamps", tracker.events[3].occupancy_clamps, 1)
+    expect("refused", tracker.report(3, 8, CLASS_HI, 1, 0, now=0), False)
+    expect("bad ports", tracker.events[3].bad_report_ports, 1)
+
+
+def test_tracker_age_and_boost():
+    """T is set when the estimate rises from zero; boost sets at the threshold and clears at a grant."""
+    tracker = TrackerModel(8, age_threshold=4)
+    tracker.report(0, 1, CLASS_HI, 2, 0, now=10)
+    record = tracker.record(0, 1, CLASS_HI)
+    expect("T", record.age_stamp, 10)
+    tracker.report(0, 1, CLASS_HI, 2, 0, now=13)
+    expect("boost before threshold", record.boost, False)
+    tracker.report(0, 1, CLASS_HI, 2, 0, now=14)
+    expect("boost at threshold", record.boost, True)
+    tracker.grant(0, 1, CLASS_HI, now=15)
+    expect("boost after grant", record.boost, False)
+    expect("T after grant", record.age_stamp, 15)
+
+
+# Weight
+
+
+def test_weights_classes_credit_boost():
+    """Weights shift the high class, drop classes without credit, add boost only for a counted boosted class."""
+    n = 2
+    estimates = [[[3, 5], [2, 0]], [[0, 0], [4000, 4000]]]
+    boosts = [[[False, False], [False, False]], [[False, False], [True, True]]]
+    credit = [[True, True], [True, False]]
+    matrix = weight_model.weight_matrix(estimates, boosts, credit, [True, True], 2, 1024, n)
+    expect("hi << 2 + lo", matrix[0][0], 17)
+    expect("high only", matrix[0][1], 8)
+    expect("saturated", matrix[1][1], WEIGHT_MAX)
+    boosts[0][0][CLASS_LO] = True
+    credit[0][CLASS_LO] = False
+    matrix = weight_model.weight_matrix(estimates, boosts, credit, [True, True], 2, 1024, n)
+    expect("boost on a class without credit", matrix[0][0], 12)
+    credit[0][CLASS_LO] = True
+    matrix = weight_model.weight_matrix(estimates, boosts, credit, [True, True], 2, 1024, n)
+    expect("boosted", matrix[0][0], 17 + 1024)
+    matrix = weight_model.weight_matrix(estimates, boosts, credit, [True, False], 2, 1024, n)
+    expect("unscheduled column", [matrix[0][1], matrix[1][1]], [0, 0])
+    expect("pair cells", weight_model.pair_cells(estimates, credit, n), [[3, 2], [0, 3]])
+
+
+def test_epsilon_modes():
+    """Fraction mode gives max(1, Q* >> shift); constant mode max(1, const)."""
+    expect("fraction", weight_model.epsilon([[0, 100], [7, 3]], False, 3, 9), 12)
+    expect("fraction floor", weight_model.epsilon([[0, 5], [7, 3]], False, 3, 9), 1)
+    expect("constant", weight_model.epsilon([[0, 100], [7, 3]], True, 3, 9), 9)
+    expect("constant floor", weight_model.epsilon([[0, 100], [7, 3]], True, 3, 0), 1)
+
+
+# Commit
+
+
+def _zeros(n):
+    return [[[0, 0] for _ in range(n)] for _ in range(n)]
+
+
+def test_commit_edge_check_and_fill():
+    """A high-empty edge takes low, an empty edge is dropped, and the fill grants idle pairs with pointer moves."""
+    n = 4
+    effective = _zeros(n)
+    boost = [[[False, False] for _ in range(n)] for _ in range(n)]
+    effective[0][1][CLASS_LO] = 2
+    effective[1][3][CLASS_HI] = 1
+    effective[2][2][CLASS_LO] = 1
+    effective[2][3][CLASS_HI] = 1
+    credit = [[True, True] for _ in range(n)]
+    commit = CommitModel(n)
+    outcome = commit.commit([1, 2, None, None], effective, boost, credit, [True] * n)
+    expect("grants", outcome["grants"], [(1, CLASS_LO), (3, CLASS_HI), (2, CLASS_LO), None])
+    expect("dropped", outcome["dropped"], [False, True, False, False])
+    expect("filled", outcome["filled"], [False, True, True, False])
+    expect("grant pointers", commit.grant_pointer, [0, 0, 3, 2])
+    expect("accept pointers", commit.accept_pointer, [0, 0, 3, 0])
+
+
+def test_commit_boost_first_and_credit():
+    """A boosted eligible class goes first; a class without credit is not eligible."""
+    n = 2
+    effective = _zeros(n)
+    boost = [[[False, False] for _ in range(n)] for _ in range(n)]
+    effective[0][0] = [1, 1]
+    boost[0][0][CLASS_LO] = True
+    credit = [[True, True], [True, True]]
+    outcome = CommitModel(n).commit([0, None], effective, boost, credit, [True, True])
+    expect("boosted low first", outcome["grants"][0], (0, CLASS_LO))
+    credit[0][CLASS_LO] = False
+    outcome = CommitModel(n).commit([0, None], effective, boost, credit, [True, True])
+    expect("boosted class without credit", outcome["grants"][0], (0, CLASS_HI))
+    outcome = CommitModel(n).commit([0, None], effective, boost, credit, [True, False])
+    expect("granted with an unscheduled port", outcome["grants"], [(0, CLASS_HI), None])
+    outcome = CommitModel(n).commit([0, None], effective, boost, credit, [False, True])
+    expect("unscheduled input", outcome["grants"], [None, None])
+
+
+def test_commit_fill_second_iteration_keeps_pointers():
+    """Output 1 loses input 0 in the first iteration and grants input 1 in the second, which moves no pointer."""
+    n = 3
+    effective = _zeros(n)
+    boost = [[[False, False] for _ in range(n)] for _ in range(n)]
+    for i, o in ((0, 0), (0, 1), (1, 1)):
+        effective[i][o][CLASS_HI] = 1
+    commit = CommitModel(n)
+    outcome = commit.commit([None] * n, effective, boost, [[True, True]] * n, [True] * n)
+    expect("grants", outcome["grants"], [(0, CLASS_HI), (1, CLASS_HI), None])
+    expect("filled", outcome["filled"], [True, True, False])
+    expect("grant pointers", commit.grant_pointer, [1, 0, 0])
+    expect("accept pointers", commit.accept_pointer, [1, 0, 0])
+
+
+# Credit
+
+
+def test_credit_wraps_and_recovers_lost_frees():
+    """Counts wrap at 16 bits; lost freed updates only hold credit back; a freed count ahead of granted is refused."""
+    credit = CreditModel(2, limit=4)
+    credit.granted[1][CLASS_HI] = 65534
+    credit.freed[1][CLASS_HI] = 65534
+    for _ in range(4):
+        credit.grant(1, CLASS_HI)
+    expect("granted wrapped", credit.granted[1][CLASS_HI], 2)
+    expect("no credit", credit.has_credit(1, CLASS_HI), False)
+    credit.answer(1, CLASS_HI, forwarded=False)
+    expect("returned credit", credit.available(1, CLASS_HI), 1)
+    expect("refused ahead", credit.freed_report(1, [3, 0]), False)
+    expect("refusals", credit.refused[1], 1)
+    expect("freed kept", credit.freed[1][CLASS_HI], 65534)
+    expect("accepted after wrap", credit.freed_report(1, [1, 0]), True)
+    expect("available", credit.available(1, CLASS_HI), 4)
+
+
+# Max-weight and loop models
+
+
+def test_max_weight_switch_hand_case():
+    """Two ports: the queues [[3, 1], [0, 2]] are served by the diagonal, then arrivals join."""
+    switch = mwm_model.MaxWeightSwitch(2)
+    switch.queues[:] = [[3, 1], [0, 2]]
+    total = switch.step(np.array([[0, 1], [1, 0]]))
+    expect("queues", switch.queues.tolist(), [[2, 2], [1, 1]])
+    expect("total", total, 6)
+
+
+def test_diagonal_rates():
+    """Input i sends 2/3 of the load to output i and 1/3 to output i+1."""
+    rates = mwm_model.diagonal_rates(0.9, 8)
+    assert abs(rates[7, 7] - 0.6) < 1e-12 and abs(rates[7, 0] - 0.3) < 1e-12, rates
+    assert np.allclose(rates.sum(axis=0), 0.9) and np.allclose(rates.sum(axis=1), 0.9), rates
+
+
+def test_arrivals_from_voqs():
+    """Card VOQ indices 2 * output + class map to [slot, input, output] counts; -1 is no arrival."""
+    arrivals = mwm_model.arrivals_from_voqs([[0, -1, 3], [5, 2, -1, 1], [-1, -1, 4]], 3)
+    expect("shape", arrivals.shape, (3, 3, 3))
+    expect("slot 0", arrivals[0].tolist(), [[1, 0, 0], [0, 0, 1], [0, 0, 0]])
+    expect("slot 1", arrivals[1].tolist(), [[0, 0, 0], [0, 1, 0], [0, 0, 0]])
+    expect("slot 2", arrivals[2].tolist(), [[0, 1, 0], [0, 0, 0], [0, 0, 1]])
+
+
+def test_input_bernoulli_arrivals():
+    """At most one cell per input and slot, at the diagonal pattern's rates within 2% over 20,000 slots."""
+    rates = mwm_model.diagonal_rates(0.9, 8)
+    arrivals = mwm_model.input_bernoulli_arrivals(rates, 20000, 5)
+    assert arrivals.sum(axis=2).max() == 1, "two cells at one input in one slot"
+    measured = arrivals.mean(axis=0)
+    assert np.allclose(measured, rates, atol=0.02), measured
+
+
+@pytest.mark.parametrize("load", [0.5])
+def test_loop_model_conserves_cells(load):
+    """At light load the loop carries every offered cell, writes nothing off, and holds cells only in flight."""
+    arrivals = mwm_model.bernoulli_arrivals(mwm_model.diagonal_rates(load, 8), 1500, 3)
+    model = loop_model.LoopModel(8)
+    stats = model.run(arrivals, 500)
+    held = sum(card.occupancy() for card in model.cards)
+    expect("write-offs", stats.write_offs, 0)
+    assert abs(stats.carried - stats.offered) <= held, (stats.carried, stats.offered, held)
+    assert np.mean(stats.occupancy) < 8 * load * 20, np.mean(stats.occupancy)
