@@ -26,9 +26,11 @@ def apply(row, root):
     shutil.copytree(REPO / "rtl", root / "rtl")
     path = root / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
+    # The drawn line may have moved since the draw; take the occurrence of its text nearest to it
+    places = [index for index, text in enumerate(lines, start=1) if text.split("//")[0].strip() == row["old"]]
+    if not places:
         return False
+    number = min(places, key=lambda place: abs(place - int(row["line"])))
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -44,7 +46,7 @@ def run_one(row):
                             cwd=REPO, env=env, capture_output=True, text=True)
     log = result.stdout + result.stderr
     (root / "pytest.log").write_text(log)
-    if "runner: build failed" in log:
+    if "runner: build failed for" in log:
         return row, "build error", log
     return row, ("killed" if result.returncode != 0 else "survived"), log
 

@@ -121,7 +121,8 @@ def run(name, toplevel, filelists, test_module, module_dir, parameters=None, tes
             else:
                 _build(runner, sources, toplevel, parameters, build_args, build_dir)
         except Exception:
-            print(f"runner: build failed for {name}", flush=True)
+            # The marker is assembled here so that a traceback quoting this line does not contain it
+            print("runner: build {} for {}".format("failed", name), flush=True)
             raise
     env = {"PYTHONPATH": os.pathsep.join([str(module_dir), str(REPO / "dv"), os.environ.get("PYTHONPATH", "")])}
     # The cocotb runner replaces PYTHONPATH with sys.path, so the test's folders go there too
