@@ -6,7 +6,7 @@ BUILDS := chx_top_8p chx_top_32p
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-full test-sched-long occupancy timing mutants clean ci
+.PHONY: all lint elab test test-full test-sched-long occupancy timing mutants coverage clean ci
 
 all: lint elab test
 
@@ -55,6 +55,10 @@ timing:
 # Planted faults, each applied to a copy of the RTL and run against its test
 mutants:
 	python3 dv/mutants/run.py --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 ))
+
+# Line and branch coverage per unit against 90% and the cover points, unit and 8-port top-level tests
+coverage:
+	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 ci: lint elab test
 

@@ -21,23 +21,28 @@ module chx_csr_checker
 
   localparam phase_t PHASE_FIRST = '0;
 
+  // Checks start after the first reset: before it, random initial state can look like an access in flight.
+  // The initial value exists in simulation only, as this checker does.
+  logic armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   // APB response
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pready |-> $past(
       apb_psel && apb_penable && !apb_pready
   ))
   else $error("csr: PREADY without an access in the previous cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pready |=> !apb_pready)
   else $error("csr: PREADY high for two cycles");
 
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pslverr |-> apb_pready)
   else $error("csr: PSLVERR without PREADY");
 
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_prdata == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pslverr |-> apb_prdata == '0)
   else $error("csr: read data %h with PSLVERR", apb_prdata);
 
   // Live configuration moves only at a slot boundary
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$stable(
       cfg
   ) || !$stable(
       cfg_admin_enable
@@ -46,12 +51,12 @@ module chx_csr_checker
   ) |-> slot_phase == PHASE_FIRST)
   else $error("csr: live configuration changed in phase %0d", slot_phase);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       cfg_latency_apply |-> slot_phase == PHASE_FIRST &&
       int'(cfg.loop_latency) >= L_MIN && int'(cfg.loop_latency) <= L_MAX)
   else $error("csr: latency apply to %0d in phase %0d", cfg.loop_latency, slot_phase);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       cfg_latency_apply |-> cfg.loop_latency != $past(
       cfg.loop_latency
   ))

@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/chx_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/chx_reset_sync.sv"
 // The matching info's own valid bit duplicates the trace strobe
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chx_top.sv" -match "*trace_info*"
+// Checkers arm after the first reset through a simulation-only initial value
+lint_off -rule PROCASSINIT -file "*_checker.sv" -match "*armed*"

@@ -282,12 +282,6 @@ package chx_pkg;
   endfunction
 
   // Header word layout: fields in bytes 0 to 13, CRC high byte in byte 14, low byte in byte 15
-  function automatic logic [HDR_W-1:0] header_with_crc(input logic [HDR_FIELD_W-1:0] fields);
-    logic [CRC16_W-1:0] crc;
-    crc = crc16_header(fields);
-    return {crc[7:0], crc[15:8], fields};
-  endfunction
-
   function automatic logic header_crc_ok(input logic [HDR_W-1:0] header);
     logic [CRC16_W-1:0] crc;
     crc = crc16_header(header[HDR_FIELD_W-1:0]);
