@@ -60,7 +60,7 @@ mutants:
 coverage:
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
-ci: lint elab test
+ci: lint elab test formal mutants
 
 clean:
 	rm -rf $(BUILD)
