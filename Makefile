@@ -45,8 +45,9 @@ test-sched-long:
 occupancy:
 	python3 dv/model/occupancy_study.py
 
-# Each long-path unit alone at the slow ASAP7 corner, 2,083 ps
+# Each long-path unit alone at the slow ASAP7 corner, 2,083 ps; the first failing unit stops the target
 timing:
+	syn/unit_timing.sh chx_auction $(BUILD)/timing/auction8 -G NPORTS=8 -f rtl/common/common.f -f rtl/auction/auction.f
 	syn/unit_timing.sh chx_auction $(BUILD)/timing/auction32 -G NPORTS=32 -f rtl/common/common.f -f rtl/auction/auction.f
 	syn/unit_timing.sh chx_weight $(BUILD)/timing/weight32 -G NPORTS=32 -f rtl/common/common.f -f rtl/weight/weight.f
 	syn/unit_timing.sh chx_commit $(BUILD)/timing/commit32 -G NPORTS=32 -f rtl/common/common.f -f rtl/commit/commit.f

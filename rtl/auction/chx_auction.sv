@@ -28,9 +28,11 @@ module chx_auction
 
   localparam int unsigned GROUP_LEVELS = 2;
   localparam int unsigned NGROUPS = NPORTS >> GROUP_LEVELS;
+  localparam int unsigned S1_COPIES = NPORTS / S1_COPY_ROWS;
 
   // Frame control
   frame_t frame;
+  frame_ctl_t frame_ctl_next;
   frame_ctl_t frame_ctl_q;
   stage_ctl_t s2_ctl_q;
   stage_ctl_t s3_ctl_q;
@@ -58,10 +60,19 @@ module chx_auction
   logic start_lone;
 
   // Stage signals
+  weight_t [NPORTS-1:0][NPORTS-1:0] s4_snapshot;
+  ctx_onehot_t [S1_COPIES-1:0][NPORTS-1:0] s1_port_context_q;
+  ctx_onehot_t [NPORTS-1:0] s2_port_context_q;
+  ctx_onehot_t [NPORTS-1:0] s4_port_context_q;
+  logic [NPORTS-1:0][NCONTEXTS-1:0] s4_port_write;
+  ctx_onehot_t [NPORTS-1:0] latch_row_q;
   weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot_q;
-  price_t [NPORTS-1:0] s1_price;
-  logic [NPORTS-1:0] s1_scheduled;
-  logic [NPORTS-1:0] s1_priority;
+  price_t [S1_COPIES-1:0][NPORTS-1:0] s1_price;
+  logic [S1_COPIES-1:0][NPORTS-1:0] s1_scheduled;
+  logic [S1_COPIES-1:0][NPORTS-1:0] s1_priority;
+  price_t [NPORTS-1:0][NPORTS-1:0] s1_row_price;
+  logic [NPORTS-1:0][NPORTS-1:0] s1_row_scheduled;
+  logic [NPORTS-1:0][NPORTS-1:0] s1_row_priority;
   logic [NPORTS-1:0] s1_bidder;
   top_two_t [NPORTS-1:0][NGROUPS-1:0] s2_group;
   logic [NPORTS-1:0] s2_bidder;
@@ -116,11 +127,48 @@ module chx_auction
   end
 
   // Control of the next cycle
+  always_comb begin
+    frame_ctl_next = frame_control(frame + frame_t'(1));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_ctl_q <= frame_control('0);
     end else begin
-      frame_ctl_q <= frame_control(frame + frame_t'(1));
+      frame_ctl_q <= frame_ctl_next;
+    end
+  end
+
+  // Stage 4 context, one-hot, one ring per port
+  // A shared select or latch flag would fan out to every snapshot bit through a long buffer
+  // chain, so each snapshot row and each port's write-back takes its own copy. The rings are
+  // distinct state, so synthesis keeps them apart where it merges equal flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        s4_port_context_q[port_index] <=
+            context_onehot(frame_control(frame_t'(FRAME_CYCLES - 3)).stage.context_id);
+      end
+    end else begin
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        s4_port_context_q[port_index] <= context_advance(s4_port_context_q[port_index]);
+      end
+    end
+  end
+
+  // Latch flags, one copy per snapshot row
+  // The latching context is always the one in stage 4, so masking with the row's own ring
+  // leaves the flags unchanged and keeps the copies distinct.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+        latch_row_q[input_index] <= frame_control('0).latch;
+      end
+    end else begin
+      for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+        latch_row_q[input_index] <= frame_ctl_next.latch &
+            context_advance(s4_port_context_q[input_index]);
+      end
     end
   end
 
@@ -149,7 +197,7 @@ module chx_auction
       always_comb begin
         claims = '0;
         for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
-          if (!frame_ctl_q.latch[context_index] && ctx_assigned_q[context_index][input_index]
+          if (!latch_row_q[input_index][context_index] && ctx_assigned_q[context_index][input_index]
               && ctx_output_q[context_index][input_index] == port_t'(output_index)) begin
             claims = claims + claim_t'(1);
           end
@@ -170,8 +218,10 @@ module chx_auction
   // Snapshot latch
   always_ff @(posedge clk) begin
     for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
-      if (frame_ctl_q.latch[context_index]) begin
-        ctx_snapshot_q[context_index] <= snapshot_discounted;
+      for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+        if (latch_row_q[input_index][context_index]) begin
+          ctx_snapshot_q[context_index][input_index] <= snapshot_discounted[input_index];
+        end
       end
     end
   end
@@ -249,29 +299,95 @@ module chx_auction
 
   // Stage 1 snapshot, selected a cycle ahead
   // The context in stage 4 enters stage 1 next, so its snapshot is copied one cycle early from
-  // a registered select. Stage 1 then starts from local flops instead of a context mux whose
-  // select fans out to every snapshot bit.
-  always_ff @(posedge clk) begin
-    if (frame_ctl_q.latch != '0) begin
-      s1_snapshot_q <= snapshot_discounted;
-    end else begin
-      s1_snapshot_q <= ctx_snapshot_q[s4_context_q];
+  // registered selects. Stage 1 then starts from local flops instead of a context mux.
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      s4_snapshot[input_index] = '0;
+      for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+        if (s4_port_context_q[input_index][context_index]) begin
+          s4_snapshot[input_index] = s4_snapshot[input_index]
+              | ctx_snapshot_q[context_index][input_index];
+        end
+      end
     end
   end
 
-  // Stage 1 operands
+  always_ff @(posedge clk) begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      if (latch_row_q[input_index] != '0) begin
+        s1_snapshot_q[input_index] <= snapshot_discounted[input_index];
+      end else begin
+        s1_snapshot_q[input_index] <= s4_snapshot[input_index];
+      end
+    end
+  end
+
+  // Stage 1 context, one-hot, one ring per port and operand copy
+  // The context in stage 1 advances by one every cycle. A shared select would fan out to every
+  // stage 1 operand mux through a long buffer chain; each ring feeds only its own muxes. The
+  // rings are distinct state, so synthesis keeps them apart where it merges equal flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned copy_index = 0; copy_index < S1_COPIES; copy_index++) begin
+        for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+          s1_port_context_q[copy_index][port_index] <=
+              context_onehot(frame_control('0).stage.context_id);
+        end
+      end
+    end else begin
+      for (int unsigned copy_index = 0; copy_index < S1_COPIES; copy_index++) begin
+        for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+          s1_port_context_q[copy_index][port_index] <=
+              context_advance(s1_port_context_q[copy_index][port_index]);
+        end
+      end
+    end
+  end
+
+  // Stage 1 operands, one copy per S1_COPY_ROWS inputs
+  // The prices are read in stage 1 itself, not a cycle ahead, because the price write of the
+  // context's last iteration lands at the end of the cycle before. Each copy reaches only its
+  // own inputs' value logic, so no price bit spans every row.
   always_comb begin
-    s1_price = ctx_price_q[frame_ctl_q.stage.context_id];
-    s1_scheduled = ctx_scheduled_q[frame_ctl_q.stage.context_id];
-    s1_priority = ctx_priority_q[frame_ctl_q.stage.context_id];
+    for (int unsigned copy_index = 0; copy_index < S1_COPIES; copy_index++) begin
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        s1_price[copy_index][port_index] = '0;
+        s1_scheduled[copy_index][port_index] = 1'b0;
+        s1_priority[copy_index][port_index] = 1'b0;
+        for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+          if (s1_port_context_q[copy_index][port_index][context_index]) begin
+            s1_price[copy_index][port_index] = s1_price[copy_index][port_index]
+                | ctx_price_q[context_index][port_index];
+            s1_scheduled[copy_index][port_index] = s1_scheduled[copy_index][port_index]
+                | ctx_scheduled_q[context_index][port_index];
+            s1_priority[copy_index][port_index] = s1_priority[copy_index][port_index]
+                | ctx_priority_q[context_index][port_index];
+          end
+        end
+      end
+    end
+  end
+
+  // Operands seen by each input row
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      s1_row_price[input_index] = s1_price[input_index/S1_COPY_ROWS];
+      s1_row_scheduled[input_index] = s1_scheduled[input_index/S1_COPY_ROWS];
+      s1_row_priority[input_index] = s1_priority[input_index/S1_COPY_ROWS];
+    end
   end
 
   // Bidders, every scheduled input in the first iteration
   always_comb begin
-    if (frame_ctl_q.stage.first) begin
-      s1_bidder = s1_scheduled;
-    end else begin
-      s1_bidder = s1_scheduled & ~ctx_assigned_q[frame_ctl_q.stage.context_id];
+    s1_bidder = '0;
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+        if (s1_port_context_q[input_index/S1_COPY_ROWS][input_index][context_index]) begin
+          s1_bidder[input_index] = s1_bidder[input_index]
+              | ctx_scheduled_q[context_index][input_index]
+              & (frame_ctl_q.stage.first | ~ctx_assigned_q[context_index][input_index]);
+        end
+      end
     end
   end
 
@@ -281,9 +397,9 @@ module chx_auction
   ) u_value (
       .clk(clk),
       .s1_snapshot(s1_snapshot_q),
-      .s1_price(s1_price),
-      .s1_scheduled(s1_scheduled),
-      .s1_priority(s1_priority),
+      .s1_price(s1_row_price),
+      .s1_scheduled(s1_row_scheduled),
+      .s1_priority(s1_row_priority),
       .s1_bidder(s1_bidder),
       .s2_group(s2_group),
       .s2_bidder(s2_bidder)
@@ -293,8 +409,8 @@ module chx_auction
       .NPORTS(NPORTS)
   ) u_min_tree (
       .clk(clk),
-      .s1_price(s1_price),
-      .s1_scheduled(s1_scheduled),
+      .s1_price(s1_price[0]),
+      .s1_scheduled(s1_scheduled[0]),
       .s2_first(s2_ctl_q.first),
       .s3_renorm_price(s3_renorm_price)
   );
@@ -313,15 +429,39 @@ module chx_auction
       .s3_bidder(s3_bidder)
   );
 
+  // Stage 2 context, one-hot, one ring per port
+  // Each port's ring selects only that port's stage 3 copies, as the stage 1 rings do.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        s2_port_context_q[port_index] <=
+            context_onehot(frame_control(frame_t'(FRAME_CYCLES - 1)).stage.context_id);
+      end
+    end else begin
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        s2_port_context_q[port_index] <= context_advance(s2_port_context_q[port_index]);
+      end
+    end
+  end
+
   // Stage 3 context operands, selected a cycle ahead
   // A context's state changes only in its own stage 4, so these copies equal the context
   // registers while the iteration uses them.
   always_ff @(posedge clk) begin
-    s3_price_q <= ctx_price_q[s2_ctl_q.context_id];
-    s3_priority_q <= ctx_priority_q[s2_ctl_q.context_id];
-    s3_assigned_q <= ctx_assigned_q[s2_ctl_q.context_id];
-    s3_output_q <= ctx_output_q[s2_ctl_q.context_id];
-    s3_held_weight_q <= ctx_held_weight_q[s2_ctl_q.context_id];
+    for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+      for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+        if (s2_port_context_q[port_index][context_index]) begin
+          s3_price_q[port_index] <= ctx_price_q[context_index][port_index];
+          s3_priority_q[port_index] <= ctx_priority_q[context_index][port_index];
+          s3_assigned_q[port_index] <= ctx_assigned_q[context_index][port_index];
+          s3_output_q[port_index] <= ctx_output_q[context_index][port_index];
+          s3_held_weight_q[port_index] <= ctx_held_weight_q[context_index][port_index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     s3_epsilon_q <= ctx_epsilon_q[s2_ctl_q.context_id];
   end
 
@@ -391,12 +531,25 @@ module chx_auction
     s4_finish = s4_write && s4_last_q;
   end
 
+  // Write enables per port, from the port's own stage 4 ring
+  always_comb begin
+    for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+      s4_port_write[port_index] = s4_port_context_q[port_index] & ctx_running_q;
+    end
+  end
+
   // Price write-back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_price_q <= '0;
-    end else if (s4_write) begin
-      ctx_price_q[s4_context_q] <= assign_price;
+    end else begin
+      for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+        for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+          if (s4_port_write[port_index][context_index]) begin
+            ctx_price_q[context_index][port_index] <= assign_price[port_index];
+          end
+        end
+      end
     end
   end
 
@@ -404,16 +557,26 @@ module chx_auction
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_assigned_q <= '0;
-    end else if (s4_write) begin
-      ctx_assigned_q[s4_context_q] <= assign_assigned;
+    end else begin
+      for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+        for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+          if (s4_port_write[port_index][context_index]) begin
+            ctx_assigned_q[context_index][port_index] <= assign_assigned[port_index];
+          end
+        end
+      end
     end
   end
 
   // Held outputs and their weights
   always_ff @(posedge clk) begin
-    if (s4_write) begin
-      ctx_output_q[s4_context_q] <= assign_output;
-      ctx_held_weight_q[s4_context_q] <= assign_held_weight;
+    for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        if (s4_port_write[port_index][context_index]) begin
+          ctx_output_q[context_index][port_index] <= assign_output[port_index];
+          ctx_held_weight_q[context_index][port_index] <= assign_held_weight[port_index];
+        end
+      end
     end
   end
 

@@ -24,6 +24,10 @@ module chx_auction_checker
     input logic [NCONTEXTS-1:0] ctx_running_q,
     input weight_t [NCONTEXTS-1:0][NPORTS-1:0][NPORTS-1:0] ctx_snapshot_q,
     input weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot_q,
+    input ctx_onehot_t [NPORTS/S1_COPY_ROWS-1:0][NPORTS-1:0] s1_port_context_q,
+    input ctx_onehot_t [NPORTS-1:0] s2_port_context_q,
+    input ctx_onehot_t [NPORTS-1:0] s4_port_context_q,
+    input ctx_onehot_t [NPORTS-1:0] latch_row_q,
     input logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_assigned_q,
     input port_t [NCONTEXTS-1:0][NPORTS-1:0] ctx_output_q,
     input logic [NPORTS-1:0] auction_commit_assigned,
@@ -58,6 +62,61 @@ module chx_auction_checker
         s3_ctl_q.context_id,
         s4_context_q
     );
+
+  // Every stage 1 ring names the stage 1 context
+  for (genvar copy_index = 0; copy_index < NPORTS / S1_COPY_ROWS; copy_index++) begin : g_copy
+    for (genvar port_index = 0; port_index < NPORTS; port_index++) begin : g_port_context
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s1_port_context_q[copy_index][port_index] == context_onehot(
+          frame_ctl_q.stage.context_id
+      ))
+      else
+        $error(
+            "auction: copy %0d port %0d stage 1 ring %b at context %0d",
+            copy_index,
+            port_index,
+            s1_port_context_q[copy_index][port_index],
+            frame_ctl_q.stage.context_id
+        );
+    end
+  end
+
+  // Every port's stage 2 and stage 4 rings and latch flags follow the shared stage control
+  for (genvar port_index = 0; port_index < NPORTS; port_index++) begin : g_port_rings
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s2_port_context_q[port_index] == context_onehot(
+        s2_ctl_q.context_id
+    ))
+    else
+      $error(
+          "auction: port %0d stage 2 ring %b at context %0d",
+          port_index,
+          s2_port_context_q[port_index],
+          s2_ctl_q.context_id
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s4_port_context_q[port_index] == context_onehot(
+        s4_context_q
+    ))
+    else
+      $error(
+          "auction: port %0d stage 4 ring %b at context %0d",
+          port_index,
+          s4_port_context_q[port_index],
+          s4_context_q
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        latch_row_q[port_index] == frame_ctl_q.latch)
+    else
+      $error(
+          "auction: port %0d latch flags %b, frame latch %b",
+          port_index,
+          latch_row_q[port_index],
+          frame_ctl_q.latch
+      );
+  end
 
   // Stage 1 reads its own context's snapshot
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,9 @@ package chx_auction_pkg;
   localparam int unsigned FRAME_CYCLES = 1 << FRAME_W;
   localparam int unsigned ITER_W = $clog2(NITER);
 
+  // Inputs served by one copy of the stage 1 operands
+  localparam int unsigned S1_COPY_ROWS = 2;
+
   // Context k starts in frame cycle k * START_STAGGER, one slot and one cycle after context k-1
   localparam int unsigned START_STAGGER = SLOT_CYCLES + 1;
 
@@ -70,6 +73,18 @@ package chx_auction_pkg;
       merged.second = (upper.second >= lower.best) ? upper.second : lower.best;
     end
     return merged;
+  endfunction
+
+  typedef logic [NCONTEXTS-1:0] ctx_onehot_t;
+
+  // One-hot form of a context
+  function automatic ctx_onehot_t context_onehot(input ctx_t context_id);
+    return ctx_onehot_t'(1) << context_id;
+  endfunction
+
+  // One-hot context of the next cycle; each stage moves to the next context every cycle
+  function automatic ctx_onehot_t context_advance(input ctx_onehot_t current);
+    return {current[NCONTEXTS-2:0], current[NCONTEXTS-1]};
   endfunction
 
   // Control of the cycle with a given frame position

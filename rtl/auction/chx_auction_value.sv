@@ -9,9 +9,10 @@ module chx_auction_value
 ) (
     input logic clk,
     input weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot,
-    input price_t [NPORTS-1:0] s1_price,
-    input logic [NPORTS-1:0] s1_scheduled,
-    input logic [NPORTS-1:0] s1_priority,
+    // Stage 1 operands as seen by each input row, [input][output]
+    input price_t [NPORTS-1:0][NPORTS-1:0] s1_price,
+    input logic [NPORTS-1:0][NPORTS-1:0] s1_scheduled,
+    input logic [NPORTS-1:0][NPORTS-1:0] s1_priority,
     input logic [NPORTS-1:0] s1_bidder,
     output top_two_t [NPORTS-1:0][NPORTS/(1<<GROUP_LEVELS)-1:0] s2_group,
     output logic [NPORTS-1:0] s2_bidder
@@ -32,11 +33,11 @@ module chx_auction_value
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
-        if (s1_scheduled[output_index]) begin
+        if (s1_scheduled[input_index][output_index]) begin
           value_key[input_index][output_index] = {
             value_t'({1'b0, s1_snapshot[input_index][output_index]})
-                - value_t'({1'b0, s1_price[output_index]}),
-            s1_priority[output_index]
+                - value_t'({1'b0, s1_price[input_index][output_index]}),
+            s1_priority[input_index][output_index]
           };
         end else begin
           value_key[input_index][output_index] = KEY_NONE;
@@ -57,11 +58,17 @@ module chx_auction_value
         logic lower_wins;
         lower = 2 * pair_index;
         upper = lower + 1;
-        fold_difference = fold_t'({s1_snapshot[input_index][lower], s1_priority[lower]})
-            + fold_t'({s1_price[upper], 1'b0})
-            - fold_t'({s1_snapshot[input_index][upper], s1_priority[upper]})
-            - fold_t'({s1_price[lower], 1'b0});
-        lower_wins = !s1_scheduled[upper] || (s1_scheduled[lower] && !fold_difference[FOLD_W-1]);
+        fold_difference = fold_t'({
+          s1_snapshot[input_index][lower], s1_priority[input_index][lower]
+        }) + fold_t'({
+          s1_price[input_index][upper], 1'b0
+        }) - fold_t'({
+          s1_snapshot[input_index][upper], s1_priority[input_index][upper]
+        }) - fold_t'({
+          s1_price[input_index][lower], 1'b0
+        });
+        lower_wins = !s1_scheduled[input_index][upper]
+            || (s1_scheduled[input_index][lower] && !fold_difference[FOLD_W-1]);
         if (lower_wins) begin
           pair_top_two[input_index][pair_index].best   = value_key[input_index][lower];
           pair_top_two[input_index][pair_index].choice = port_t'(lower);

@@ -7,3 +7,5 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/chx_reset_sync.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chx_top.sv" -match "*trace_info*"
 // Checkers arm after the first reset through a simulation-only initial value
 lint_off -rule PROCASSINIT -file "*_checker.sv" -match "*armed*"
+// The checker's reference grant history is 14,560 bits on the 32-port build and is cleared as one vector
+lint_off -rule WIDTHCONCAT -file "*rtl/slot_ctl/chx_slot_ctl_formal_checker.sv"
