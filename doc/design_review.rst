@@ -1,0 +1,125 @@
+Design review
+=============
+
+The plan was reviewed twice by reviewers who had the requirements and the plan and no part in either. They worked concrete cases through it and reported only faults they could show. The tables give each failing case, its severity, the fix (or the reason for none) and the test or run that covers it, with its result on the current design. A result of "passes" means the named test was run on this design and passed.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by, result
+   * - DR-1
+     - 8 ports, epsilon 1, one nonzero row (w00 = 30, w01 = 45) and a carried price p1 = 40. Input 0 takes output 0 and the matching is called converged at weight 30, below W* - n epsilon = 37.
+     - High
+     - Every input of a scheduled port bids, zero rows included. A matching has converged only when every scheduled input holds an output.
+     - ``dv/tests/test_top_sched.py::dr1_zero_rows_bid``, ``dv/tests/test_model.py`` (the hand-worked case); passes
+   * - DR-2
+     - Contexts started one slot apart at the same phase all need stage 1 in the same cycle.
+     - High
+     - Context k owns the cycles of phase k and starts at frame cycle 5k. A holding register of 0 to 3 cycles aligns each matching to commit.
+     - Auction checker assertion (one context per stage per cycle) in every test that builds the auction; ``dv/unit/auction``; passes
+   * - DR-3
+     - After reset the cards send idle cells with a zero payload. If they were CRC-32 checked, every port would count errors and turn DEGRADED before reaching RESYNC.
+     - High
+     - CRC-32 is checked and counted on data cells only.
+     - ``dv/unit/link_rx::payload_errors``, ``dv/tests/test_top_errors.py::idle_cells_after_reset``; passes
+   * - DR-4
+     - A VOQ with estimate 1 granted for tx slot t reaches the estimate after commit's check for slot t+3, which grants it again.
+     - High
+     - Commit keeps a scoreboard of its own grants tagged by tx slot. An entry retires only once the estimate includes it (GRANT_EST_MAX cycles).
+     - ``dv/unit/commit::scoreboard_single_cell``, ``dv/tests/test_top_sched.py::dr4_single_cells``; passes
+   * - DR-5
+     - A context's next matching enters stage 1 the cycle after its last stage 4, so renormalization has no cycle of its own.
+     - Medium
+     - A side tree finds the previous minimum during iteration 1, and iteration 1's write-back subtracts it with a floor at zero.
+     - ``dv/unit/auction`` (prices compared with the bit-exact model every matching); passes
+   * - DR-6
+     - A corrupted downlink header hides a data cell from its card, so the card never frees it and credit leaks, about 16 credits an output per 20,000 slots at 1 in 1,000.
+     - High
+     - The downlink carries cumulative delivered counts. The card's freed count is delivered-seen minus held, and granted is never restarted.
+     - ``dv/tests/test_top_sched.py::dr6_downlink_header_credit``, ``dv/unit/credit::lost_freed_and_returns``; passes
+   * - DR-7
+     - L = 40. A port leaves UP at slot 1,000, its link drops at 9,000, and the report round completes at 9,020 while answers run to 9,041. F goes negative and reconcile copies it.
+     - High
+     - Per-port in-flight grant counters as input and as output. RESYNC to UP and any L apply wait for zero. History valid bits in flops are cleared at reset and at an L apply.
+     - ``dv/unit/fence::readmission_waits_for_in_flight``, ``dv/unit/slot_ctl``, ``dv/tests/test_top_fence.py::readmission_waits_for_grants``, ``dv/tests/test_top_csr.py::latency_change``; passes
+   * - DR-8
+     - A fenced output with price 400 while the minimum of the others is at least epsilon each matching. Its price wraps to near 2^18 and nobody bids for it after readmission.
+     - Medium
+     - Renormalization floors at zero, and the minimum of an empty set is zero.
+     - ``dv/unit/auction`` (fenced-output case); passes
+   * - DR-9
+     - 32 ports: the last dropped report for VOQ (0, 20, hi) is not repeated until slot E+64 with a 64-slot round-robin.
+     - High
+     - Every VOQ is reported at least every 32 slots. Both report fields walk round-robin on the 32-port build.
+     - ``dv/tests/test_top_errors.py`` (line-card report coverage check on both builds); passes
+   * - DR-10
+     - Card 4 answers one slot late and the late cell's header is corrupted. Forwarding by grant would send it to the next grant's output.
+     - High
+     - A cell with a bad header is dropped, written off and its credit returned.
+     - ``dv/tests/test_top_errors.py::late_answer_bad_header``; passes
+   * - DR-11
+     - Arrival to departure takes at least about 12 slots, about 91 cells at load 0.95 on 8 ports, before any queueing.
+     - High
+     - Report field B takes the oldest unreported change on the 8-port build, L starts at the fabric's own minimum, and the max-weight model's occupancy sets the delay budget. The budget is not met; see the second review, case 1.
+     - ``dv/tests/test_top_sched.py::sustained_scheduling``, ``dv/model/occupancy_study.py``; fails (known issue)
+   * - DR-12
+     - VOQ (3, 3) holds 2 cells and all four contexts pick it. Two grants are dropped and the fill finds nothing, so input 3 idles.
+     - Medium
+     - Snapshot discount: a pair whose estimated cells are all claimed by the other contexts' current assignments weighs zero.
+     - ``dv/tests/test_top_sched.py::dr12_two_cells_several_contexts`` (the discount acted twice in it) and the discount check of every matching in ``dr6_downlink_header_credit`` (433 times); passes
+   * - DR-13
+     - 32 ports need about 12 compare levels an iteration against about 8 that fit in 2.083 ns.
+     - High
+     - Folded subtraction in stage 1, outputs compare increments from stage 3, renormalization at write-back. One 32-port iteration was synthesized alone first.
+     - ``make timing``; the 8-port auction misses 2,083 ps by 407.7 ps after three attempts and the 32-port auction is not yet timed (known issue)
+   * - DR-14
+     - Snapshots, estimates, weights and counters read in parallel would infer memories of 13 to 53 kbit on the 32-port build.
+     - Medium
+     - Parallel-read state lives in flops sliced per row or port, each slice under 4,096 bits. Only address-indexed state goes into register files.
+     - ``make elab`` (fails on any inferred memory over 4,096 bits outside the register-file wrapper, both builds); passes
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by, result
+   * - SR-1
+     - 8 ports, diagonal pattern, load 0.95. The loop delay alone, report to grant to answer, takes more than the 1.5x occupancy allowance over the max-weight model.
+     - High
+     - Not fixed. The slot-accurate loop model shows the miss even with an exact max-weight matcher in every context (154 cells against an allowance of 104 at 0.95). A forecast of arrivals in the effective occupancy cut the model's figure from 196 to 157 cells and is not built. The occupancy test stays in the suite as a known failure.
+     - ``dv/tests/test_top_sched.py::sustained_scheduling``, ``dv/model/occupancy_study.py``; fails (known issue)
+   * - SR-2
+     - A low-class cell passes the age threshold and its pair wins the auction on the boost, but commit grants the steady high-class flow, so the boosted cell never leaves and the pair stays boosted.
+     - High
+     - Weight passes per-class boost flags to commit, which grants a boosted eligible class first, then high, then low.
+     - ``dv/unit/commit::class_choice_with_boost``; passes
+   * - SR-3
+     - Output 1 has no high-class credit. Input 0's high cells to it pass the age threshold, and boost_add alone wins the pair every slot for an edge that commit drops.
+     - Medium
+     - boost_add is added only when the boosted class itself has a nonzero estimate and credit at that output.
+     - ``dv/unit/weight`` (boost without credit on the boosted class); passes
+   * - SR-4
+     - Port 3 keeps link_up and start-of-cell but every header fails CRC-16. It never goes DOWN, its write-offs restore its estimates, and it keeps winning outputs.
+     - High
+     - Three consecutive cells with header errors send the port to DOWN. Commit applies the fence mask to finished matchings.
+     - ``dv/unit/link_rx::header_lost``, ``dv/unit/fence::every_transition``, ``dv/tests/test_top_fence.py::port_failure_bad_headers``; passes
+   * - SR-5
+     - At L = 64 the commit of tx slot t+1 writes answer slot t+65 while answer slot t+1 is still unread, so a 64-entry history overwrites a live grant.
+     - High
+     - The grant history holds 128 answer slots.
+     - ``dv/unit/slot_ctl`` (history wrap at L = 64 with a grant on every slot); passes
