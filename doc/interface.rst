@@ -251,7 +251,7 @@ Downlink header (fabric to card)
      - freed, class 0
      -
 
-Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload.
+Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload. A header without a grant has all grant fields zero. The fence state and freed counts in the header of tx slot ``t`` are those of cycle ``4t + 1``.
 
 Timing at the pins
 ------------------
@@ -327,7 +327,7 @@ For every VOQ ``(input i, output o, class c)`` the fabric keeps ``Q`` (the last 
 * At the answer slot ``F`` decrements. If the slot was not forwarded, ``G`` decrements (write-off).
 * A report first clamps the occupancy. Then, if ``(G - C) mod 4096`` differs from ``F``, ``G`` becomes ``C + F`` and a reconcile is counted.
 * In one slot, a port's events are applied in the order: the answer of that slot, report A, report B, then the grant that commit issues in that slot.
-* ``T`` is set to the current slot when the estimate rises from zero and when the VOQ is granted. At every event on the VOQ, the boost flag is set if the estimate is nonzero and ``(now - T) mod 4096`` is at least the age threshold, and it is cleared when ``T`` is set.
+* ``T`` is set to the current slot when the estimate rises from zero and when the VOQ is granted. The current slot is the slot of the cycle in which the event is applied, so report B and the grant of slot ``s`` use slot ``s + 1``. At every event on the VOQ, the boost flag is set if the estimate is nonzero and ``(now - T) mod 4096`` is at least the age threshold, and it is cleared when ``T`` is set.
 
 Weights and epsilon
 ~~~~~~~~~~~~~~~~~~~
@@ -362,7 +362,7 @@ Commit turns the matching it receives at phase 3 of slot ``m`` into the grants o
 1. Edge check. For each matched input ``i`` with output ``o``, a class is eligible when its live estimate, less the grants commit issued for that VOQ that the estimate does not yet include, is nonzero, the output has credit for the class, and both ports are scheduled. Commit picks a boosted eligible class first, then high, then low. An edge with no eligible class is dropped and counted.
 2. Fill. Inputs and outputs left idle are matched by two iterations of round-robin request, grant and accept over eligible pairs. Outputs grant the first requesting input at or after their grant pointer, inputs accept the first granting output at or after their accept pointer, and both pointers move one past the partner only on first-iteration accepts. The class is chosen as in the edge check.
 
-Every grant set is a partial permutation: at most one grant per input and per output.
+Every grant set is a partial permutation: at most one grant per input and per output. Commit issues a grant set in every slot, empty when no matching arrived.
 
 Credit
 ~~~~~~
@@ -399,7 +399,7 @@ Every port has a state: DOWN, RESYNC, UP or DEGRADED. Reset puts every port in D
      - DOWN
      - Admin enable cleared, ``pcs_rx_link_up`` low, no start-of-cell where one is due for two slots, or three consecutive cells with header errors
 
-An errored cell is one with a header error, a payload error or a framing error. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced, credits are returned and the grants written off.
+An errored cell is one with a header error, a payload error or a framing error. A port that returns through RESYNC to UP is scheduled again even if its link is still degraded; the next window decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced, credits are returned and the grants written off.
 
 Registers
 ---------
