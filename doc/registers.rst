@@ -352,7 +352,7 @@ A refused apply leaves the shadows as they are, so you can correct them and appl
 Counters
 --------
 
-Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears it. An event in the same cycle as the clearing write is counted after the clear, so no event is lost. The cycle in which a counter reaches 0xFFFFFFFF sets ``IRQ_STATUS.counter_saturation``.
+Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears it. An event in the same cycle as the clearing write is counted after the clear, so no event is lost. A counter that reaches 0xFFFFFFFF at the end of cycle ``c`` sets ``IRQ_STATUS.counter_saturation`` at the end of cycle ``c+1``. A read whose setup cycle is ``c+1`` returns the saturated count with the bit still clear.
 
 ``PROTOCOL_ERRORS`` of port ``p`` counts three kinds of event, each once: a report in the uplink of port ``p`` that names a port at or above ``NPORTS``, a report in that uplink whose occupancy is above ``VOQ_LIMIT``, and a freed count from that uplink that is refused because it would put freed ahead of granted. Several can happen in one cycle, and each is counted.
 
@@ -361,4 +361,4 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears i
 Interrupts
 ----------
 
-A cause sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds. Write 1 to a bit of ``IRQ_STATUS`` to clear it. A cause in the same cycle as the clearing write keeps the bit set. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+A cause sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds. Write 1 to a bit of ``IRQ_STATUS`` to clear it. A cause in the same cycle as the clearing write keeps the bit set; for ``counter_saturation`` that cycle is the one after the counter reached 0xFFFFFFFF. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.

@@ -277,13 +277,14 @@ module chx_csr
         (apply_latency_change && !(apply_ports_down && slot_none_in_flight));
   end
 
+  // Every register select but apply names a mapped, writable register, so a
+  // register write needs no error term; this keeps the port-state reduction of
+  // the apply check off the counter clears.
   logic access_error;
-  logic write_accepted;
 
   always_comb begin
     access_error = !select_q.mapped || (apb_pwrite && select_q.read_only) ||
         (apply_request && apply_refused);
-    write_accepted = write_access && !access_error;
   end
 
   // Shadow images and writes
@@ -324,29 +325,29 @@ module chx_csr
 
   always_comb begin
     shadow_cfg_next = shadow_cfg_q;
-    if (write_accepted && select_q.loop_latency) begin
+    if (write_access && select_q.loop_latency) begin
       shadow_write_word = merge_lanes(latency_word, apb_pwdata, write_mask);
       shadow_cfg_next.loop_latency = shadow_write_word[LAT_W-1:0];
-    end else if (write_accepted && select_q.epsilon) begin
+    end else if (write_access && select_q.epsilon) begin
       shadow_write_word = merge_lanes(epsilon_word, apb_pwdata, write_mask);
       shadow_cfg_next.eps_constant_mode = shadow_write_word[EPS_MODE_LSB];
       shadow_cfg_next.eps_shift = shadow_write_word[EPS_SHIFT_LSB+:SHIFT_W];
       shadow_cfg_next.eps_const = shadow_write_word[EPS_CONST_LSB+:WEIGHT_W];
-    end else if (write_accepted && select_q.weight) begin
+    end else if (write_access && select_q.weight) begin
       shadow_write_word = merge_lanes(weight_word, apb_pwdata, write_mask);
       shadow_cfg_next.hi_shift = shadow_write_word[HI_SHIFT_LSB+:SHIFT_W];
       shadow_cfg_next.boost_add = shadow_write_word[BOOST_ADD_LSB+:WEIGHT_W];
-    end else if (write_accepted && select_q.age_threshold) begin
+    end else if (write_access && select_q.age_threshold) begin
       shadow_write_word = merge_lanes(age_threshold_word, apb_pwdata, write_mask);
       shadow_cfg_next.age_threshold = shadow_write_word[AGE_W-1:0];
-    end else if (write_accepted && select_q.voq_limit) begin
+    end else if (write_access && select_q.voq_limit) begin
       shadow_write_word = merge_lanes(voq_limit_word, apb_pwdata, write_mask);
       shadow_cfg_next.voq_limit = shadow_write_word[OCC_W-1:0];
-    end else if (write_accepted && select_q.window) begin
+    end else if (write_access && select_q.window) begin
       shadow_write_word = merge_lanes(window_word, apb_pwdata, write_mask);
       shadow_cfg_next.degrade_threshold = shadow_write_word[DEGRADE_LSB+:WINDOW_W];
       shadow_cfg_next.clear_threshold = shadow_write_word[CLEAR_LSB+:WINDOW_W];
-    end else if (write_accepted && select_q.fence_ctrl) begin
+    end else if (write_access && select_q.fence_ctrl) begin
       shadow_write_word = merge_lanes(fence_ctrl_word, apb_pwdata, write_mask);
       shadow_cfg_next.fence_on_degrade = shadow_write_word[0];
     end else begin
@@ -357,7 +358,7 @@ module chx_csr
   logic shadow_cfg_write;
 
   always_comb begin
-    shadow_cfg_write = write_accepted && (select_q.loop_latency || select_q.epsilon ||
+    shadow_cfg_write = write_access && (select_q.loop_latency || select_q.epsilon ||
         select_q.weight || select_q.age_threshold || select_q.voq_limit || select_q.window ||
         select_q.fence_ctrl);
   end
@@ -380,7 +381,7 @@ module chx_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_admin_enable_q <= '0;
-    end else if (write_accepted && select_q.admin_enable) begin
+    end else if (write_access && select_q.admin_enable) begin
       shadow_admin_enable_q <= admin_enable_write;
     end
   end
@@ -396,7 +397,7 @@ module chx_csr
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         shadow_credit_limit_q[port] <= {NCLASSES{CREDIT_LIMIT_RESET}};
-      end else if (write_accepted && select_q.credit_limit &&
+      end else if (write_access && select_q.credit_limit &&
                    select_q.port == PORT_SEL_W'(port)) begin
         shadow_credit_limit_q[port] <= credit_limit_write_word[NCLASSES*CREDIT_W-1:0];
       end
@@ -410,7 +411,7 @@ module chx_csr
   logic apply_copy;
 
   always_comb begin
-    apply_accepted = apply_request && write_accepted;
+    apply_accepted = apply_request && !apply_refused;
     apply_copy = (apply_pending_q || apply_accepted) && slot_phase == PHASE_LAST;
   end
 
@@ -496,13 +497,13 @@ module chx_csr
   always_comb begin
     for (int unsigned port = 0; port < NPORTS; port++) begin
       for (int unsigned index = 0; index < PORT_COUNTERS; index++) begin
-        port_counter_clear[port][index] = write_accepted && select_q.port_counter &&
+        port_counter_clear[port][index] = write_access && select_q.port_counter &&
             select_q.port == PORT_SEL_W'(port) && select_q.counter == PAGE_W'(index);
       end
     end
-    global_counter_clear[GLOBAL_MATCHINGS] = write_accepted && select_q.matchings;
-    global_counter_clear[GLOBAL_CONVERGED] = write_accepted && select_q.converged;
-    global_counter_clear[GLOBAL_PRICE_SATURATIONS] = write_accepted && select_q.price_saturations;
+    global_counter_clear[GLOBAL_MATCHINGS] = write_access && select_q.matchings;
+    global_counter_clear[GLOBAL_CONVERGED] = write_access && select_q.converged;
+    global_counter_clear[GLOBAL_PRICE_SATURATIONS] = write_access && select_q.price_saturations;
   end
 
   // Saturating counters; a clear counts the events of its own cycle
@@ -525,6 +526,17 @@ module chx_csr
     return sum[CNT_W-1:0];
   endfunction
 
+  // Saturation is decided from the count and the event number, not from the
+  // sum, to keep the carry chain off the interrupt path. A clear never
+  // saturates, because at most three events follow it.
+  function automatic logic counter_saturates(input counter_t count, input event_count_t events,
+                                             input logic clear);
+    logic [EVENT_W:0] low_sum;
+    low_sum = {1'b0, count[EVENT_W-1:0]} + (EVENT_W + 1)'(events);
+    return !clear && &count[CNT_W-1:EVENT_W] && count[EVENT_W-1:0] != '1 &&
+        low_sum >= (EVENT_W + 1)'({EVENT_W{1'b1}});
+  endfunction
+
   always_comb begin
     for (int unsigned port = 0; port < NPORTS; port++) begin
       for (int unsigned index = 0; index < PORT_COUNTERS; index++) begin
@@ -533,15 +545,18 @@ module chx_csr
           port_event_count[port][index],
           port_counter_clear[port][index]
         );
-        port_counter_saturating[port][index] =
-            port_counter_q[port][index] != '1 && port_counter_next[port][index] == '1;
+        port_counter_saturating[port][index] = counter_saturates(
+          port_counter_q[port][index],
+          port_event_count[port][index],
+          port_counter_clear[port][index]
+        );
       end
     end
     for (int unsigned index = 0; index < GLOBAL_COUNTERS; index++) begin
       global_counter_next[index] = counter_step(global_counter_q[index], global_event_count[index],
                                                 global_counter_clear[index]);
-      global_counter_saturating[index] =
-          global_counter_q[index] != '1 && global_counter_next[index] == '1;
+      global_counter_saturating[index] = counter_saturates(
+          global_counter_q[index], global_event_count[index], global_counter_clear[index]);
     end
   end
 
@@ -563,6 +578,30 @@ module chx_csr
     end
   end
 
+  // Saturation flags, registered beside each port's counters because one
+  // reduction over every counter spans the die; IRQ_STATUS takes them a cycle
+  // later.
+  logic [NPORTS-1:0] port_saturated_q;
+  logic              global_saturated_q;
+
+  for (genvar port = 0; port < NPORTS; port++) begin : g_port_saturated
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_saturated_q[port] <= 1'b0;
+      end else begin
+        port_saturated_q[port] <= |port_counter_saturating[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_saturated_q <= 1'b0;
+    end else begin
+      global_saturated_q <= |global_counter_saturating;
+    end
+  end
+
   // Interrupt causes and write-one-to-clear status
   logic       [IRQ_W-1:0] irq_cause;
   logic       [IRQ_W-1:0] irq_status_q;
@@ -576,7 +615,7 @@ module chx_csr
     irq_cause[IRQ_STATE_CHANGE] = |fence_csr_state_change;
     irq_cause[IRQ_DEGRADED] = |fence_csr_degraded;
     irq_cause[IRQ_PROTOCOL_ERROR] = |port_protocol_event;
-    irq_cause[IRQ_COUNTER_SATURATION] = |port_counter_saturating || |global_counter_saturating;
+    irq_cause[IRQ_COUNTER_SATURATION] = |port_saturated_q || global_saturated_q;
   end
 
   always_comb begin
@@ -587,7 +626,7 @@ module chx_csr
     irq_enable_write = (irq_enable_q & ~write_mask[IRQ_W-1:0]) |
         (apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0]);
     irq_status_clear = '0;
-    if (write_accepted && select_q.irq_status) begin
+    if (write_access && select_q.irq_status) begin
       irq_status_clear = apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
     end
   end
@@ -603,7 +642,7 @@ module chx_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_q <= '0;
-    end else if (write_accepted && select_q.irq_enable) begin
+    end else if (write_access && select_q.irq_enable) begin
       irq_enable_q <= irq_enable_write;
     end
   end

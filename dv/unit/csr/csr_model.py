@@ -4,7 +4,8 @@ Every transfer takes one wait state: the slave acts in the first access cycle (P
 and answers with PREADY in the next. A read returns the value of the setup cycle. Writes take effect at
 the end of the first access cycle. An
 accepted apply copies the shadows at the end of the next phase-3 cycle, from that cycle on.
-Counters saturate, and a clearing write counts the events of its own cycle."""
+Counters saturate, and a clearing write counts the events of its own cycle. A counter that reaches
+0xFFFFFFFF in cycle c sets IRQ_STATUS.counter_saturation at the end of cycle c+1."""
 
 import re
 from dataclasses import dataclass, field
@@ -113,6 +114,7 @@ class CsrModel:
         self.global_counters = [0] * len(GLOBAL_COUNTERS)
         self.irq_status = 0
         self.irq_enable = 0
+        self.saturated_before = False
         self.apply_pending = False
         self.latency_apply = False
         self.pready = False
@@ -228,7 +230,8 @@ class CsrModel:
         cause |= IRQ_STATE_CHANGE if inputs.state_change else 0
         cause |= IRQ_DEGRADED if inputs.degraded else 0
         cause |= IRQ_PROTOCOL_ERROR if inputs.protocol_any else 0
-        cause |= IRQ_COUNTER_SATURATION if saturated else 0
+        cause |= IRQ_COUNTER_SATURATION if self.saturated_before else 0
+        self.saturated_before = saturated
         self.irq_status = (self.irq_status & ~irq_clear) | cause
 
         # Copy at the slot boundary, from the shadows before this cycle's write

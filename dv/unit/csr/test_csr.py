@@ -79,6 +79,7 @@ class Bench:
         self.fence_state = [FENCE_DOWN] * self.nports
         self.none_in_flight = True
         self.forced_events = {}
+        self.forced_global = {}
         self.forced_on_access = False
         self.deposits = []
         self.seen = {}
@@ -177,7 +178,8 @@ class Bench:
             counts[PORT_COUNTERS.index("PROTOCOL_ERRORS")] += freed_bit
             counts[PORT_COUNTERS.index("DROPPED_EDGES")] += dropped_bit
             protocol_any |= track_bits[1] or track_bits[2] or freed_bit
-        global_events = [int(self.random.random() < rate) for _ in GLOBAL_COUNTERS]
+        forced_global = self.forced_global if self.forcing_now() else {}
+        global_events = [int(forced_global.get(name, self.random.random() < rate)) for name in GLOBAL_COUNTERS]
         words = dict(rx_csr_events=rx, slot_csr_events=slot, track_csr_events=track, credit_csr_freed_refused=freed,
                      commit_csr_dropped_edge=dropped, commit_csr_matching=global_events[0],
                      commit_csr_converged=global_events[1], auction_csr_price_saturated=global_events[2],
@@ -270,6 +272,13 @@ class Bench:
             word = (word & ~(COUNTER_MAX << offset)) | (value << offset)
             self.model.port_counters[port][index] = value
         handle.value = word
+
+    def deposit_global_counter(self, index, value):
+        """Load one global counter flop through the hierarchy."""
+        handle = self.dut.global_counter_q
+        offset = 32 * index
+        handle.value = (int(handle.value) & ~(COUNTER_MAX << offset)) | (value << offset)
+        self.model.global_counters[index] = value
 
     def check(self, expected):
         dut = self.dut
@@ -511,6 +520,72 @@ async def test_counters(dut):
     bench.forced_on_access = False
     cells = await bench.read(port_addr("CELLS_RX", target))
     assert cells.rdata == 1, f"CELLS_RX port {target} {cells.rdata} after a clear with a same-cycle event"
+
+
+@cocotb.test()
+async def test_saturation_cycle(dut):
+    """IRQ_STATUS bit 3 sets one cycle after the cycle a counter reaches 2^32-1, for one to three events, from
+    below, from the maximum and with a same-cycle clear; irq is enabled so every cycle compares it with the model."""
+    bench = Bench(dut, seed=29)
+    await bench.start(1500)
+    target = min(bench.nports - 1, 3)
+    protocol_index = PORT_COUNTERS.index("PROTOCOL_ERRORS")
+    await bench.write(global_addr("IRQ_ENABLE"), IRQ_COUNTER_SATURATION)
+    # (counter, events in one cycle, start value); PROTOCOL_ERRORS takes three events in one cycle
+    cases = [("PROTOCOL_ERRORS", 3, start) for start in
+             (COUNTER_MAX - 4, COUNTER_MAX - 3, COUNTER_MAX - 2, COUNTER_MAX - 1, COUNTER_MAX, 0x7FFFFFFE)]
+    cases += [("CELLS_RX", 1, start) for start in (COUNTER_MAX - 2, COUNTER_MAX - 1, COUNTER_MAX, 0xFFFFFFFA)]
+    cases += [(name, 1, start) for name in GLOBAL_COUNTERS for start in (COUNTER_MAX - 2, COUNTER_MAX - 1, COUNTER_MAX)]
+    for name, events, start in cases:
+        await bench.write(global_addr("IRQ_STATUS"), 0xF)
+        if name in GLOBAL_COUNTERS:
+            bench.deposit_global_counter(GLOBAL_COUNTERS.index(name), start)
+        else:
+            bench.deposits.append((target, PORT_COUNTERS.index(name), start))
+        await bench.cycles(1)
+        saturated_before = bench.model.irq_status & IRQ_COUNTER_SATURATION
+        assert saturated_before == 0, f"{name} port {target} start 0x{start:08X}: saturation before any event"
+        if name in GLOBAL_COUNTERS:
+            bench.forced_global = {name: 1}
+        else:
+            bench.forced_events = {target: {name: 1}}
+        await bench.cycles(1)
+        bench.forced_events = {}
+        bench.forced_global = {}
+        assert bench.model.irq_status & IRQ_COUNTER_SATURATION == 0, (
+            f"{name} port {target} start 0x{start:08X} + {events}: saturation in the counting cycle, one cycle early")
+        await bench.cycles(1)
+        want_count = min(COUNTER_MAX, start + events)
+        want_status = IRQ_COUNTER_SATURATION if start != COUNTER_MAX and want_count == COUNTER_MAX else 0
+        got_status = bench.model.irq_status & IRQ_COUNTER_SATURATION
+        assert got_status == want_status, (
+            f"{name} port {target} start 0x{start:08X} + {events}: saturation {got_status}, expected {want_status}")
+        addr = global_addr(name) if name in GLOBAL_COUNTERS else port_addr(name, target)
+        count = await bench.read(addr)
+        assert count.rdata == want_count, (
+            f"{name} port {target} start 0x{start:08X} + {events}: read 0x{count.rdata:08X}, "
+            f"expected 0x{want_count:08X}")
+        status = await bench.read(global_addr("IRQ_STATUS"))
+        assert status.rdata & IRQ_COUNTER_SATURATION == want_status, (
+            f"{name} port {target} start 0x{start:08X} + {events}: IRQ_STATUS 0x{status.rdata:X}")
+        dut._log.info("saturation: %s start 0x%08X + %d events -> 0x%08X, status %d", name, start, events,
+                      want_count, want_status)
+
+    # A clear with three same-cycle events restarts the count at three, below saturation
+    for start in (COUNTER_MAX - 3, COUNTER_MAX):
+        await bench.write(global_addr("IRQ_STATUS"), 0xF)
+        bench.deposits.append((target, protocol_index, start))
+        await bench.cycles(1)
+        bench.forced_events = {target: {"PROTOCOL_ERRORS": 1}}
+        bench.forced_on_access = True
+        await bench.write(port_addr("PROTOCOL_ERRORS", target), 0)
+        bench.forced_events = {}
+        bench.forced_on_access = False
+        count = await bench.read(port_addr("PROTOCOL_ERRORS", target))
+        assert count.rdata == 3, f"PROTOCOL_ERRORS port {target} 0x{count.rdata:08X} after a clear with three events"
+        status = await bench.read(global_addr("IRQ_STATUS"))
+        assert status.rdata & IRQ_COUNTER_SATURATION == 0, (
+            f"PROTOCOL_ERRORS port {target} start 0x{start:08X}: saturation set by a clearing write")
 
 
 @cocotb.test()
