@@ -83,7 +83,7 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | xbar | 8 ports | +1,103.2 ps | 27,330 | placed at 10% utilization so that its 8,364 pins fit |
 | xbar | 32 ports | not measured | 445,834 | global placement did not converge |
 | slot_ctl | 32 ports | +57.1 ps | 133,863 | grant history built as flops |
-| csr | 32 ports | -1,449 ps, missed | 100,216 | one endpoint: apply refusal through counter clear to the saturation interrupt |
+| csr | 32 ports | +313.1 ps | 92,483 | |
 | fence | 32 ports | met | 1,515 | synthesized with ABC buffering |
 | credit | 32 ports | +1,048 ps | 50,786 | synthesized with ABC buffering |
 | commit | 32 ports | +230 ps | 102,947 | synthesized with ABC buffering |
@@ -104,7 +104,7 @@ Each line is a failing test, a missed target, a feature not yet built or a weakn
 - With all weights equal no matching converges in four iterations (0 of 10,000), so the Lemma 2 check never applies there; commit's fill carries the load.
 - link_rx counts one framing error where a stray start-of-cell opens a fragment that the next start-of-cell cuts, which should count a second. `test_top_errors[*-start_of_cell_inside_cell]` is marked as a known failure.
 - A framing error found after the cell's slot has begun cannot stop a cut-through cell; the cell is forwarded with zeroed words and both marks, as the interface specification states.
-- The csr at 32 ports, the auction and the 32-port weight unit miss or have not been shown to meet 2,083 ps (see the timing table). The 32-port crossbar and req_track have no timing figure.
+- The auction misses 2,083 ps at 8 ports by 407.7 ps after three attempts, and the 32-port weight unit missed by 63.6 ps before a fix that has not been re-timed (see the timing table). The 32-port auction, crossbar and req_track have no timing figure.
 - The slot_ctl proof covers L = 2 to 8, not 2 to 64.
 - The coverage target is not in CI: its last run mixed two RTL versions of csr and auction, so its figures are not yet a measurement of one design.
 - The loop protocol between the fabric and the line cards (grants, answers, reports) has no Murphi model yet.
