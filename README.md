@@ -110,3 +110,4 @@ Each line is a failing test, a missed target, a feature not yet built or a weakn
 - The loop protocol between the fabric and the line cards (grants, answers, reports) has no Murphi model yet.
 - `make synth` of the full 32-port design, `make pnr` and the gate-level check are not built.
 - The counter-saturation interrupt is tested at the unit level only; the top-level tests cannot reach 2^32 events.
+- The top-level run of credit counters wrapping with lost returns (`test_top_sched[credit_wrap_lost_returns]`, long) failed its own check that the counts had wrapped at its earlier length; its length was raised and it has not been rerun. The unit test covers the wrap over 68,000 slots.
