@@ -44,7 +44,7 @@ def cases(testcases, long_cases=(), known_issues=None):
 def run_top(test_file, nports, testcase, seed=1, verilator_seed=DEFAULT_VERILATOR_SEED, extra_env=None):
     """Run cocotb test `testcase` of `test_file` on the `nports` build; the simulator is shared per build."""
     test_file = Path(test_file)
-    name = f"v1_{test_file.stem}_{nports}p_{testcase}_s{verilator_seed}"
+    name = f"top_{test_file.stem}_{nports}p_{testcase}_s{verilator_seed}"
     env = {"CHX_TEST_SEED": str(seed)}
     env.update(extra_env or {})
     return run(
@@ -57,5 +57,5 @@ def run_top(test_file, nports, testcase, seed=1, verilator_seed=DEFAULT_VERILATO
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{verilator_seed}"],
         extra_env=env,
         seed=seed,
-        build_name=f"v1_{toplevel(nports)}",
+        build_name=f"top_{toplevel(nports)}",
     )

@@ -106,7 +106,7 @@ async def zero_load_report_to_grant(dut):
 @pytest.mark.parametrize("nports", BUILDS)
 def test_top_latency(nports):
     run(
-        name=f"v2_latency_{nports}p",
+        name=f"sched_latency_{nports}p",
         toplevel=toplevel(nports),
         filelists=FILELISTS,
         test_module="test_top_latency",
@@ -114,5 +114,5 @@ def test_top_latency(nports):
         testcase="zero_load_report_to_grant",
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{DEFAULT_VERILATOR_SEED}"],
         extra_env={"CHX_TEST_SEED": "1"},
-        build_name=f"v1_{toplevel(nports)}",
+        build_name=f"top_{toplevel(nports)}",
     )

@@ -761,7 +761,7 @@ def sustained_record(load):
     """Run sustained_scheduling at `load` once per pytest run and return its figures.
 
     Both pytest cases of a load call this; a file lock makes the second wait for the first run's record."""
-    name = f"v2_sched_sustained_{load}"
+    name = f"sched_sched_sustained_{load}"
     folder = BUILD / name
     folder.mkdir(parents=True, exist_ok=True)
     record = folder / "sustained.json"
@@ -782,7 +782,7 @@ def sustained_record(load):
                 testcase="sustained_scheduling",
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{DEFAULT_VERILATOR_SEED}"],
                 extra_env={"CHX_TEST_SEED": "1", "CHX_LOAD": str(load), "CHX_SUSTAINED_RECORD": str(record)},
-                build_name=f"v1_{toplevel(8)}",
+                build_name=f"top_{toplevel(8)}",
             )
             outcome = None
         except AssertionError as error:
