@@ -20,6 +20,7 @@ from scipy.optimize import linear_sum_assignment
 
 from model import auction_model
 from model.params import NCONTEXTS, NITER, PORT_W, PRICE_MAX, PRICE_W, SLOT_W, WEIGHT_MAX, WEIGHT_W
+from tb.packing import unpack_array as unpack
 
 SLOT_CYCLES = 4
 FRAME_CYCLES = SLOT_CYCLES * NCONTEXTS
@@ -50,11 +51,6 @@ def pack(elements, width):
     for index, element in enumerate(elements):
         word |= (int(element) & ((1 << width) - 1)) << (index * width)
     return word
-
-
-def unpack(word, count, width):
-    """Unpack an integer into a flat list, element 0 from the least significant bits."""
-    return [field(word, index * width, width) for index in range(count)]
 
 
 def mask_bits(mask, nports):

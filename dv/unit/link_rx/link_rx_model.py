@@ -12,6 +12,8 @@ import binascii
 import zlib
 from dataclasses import dataclass, field
 
+from tb.packing import pack_cfg  # noqa: F401 (the unit test takes it from here)
+
 CELL_BYTES = 256
 WORD_BYTES = 64
 CELL_WORDS = 4
@@ -36,46 +38,6 @@ UP_FIELDS = {
     "freed_1": (16, 16),
     "freed_0": (0, 16),
 }
-
-# cfg_t packing, most significant field first
-CFG_FIELDS = [
-    ("loop_latency", 7),
-    ("eps_constant_mode", 1),
-    ("eps_shift", 4),
-    ("eps_const", 13),
-    ("hi_shift", 4),
-    ("age_threshold", 12),
-    ("boost_add", 13),
-    ("voq_limit", 12),
-    ("degrade_threshold", 11),
-    ("clear_threshold", 11),
-    ("fence_on_degrade", 1),
-]
-
-CFG_RESET = {
-    "loop_latency": 8,
-    "eps_constant_mode": 0,
-    "eps_shift": 3,
-    "eps_const": 1,
-    "hi_shift": 1,
-    "age_threshold": 256,
-    "boost_add": 1024,
-    "voq_limit": 4095,
-    "degrade_threshold": 64,
-    "clear_threshold": 8,
-    "fence_on_degrade": 0,
-}
-
-
-def pack_cfg(values):
-    """Pack a cfg_t value from a dict of fields, reset values for the rest."""
-    merged = dict(CFG_RESET)
-    merged.update(values)
-    packed = 0
-    for name, width in CFG_FIELDS:
-        packed = (packed << width) | (merged[name] & ((1 << width) - 1))
-    return packed
-
 
 def header_fields(cell_type=CELL_DATA, dest=0, cls=0, stamp=0, report_a=0, report_b=0, freed=(0, 0)):
     """Uplink header value H (112 bits) from its fields; reports are 31-bit packed report_t values."""

@@ -8,53 +8,13 @@ the delivered and freed counts, the fence state and CRC-16/CCITT-FALSE (binascii
 
 from dataclasses import dataclass, field
 
+from tb.packing import pack_array, pack_cfg, unpack_array  # noqa: F401 (tests take them from here)
 from tb.crc import CELL_BYTES, CELL_DATA, CELL_IDLE, CELL_WORDS, HDR_BYTES, WORD_BYTES, DownHeader, build_cell
 
 STAMP_MOD = 256
 WORD_BITS = WORD_BYTES * 8
 WORD_MASK = (1 << WORD_BITS) - 1
 ZERO_PAYLOAD = bytes(CELL_BYTES - HDR_BYTES)
-
-# Bit widths of cfg_t, most significant field first (chx_pkg)
-CFG_FIELDS = [
-    ("loop_latency", 7),
-    ("eps_constant_mode", 1),
-    ("eps_shift", 4),
-    ("eps_const", 13),
-    ("hi_shift", 4),
-    ("age_threshold", 12),
-    ("boost_add", 13),
-    ("voq_limit", 12),
-    ("degrade_threshold", 11),
-    ("clear_threshold", 11),
-    ("fence_on_degrade", 1),
-]
-
-
-def pack_cfg(values):
-    """Pack a dict of cfg_t fields (missing fields zero) into the struct's integer value."""
-    packed = 0
-    for name, width in CFG_FIELDS:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), f"cfg field {name} = {value} does not fit {width} bits"
-        packed = (packed << width) | value
-    return packed
-
-
-def pack_array(elements, width):
-    """Pack elements into a packed array, element 0 in the least significant bits."""
-    packed = 0
-    for index, element in enumerate(elements):
-        assert 0 <= element < (1 << width), f"element {index} = {element:#x} does not fit {width} bits"
-        packed |= element << (width * index)
-    return packed
-
-
-def unpack_array(packed, count, width):
-    """Split a packed array into its elements, element 0 first."""
-    mask = (1 << width) - 1
-    return [(packed >> (width * index)) & mask for index in range(count)]
-
 
 def cell_to_words(cell):
     """Split 256 cell bytes into four 512-bit word values."""

@@ -11,6 +11,7 @@ import random
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from tb.packing import CFG_RESET, pack_array, pack_cfg
 from track_model import ROUND_LATENCY, UPDATE_LATENCY, TrackModel
 
 CLOCK_PS = 2084  # nearest even period to 480 MHz; the clock needs equal halves
@@ -34,52 +35,8 @@ FATE_MISMATCH = 3
 FATE_HEADER_ERROR = 4
 FATE_FENCED = 6
 
-CFG_FIELDS = [
-    ("loop_latency", 7),
-    ("eps_constant_mode", 1),
-    ("eps_shift", 4),
-    ("eps_const", 13),
-    ("hi_shift", 4),
-    ("age_threshold", 12),
-    ("boost_add", 13),
-    ("voq_limit", 12),
-    ("degrade_threshold", 11),
-    ("clear_threshold", 11),
-    ("fence_on_degrade", 1),
-]
-
-DEFAULT_CFG = {
-    "loop_latency": 8,
-    "eps_constant_mode": 0,
-    "eps_shift": 3,
-    "eps_const": 1,
-    "hi_shift": 1,
-    "age_threshold": 256,
-    "boost_add": 1024,
-    "voq_limit": 4095,
-    "degrade_threshold": 64,
-    "clear_threshold": 8,
-    "fence_on_degrade": 0,
-}
-
-
 def nports_from_env():
     return int(os.environ.get("CHX_NPORTS", "8"))
-
-
-def pack_cfg(cfg):
-    value = 0
-    for name, width in CFG_FIELDS:
-        assert 0 <= cfg[name] < (1 << width), f"cfg field {name} = {cfg[name]} does not fit {width} bits"
-        value = (value << width) | cfg[name]
-    return value
-
-
-def pack_array(elements, width):
-    value = 0
-    for index, element in enumerate(elements):
-        value |= element << (width * index)
-    return value
 
 
 def field(value, index, width):
@@ -120,7 +77,7 @@ class TrackBench:
     def __init__(self, dut, cfg=None, seed=1, log_every=0):
         self.dut = dut
         self.nports = nports_from_env()
-        self.cfg = dict(DEFAULT_CFG)
+        self.cfg = dict(CFG_RESET)
         if cfg:
             self.cfg.update(cfg)
         self.model = TrackModel(self.nports)

@@ -8,6 +8,8 @@ import os
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from tb.packing import CFG_RESET, pack_cfg
+from tb.packing import unpack_array as unpack
 from weight_model import CFG_LATENCY, MASK_LATENCY, WEIGHT_LATENCY, WeightModel, epsilon, epsilon_latency
 
 CLOCK_PS = 2084  # nearest even period to 480 MHz; the clock needs equal halves
@@ -16,50 +18,8 @@ OCC_W = 12
 UPDATE_W = 20
 PAIR_CELLS_W = 2
 
-CFG_FIELDS = [
-    ("loop_latency", 7),
-    ("eps_constant_mode", 1),
-    ("eps_shift", 4),
-    ("eps_const", 13),
-    ("hi_shift", 4),
-    ("age_threshold", 12),
-    ("boost_add", 13),
-    ("voq_limit", 12),
-    ("degrade_threshold", 11),
-    ("clear_threshold", 11),
-    ("fence_on_degrade", 1),
-]
-
-DEFAULT_CFG = {
-    "loop_latency": 8,
-    "eps_constant_mode": 0,
-    "eps_shift": 3,
-    "eps_const": 1,
-    "hi_shift": 1,
-    "age_threshold": 256,
-    "boost_add": 1024,
-    "voq_limit": 4095,
-    "degrade_threshold": 64,
-    "clear_threshold": 8,
-    "fence_on_degrade": 0,
-}
-
-
 def nports_from_env():
     return int(os.environ.get("CHX_NPORTS", "8"))
-
-
-def pack_cfg(cfg):
-    value = 0
-    for name, width in CFG_FIELDS:
-        assert 0 <= cfg[name] < (1 << width), f"cfg field {name} = {cfg[name]} does not fit {width} bits"
-        value = (value << width) | cfg[name]
-    return value
-
-
-def unpack(value, count, width):
-    mask = (1 << width) - 1
-    return [(value >> (index * width)) & mask for index in range(count)]
 
 
 class Inputs:
@@ -86,7 +46,7 @@ class WeightBench:
         self.nports = nports_from_env()
         self.model = WeightModel(self.nports)
         self.log_every = log_every
-        self.inputs = Inputs(self.nports, DEFAULT_CFG)
+        self.inputs = Inputs(self.nports, CFG_RESET)
         self.cycle = 0
         self.checked_cycles = 0
         self._history = {}
@@ -97,7 +57,7 @@ class WeightBench:
     async def start(self, reset_cycles=5):
         Clock(self.dut.clk, CLOCK_PS, unit="ps").start()
         self.dut.rst_n.value = 0
-        self._drive(Inputs(self.nports, DEFAULT_CFG))
+        self._drive(Inputs(self.nports, CFG_RESET))
         for _ in range(reset_cycles):
             await FallingEdge(self.dut.clk)
         self._restart()
