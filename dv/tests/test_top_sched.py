@@ -761,7 +761,7 @@ def sustained_record(load):
     """Run sustained_scheduling at `load` once per pytest run and return its figures.
 
     Both pytest cases of a load call this; a file lock makes the second wait for the first run's record."""
-    name = f"sched_sched_sustained_{load}"
+    name = f"sched_sustained_{load}"
     folder = BUILD / name
     folder.mkdir(parents=True, exist_ok=True)
     record = folder / "sustained.json"
