@@ -346,9 +346,9 @@ Snapshot discount: a pair weighs zero in the snapshot if the cells of its counte
 One iteration of context ``k`` with rotation pointer ``r`` works as follows. Every unassigned scheduled input ``i`` bids.
 
 1. For every scheduled output ``j``, the value is ``W[i][j] - p[j]`` (signed).
-2. The input's choice ``j*`` is the output of largest value; among equal values the first output at or after ``r`` in the order ``r, r+1, ..., NPORTS-1, 0, ...`` wins. ``v`` is that value and ``u`` is the largest value over the other scheduled outputs.
+2. The input's choice ``j*`` is the output of largest value. Among equal values the first output at or after ``(r + i) mod NPORTS`` in the cyclic order wins, so each input starts its tie order at its own offset and equal values give a perfect matching in the first iteration. ``v`` is that value and ``u`` is the largest value over the other scheduled outputs.
 3. The increment is ``v - u + epsilon``. With one scheduled output the increment is ``max(v, 0) + epsilon``.
-4. Every output that receives bids takes the largest increment; equal increments go to the first input at or after ``r`` in the same rotating order. The output's price becomes ``p[j] + increment``, saturated at 2\ :sup:`18` - 1. An iteration in which at least one price saturates counts once in PRICE_SATURATIONS. The winner is assigned to the output and the previous owner, if any, becomes unassigned.
+4. Every output that receives bids takes the largest increment; equal increments go to the first input at or after ``r`` in the order ``r, r+1, ..., NPORTS-1, 0, ...``. The output's price becomes ``p[j] + increment``, saturated at 2\ :sup:`18` - 1. An iteration in which at least one price saturates counts once in PRICE_SATURATIONS. The winner is assigned to the output and the previous owner, if any, becomes unassigned.
 
 In the first iteration of a matching, the minimum price over the scheduled outputs at the start of the matching (zero if there are none) is subtracted from every output's price after step 4, with a floor at zero. A matching has converged when every scheduled input holds an output after the fourth iteration. A context's pointer ``r`` is the number of matchings it started since reset before this one, mod ``NPORTS``, so its first matching uses ``r = 0``. Prices reset to zero.
 
