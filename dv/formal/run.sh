@@ -4,7 +4,7 @@
 set -u
 cd "$(dirname "$0")"
 BUILD_DIR=${CHX_BUILD:-../../build/f1}/formal
-PROOFS="commit slot_ctl credit fence"
+PROOFS="commit slot_ctl credit fence auction"
 export TMPDIR=/tmp
 mkdir -p "$BUILD_DIR"
 BUILD_DIR=$(cd "$BUILD_DIR" && pwd)
@@ -15,12 +15,21 @@ status_of() {
   awk '/DONE \(/ { sub(/.*DONE \(/, ""); sub(/,.*/, ""); print }' "$1/logfile.txt" 2>/dev/null
 }
 
+# Method, depth and wall time of a finished sby run
+detail_of() {
+  local method depth seconds
+  method=$(grep -o 'successful proof by [a-z-]*' "$1/logfile.txt" 2>/dev/null | sed 's/successful proof by //')
+  depth=$(awk '/^depth / { print $2 }' "$2")
+  seconds=$(grep -o 'Elapsed clock time .*(\([0-9]*\))' "$1/logfile.txt" 2>/dev/null | sed 's/.*(\([0-9]*\))$/\1/')
+  echo "${method:-no proof}, depth ${depth:-unknown}, ${seconds:-unknown} s"
+}
+
 if [ "${1:-}" != "faults" ]; then
   for proof in $PROOFS; do
     echo "formal: $proof running"
     timeout 300 sby -f -d "$BUILD_DIR/$proof" "$proof.sby" > "$BUILD_DIR/$proof.log" 2>&1
     status=$(status_of "$BUILD_DIR/$proof")
-    echo "formal: $proof ${status:-TIMEOUT}"
+    echo "formal: $proof ${status:-TIMEOUT} ($(detail_of "$BUILD_DIR/$proof" "$proof.sby"))"
     [ "$status" = "PASS" ] || failed=1
   done
 else
