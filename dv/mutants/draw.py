@@ -1,7 +1,10 @@
 """Draw the mutant table: one-line faults on RTL lines picked with shuf from a fixed random source.
 
-Usage: python3 dv/mutants/draw.py --count 30 [--add]
-Writes dv/mutants/mutants.tsv. With --add, keeps the existing rows and draws only new ones."""
+Usage: python3 dv/mutants/draw.py --count 30 [--add] [--since REV]
+       python3 dv/mutants/draw.py --repoint
+Writes dv/mutants/mutants.tsv. With --add, keeps the existing rows and draws only new ones; --since
+limits the draw to RTL lines added or changed since a git revision. --repoint moves each row's line
+number to where its text now stands and removes the rows whose text is gone."""
 
 import argparse
 import csv
@@ -49,6 +52,46 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|strobe|enable|phase|ready|start|done|granted|scheduled|fate)\b|&&|\|\|")
 STATEMENT = re.compile(r"(?<![<>=!])=(?!=)|<=|\bif\b|\bcase\b|\?")
 SKIP = re.compile(r"^\s*(//|module|endmodule|import|input|output|parameter|localparam|typedef|logic|genvar|for|end|begin|assign\s+\w+\s*=\s*\w+;|\)|\(|`)")
+
+
+def changed_lines(revision):
+    """Return {file: set of line numbers} added or changed in rtl/ since a git revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=REPO, capture_output=True,
+                          text=True, check=True).stdout
+    changed = {}
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, count = int(added.group(1)), int(added.group(2) or 1)
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
+def nearest_line(row):
+    """Return the line number of the row's text nearest its recorded line, or None when it is gone."""
+    lines = (REPO / row["file"]).read_text().splitlines() if (REPO / row["file"]).exists() else []
+    places = [number for number, text in enumerate(lines, start=1) if text.split("//")[0].strip() == row["old"]]
+    if not places:
+        return None
+    return min(places, key=lambda place: abs(place - int(row["line"])))
+
+
+def repoint(rows):
+    """Move every row to its text's current line and drop the rows whose text is gone."""
+    kept = []
+    for row in rows:
+        number = nearest_line(row)
+        if number is None:
+            print(f"repoint: row {row['id']} removed, its line is gone: {row['file']}:{row['line']}  {row['old']}")
+            continue
+        if number != int(row["line"]):
+            print(f"repoint: row {row['id']} {row['file']} line {row['line']} -> {number}")
+            row["line"] = number
+        kept.append(row)
+    return kept
 
 
 def candidates():
@@ -102,12 +145,23 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true")
+    parser.add_argument("--since", help="draw only from RTL lines added or changed since this git revision")
+    parser.add_argument("--repoint", action="store_true")
     args = parser.parse_args()
     existing = []
-    if args.add and TABLE.exists():
+    if (args.add or args.repoint) and TABLE.exists():
         existing = list(csv.DictReader(TABLE.open(), delimiter="\t"))
-    taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = [row for row in shuffled(candidates()) if (row[2], row[3]) not in taken]
+    if args.repoint:
+        rows = repoint(existing)
+        write_table(rows)
+        print(f"repoint: {len(rows)} rows in the table")
+        return
+    # Match drawn rows by text, because their lines move between draws
+    taken = {(row["file"], row["old"]) for row in existing}
+    pool = [row for row in shuffled(candidates()) if (row[2], row[4].strip()) not in taken]
+    if args.since:
+        changed = changed_lines(args.since)
+        pool = [row for row in pool if row[3] in changed.get(row[2], set())]
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
     drawn = []
     for unit, kind, path, number, old, new, operator in pool:
@@ -120,11 +174,17 @@ def main():
     for offset, (unit, kind, path, number, old, new) in enumerate(drawn):
         rows.append(dict(id=next_id + offset, unit=unit, kind=kind, file=path, line=number,
                          old=old.strip(), new=new.strip(), test=UNITS[unit]))
+    write_table(rows)
+    print(f"draw: {len(drawn)} new rows, {len(rows)} in the table")
+    if sum(want.values()):
+        print(f"draw: short of {want['control']} control and {want['data']} data rows, the pool ran out")
+
+
+def write_table(rows):
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         writer.writeheader()
         writer.writerows(rows)
-    print(f"draw: {len(drawn)} new rows, {len(rows)} in the table")
 
 
 if __name__ == "__main__":
