@@ -4,7 +4,7 @@
 set -u
 cd "$(dirname "$0")"
 BUILD_DIR=${CHX_BUILD:-../../build/f1}/formal
-PROOFS="commit slot_ctl credit fence auction"
+PROOFS=${CHX_PROOFS:-commit slot_ctl credit fence auction}
 export TMPDIR=/tmp
 mkdir -p "$BUILD_DIR"
 BUILD_DIR=$(cd "$BUILD_DIR" && pwd)
@@ -36,6 +36,8 @@ else
   index=0
   while IFS='|' read -r proof source old new; do
     index=$((index + 1))
+    # Skip the faults of proofs left out of CHX_PROOFS
+    case " $PROOFS " in *" $proof "*) ;; *) continue ;; esac
     work="$BUILD_DIR/fault_$index"
     rm -rf "$work" && mkdir -p "$work"
     # Plant the fault on a copy of the unit source
