@@ -24,10 +24,10 @@ def scheduled_ports(scheduled, nports):
 
 
 def _bid(row, prices, outputs_in_order, epsilon):
-    """Return (choice, increment) of one bidding input over the scheduled outputs."""
+    """Return (choice, increment) of one bidding input over the scheduled outputs in its tie order."""
     values = [(row[j] - prices[j], j) for j in outputs_in_order]
 
-    # Choose the largest value, earliest in rotating order on ties
+    # Choose the largest value, earliest in the input's tie order on ties
     best_value, choice = values[0]
     for value, j in values[1:]:
         if value > best_value:
@@ -44,14 +44,15 @@ def _bid(row, prices, outputs_in_order, epsilon):
 def run_iteration(snapshot, epsilon, sched, prices, owner, assigned, pointer, nports):
     """Run one bid/assign iteration in place. Return the number of prices that saturated in it."""
     order = rotating_order(pointer, nports)
-    outputs_in_order = [j for j in order if j in sched]
-    if not outputs_in_order:
+    if not any(j in sched for j in order):
         return 0
 
     # Bid from every unassigned scheduled input
+    # Each input starts its output tie order at (r + i) mod NPORTS, so equal values spread over the outputs.
     bids = {}
     for i in order:
         if i in sched and assigned[i] is None:
+            outputs_in_order = [j for j in rotating_order(pointer + i, nports) if j in sched]
             choice, increment = _bid(snapshot[i], prices, outputs_in_order, epsilon)
             bids.setdefault(choice, []).append((i, increment))
 

@@ -23,17 +23,21 @@ def expect(label, seen, expected):
 
 
 def test_auction_dr1_zero_rows_bid():
-    """DR-1: 8 ports, eps 1, one nonzero row (w00 30, w01 45), carried p1 40. Zero rows bid, so the
-    matching holds four inputs after four iterations and is not converged; its weight 30 is not held to W* - n*eps."""
+    """DR-1: 8 ports, eps 1, one nonzero row (w00 30, w01 45), carried p1 40. Zero rows bid and spread
+    over the outputs by their staggered tie order, but inputs 1 and 2 both start on output 2 because output 1
+    is dear. The displaced input then pushes one input along per iteration, so the matching holds seven inputs
+    after four iterations and is not converged; its weight 30 is not held to W* - n*eps."""
     weights = [[0] * 8 for _ in range(8)]
     weights[0][0] = 30
     weights[0][1] = 45
     prices = [0, 40, 0, 0, 0, 0, 0, 0]
     result = run_matching(weights, 1, ALL8, prices, 0, 8)
-    expect("iteration 1 assigned", result["iterations"][0]["assigned"], [0] + [None] * 7)
-    expect("iteration 1 prices", result["iterations"][0]["prices"], [26, 40, 0, 0, 0, 0, 0, 0])
-    expect("assigned", result["assigned"], [0, 2, 3, 4, None, None, None, None])
-    expect("prices", result["prices"], [26, 40, 1, 1, 1, 0, 0, 0])
+    expect("iteration 1 assigned", result["iterations"][0]["assigned"], [0, 2, None, 3, 4, 5, 6, 7])
+    expect("iteration 1 prices", result["iterations"][0]["prices"], [26, 40, 1, 1, 1, 1, 1, 1])
+    expect("iteration 2 assigned", result["iterations"][1]["assigned"], [0, None, 2, 3, 4, 5, 6, 7])
+    expect("iteration 3 assigned", result["iterations"][2]["assigned"], [0, 3, 2, None, 4, 5, 6, 7])
+    expect("assigned", result["assigned"], [0, 3, 2, 4, None, 5, 6, 7])
+    expect("prices", result["prices"], [26, 40, 2, 2, 2, 1, 1, 1])
     expect("converged", result["converged"], False)
     expect("weight", result["weight"], 30)
     expect("input prices untouched", prices, [0, 40, 0, 0, 0, 0, 0, 0])
@@ -49,12 +53,13 @@ def test_auction_renormalizes_after_first_iteration():
 
 
 def test_auction_saturation_counted_then_renormalized():
-    """A price that passes 2^18 - 1 saturates and is counted; renormalization then subtracts the start minimum."""
+    """A price that passes 2^18 - 1 saturates and is counted; renormalization then subtracts the start minimum.
+    Input 1 ties over both outputs and starts its tie order at output 1, so it takes output 1 unopposed."""
     result = run_matching([[100, 0], [0, 0]], 1, 0b11, [PRICE_MAX - 2, PRICE_MAX - 2], 0, 2)
     expect("saturations", result["saturations"], 1)
-    expect("iteration 1 prices", result["iterations"][0]["prices"], [2, 0])
-    expect("iteration 1 assigned", result["iterations"][0]["assigned"], [0, None])
-    expect("prices", result["prices"], [2, 3])
+    expect("iteration 1 prices", result["iterations"][0]["prices"], [2, 1])
+    expect("iteration 1 assigned", result["iterations"][0]["assigned"], [0, 1])
+    expect("prices", result["prices"], [2, 1])
     expect("assigned", result["assigned"], [0, 1])
 
 
@@ -70,17 +75,35 @@ def test_auction_lone_output_and_unscheduled_floor():
     expect("negative lone value prices", negative["prices"], [0, 2, 0, 0])
 
 
-def test_auction_rotating_ties():
-    """All weights equal, pointer 2: outputs and inputs break ties from 2 on, one winner per iteration."""
+def test_auction_staggered_ties():
+    """All weights equal, pointer 2: input i starts its tie order at (2 + i) mod 4, so the first iteration
+    gives the perfect matching 0-2, 1-3, 2-0, 3-1 and every price rises by eps."""
     result = run_matching([[10] * 4 for _ in range(4)], 1, 0xF, [0] * 4, 2, 4)
-    expect("assigned per iteration", [it["assigned"] for it in result["iterations"]], [
-        [None, None, 2, None],
-        [None, None, 2, 3],
-        [0, None, 2, 3],
-        [0, 1, 2, 3],
-    ])
-    expect("prices", result["prices"], [1, 2, 1, 1])
+    expect("assigned per iteration", [it["assigned"] for it in result["iterations"]], [[2, 3, 0, 1]] * 4)
+    expect("prices", result["prices"], [1, 1, 1, 1])
     expect("weight", result["weight"], 40)
+    expect("converged", result["converged"], True)
+
+
+def test_auction_staggered_ties_skip_unscheduled():
+    """Port 2 unscheduled, pointer 1, equal weights: input 1 starts at output 2, skips it and takes 3;
+    input 3 wraps to output 0."""
+    result = run_matching([[10] * 4 for _ in range(4)], 1, 0b1011, [0] * 4, 1, 4)
+    expect("iteration 1 assigned", result["iterations"][0]["assigned"], [1, 3, None, 0])
+    expect("prices", result["prices"], [1, 1, 0, 1])
+    expect("converged", result["converged"], True)
+
+
+def test_auction_equal_increments_from_pointer():
+    """Pointer 1: inputs 0 and 2 bid 6 for output 0 and input 2 wins, being first from 1 in 1, 2, 0.
+    Input 1 ties everywhere and starts at output 2. Input 0 rebids for output 1 in iteration 2."""
+    result = run_matching([[5, 0, 0], [0, 0, 0], [5, 0, 0]], 1, 0b111, [0] * 3, 1, 3)
+    expect("per iteration", [(it["assigned"], it["prices"]) for it in result["iterations"]][:2], [
+        ([None, 2, 0], [6, 0, 1]),
+        ([1, 2, 0], [6, 2, 1]),
+    ])
+    expect("converged", result["converged"], True)
+    expect("weight", result["weight"], 5)
 
 
 def test_auction_displacement():
