@@ -37,6 +37,10 @@ module chx_link_rx
   typedef logic [FRAMING_COUNT_W-1:0] framing_count_t;
   typedef logic [HDR_COUNT_W-1:0] hdr_count_t;
   localparam framing_count_t FRAMING_LOSS_COUNT = framing_count_t'(FRAMING_LOSS_SLOTS);
+
+  // A framing error can end in every cycle of a slot
+  localparam int unsigned FRAMING_EVENTS_W = $clog2(CELL_WORDS + 1);
+  typedef logic [FRAMING_EVENTS_W-1:0] framing_events_t;
   localparam hdr_count_t HDR_LOSS_COUNT = hdr_count_t'(HDR_LOSS_SLOTS);
 
   // Pins
@@ -102,7 +106,9 @@ module chx_link_rx
   logic window_degraded;
 
   // Events
-  logic framing_seen_q;
+  framing_events_t framing_seen_q;
+  framing_events_t framing_slot_count;
+  framing_events_t framing_backlog_q;
   rx_events_t slot_events;
 
   // Qualify the pins
@@ -396,22 +402,38 @@ module chx_link_rx
   // Framing errors since the last slot boundary
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      framing_seen_q <= 1'b0;
+      framing_seen_q <= '0;
     end else if (slot_boundary) begin
-      framing_seen_q <= 1'b0;
-    end else begin
-      framing_seen_q <= framing_seen_q || frame_framing_error;
+      framing_seen_q <= '0;
+    end else if (frame_framing_error) begin
+      framing_seen_q <= framing_seen_q + 1'b1;
     end
+  end
+
+  always_comb begin
+    framing_slot_count = framing_seen_q + framing_events_t'(frame_framing_error);
   end
 
   // Counter events of the slot cell
   always_comb begin
     slot_events.cell_received = rx_slot_cell.present;
     slot_events.header_error = rx_slot_cell.present && !rx_slot_cell.header_ok;
-    slot_events.framing_error = framing_seen_q || frame_framing_error;
+    slot_events.framing_error = framing_slot_count != '0;
     slot_events.payload_error = payload_verdict.crc_error || payload_verdict.pcs_error;
     slot_events.pcs_error = rx_slot_cell.present &&
         (slot_header_pcs_q || (!slot_cut_q && payload_pcs_done_q));
+  end
+
+  // Pulse the framing errors beyond the first at phases 1 to 3, one a cycle. A slot can end up to
+  // four fragments, and every one must reach the counter and the window.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framing_backlog_q <= '0;
+    end else if (slot_boundary) begin
+      framing_backlog_q <= framing_slot_count - framing_events_t'(slot_events.framing_error);
+    end else if (framing_backlog_q != '0) begin
+      framing_backlog_q <= framing_backlog_q - 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -421,6 +443,7 @@ module chx_link_rx
       rx_csr_events <= slot_events;
     end else begin
       rx_csr_events <= '0;
+      rx_csr_events.framing_error <= framing_backlog_q != '0;
     end
   end
 

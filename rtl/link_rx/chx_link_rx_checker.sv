@@ -105,11 +105,20 @@ module chx_link_rx_checker
   ) == CELL_DATA)
   else $error("link_rx: payload verdict %0b without a data cell", rx_xbar_payload);
 
-  // Events once a slot
+  // Cell events once a slot
   assert_events_at_phase_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_csr_events != '0 |-> slot_phase == PHASE_FIRST)
+      {rx_csr_events.cell_received, rx_csr_events.header_error, rx_csr_events.payload_error,
+       rx_csr_events.pcs_error} != '0 |-> slot_phase == PHASE_FIRST)
   else $error("link_rx: events %0b at phase %0d", rx_csr_events, slot_phase);
+
+  // Extra framing pulses follow the first without a gap
+  assert_framing_pulses_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_csr_events.framing_error && slot_phase != PHASE_FIRST |-> $past(
+      rx_csr_events.framing_error
+  ))
+  else $error("link_rx: framing pulse at phase %0d after a cycle without one", slot_phase);
 
   // Parallel CRC-16 equals the package function
   assert_header_crc_matches_package :

@@ -9,6 +9,7 @@ from the cut on and marks its payload verdict with both a CRC-32 and a PCS error
 """
 
 import binascii
+import bisect
 import zlib
 from dataclasses import dataclass, field
 
@@ -242,7 +243,9 @@ class LinkRxModel:
         return any(s.valid[c] and s.sop[c] and s.link_up[c] for c in range(max(first, 0), min(last + 1, s.cycles)))
 
     def _slot_outputs(self):
-        framing_per_slot = {c // 4: 1 for c in self.framing_cycles}
+        framing_per_slot = {}
+        for c in self.framing_cycles:
+            framing_per_slot[c // 4] = framing_per_slot.get(c // 4, 0) + 1
         # Cell outputs, payload verdicts and events per slot; slot 0 holds reset values
         for s in range(self.slots):
             e = self.expect[s]
@@ -279,30 +282,39 @@ class LinkRxModel:
             e.events = (
                 (present << EV_CELL)
                 | (e.header_error << EV_HEADER)
-                | (e.framing << EV_FRAMING)
+                | (int(e.framing > 0) << EV_FRAMING)
                 | (e.payload_error << EV_PAYLOAD)
                 | (pcs_event << EV_PCS)
             )
-        # Error window over the event pulses; degraded_after[s] follows the pulse of slot s
-        self.degraded_after = []
+        # Event pulses: the slot's events at phase 0 of the next slot, then one framing pulse a cycle for
+        # each framing error beyond the first
+        self.pulses = []
+        for s in range(self.slots - 1):
+            e = self.expect[s]
+            if e.events:
+                self.pulses.append((4 * (s + 1), e.events))
+            for extra in range(1, e.framing):
+                self.pulses.append((4 * (s + 1) + extra, 1 << EV_FRAMING))
+        # Error window over the event pulses, with the flag after each pulse
+        self.window_ends = []
+        self.degraded_steps = []
         degraded = 0
         window_cells = 0
         window_errors = 0
-        self.window_ends = []
-        for s in range(self.slots):
-            e = self.expect[s]
-            if e.events & ((1 << EV_CELL) | (1 << EV_FRAMING)):
+        for cycle, events in self.pulses:
+            if events & ((1 << EV_CELL) | (1 << EV_FRAMING)):
                 window_cells += 1
-                window_errors += int(bool(e.header_error or e.payload_error or e.framing))
+                window_errors += int(bool(events & ((1 << EV_HEADER) | (1 << EV_PAYLOAD) | (1 << EV_FRAMING))))
                 if window_cells == WINDOW_CELLS:
                     if window_errors >= self.degrade_threshold:
                         degraded = 1
                     elif window_errors <= self.clear_threshold:
                         degraded = 0
-                    self.window_ends.append((s, window_errors, degraded))
+                    self.window_ends.append((cycle // 4 - 1, window_errors, degraded))
                     window_cells = 0
                     window_errors = 0
-            self.degraded_after.append(degraded)
+            self.degraded_steps.append((cycle, degraded))
+        self.degraded_cycles = [cycle for cycle, _ in self.degraded_steps]
         # Link status loaded at each boundary 4s - 1 for slot s
         missing = 0
         header_run = 0
@@ -316,8 +328,8 @@ class LinkRxModel:
                 header_run = 0
             elif s in self.presented:
                 header_run = 0 if e.header_ok else min(HDR_LOSS_SLOTS, header_run + 1)
-            # The degraded flag at the boundary follows the window pulses up to two slots back
-            degraded = self.degraded_after[s - 2] if s >= 2 else 0
+            # The degraded flag at the boundary follows the window pulses of earlier cycles
+            degraded = self._degraded_before(boundary)
             e.link = (
                 (link_up << LINK_UP)
                 | (e.freed_valid << LINK_GOOD_HEADER)
@@ -325,6 +337,10 @@ class LinkRxModel:
                 | (int(header_run == HDR_LOSS_SLOTS) << LINK_HEADER_LOST)
                 | (degraded << LINK_DEGRADED)
             )
+
+    def _degraded_before(self, cycle):
+        index = bisect.bisect_left(self.degraded_cycles, cycle)
+        return self.degraded_steps[index - 1][1] if index else 0
 
     def expected_at(self, cycle):
         """Expected outputs in `cycle`: dict of signal name to integer value."""
@@ -340,5 +356,12 @@ class LinkRxModel:
             "rx_credit_freed": e.freed,
             "rx_fence_link": e.link,
             "rx_xbar_payload": previous.payload,
-            "rx_csr_events": previous.events if phase == 0 and slot > 0 else 0,
+            "rx_csr_events": self._events_at(slot, phase, previous),
         }
+
+    def _events_at(self, slot, phase, previous):
+        if slot == 0:
+            return 0
+        if phase == 0:
+            return previous.events
+        return (1 << EV_FRAMING) if previous.framing > phase else 0

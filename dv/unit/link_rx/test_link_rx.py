@@ -307,6 +307,57 @@ async def framing_errors(dut):
 
 
 @cocotb.test()
+async def stray_start_of_cell(dut):
+    """A stray start-of-cell on word 2 cuts its cell and opens a two-word fragment that the next cell's
+    start-of-cell cuts: two framing errors at every phase. Only a fragment at phase 2 has entered its
+    slot before the cut, and it leaves with its late words zeroed. A run of one-word fragments ends four
+    in one slot, and each gets its own framing pulse."""
+    rng = random.Random(21)
+    cycles = 700
+    watch = start_clock(dut, "stray_start_of_cell", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    expected_errors = 0
+    fragments = []
+    start = 8
+    # Stray start-of-cell on word 2 at each phase
+    for phase in range(4):
+        base = start - (start % 4) + phase + 8
+        placed = back_to_back(stream, rng, base, 2)
+        cut_start = placed[-1][0] + 4
+        stream.put_cell(cut_start, random_data_cell(rng), words=2)
+        fragment = random_data_cell(rng)
+        stream.put_cell(cut_start + 2, fragment, words=2)
+        fragments.append(cut_start + 2)
+        expected_errors += 2
+        placed = back_to_back(stream, rng, cut_start + 4, 3)
+        start = placed[-1][0] + 4
+    # Five one-word fragments in a row, cut at phases 0 to 3 and the next phase 0, then clean cells
+    base = start - (start % 4) + 7
+    for offset in range(5):
+        stream.put_cell(base + offset, random_data_cell(rng), words=1)
+    expected_errors += 5
+    placed = back_to_back(stream, rng, base + 5, 4)
+    assert placed[-1][0] + 40 < cycles
+    model, observed = await run_stream(dut, stream, "stray_start_of_cell")
+    assert len(model.framing_cycles) == expected_errors, (
+        f"model finds {len(model.framing_cycles)} framing errors, the stream holds {expected_errors}")
+    pulses = [cycle for cycle, values in enumerate(observed) if bit(values["rx_csr_events"], EV_FRAMING)]
+    assert len(pulses) == expected_errors, (
+        f"port {PORT}: {len(pulses)} framing pulses, expected {expected_errors}")
+    per_slot = {}
+    for cycle in pulses:
+        per_slot[cycle // 4] = per_slot.get(cycle // 4, 0) + 1
+    assert max(per_slot.values()) == 4, f"port {PORT}: framing pulses per slot {per_slot}, expected a slot with four"
+    header_events = events_in(observed, EV_HEADER)
+    assert header_events == [], f"port {PORT}: header errors in slots {header_events} from fragments"
+    entered = sorted(cell.start for cell in model.presented.values() if cell.start in fragments)
+    late = [fragment_start for fragment_start in fragments if fragment_start % 4 == 2]
+    assert entered == late, f"port {PORT}: fragments from cycles {entered} entered a slot, expected {late}"
+    watch.cancel()
+
+
+@cocotb.test()
 async def header_errors(dut):
     """Bit flips in bytes 0 to 15, a PCS flag on word 0 and reserved types 2 and 3 are header errors:
     present with header_ok low, reports and freed counts not valid."""
