@@ -23,6 +23,7 @@
 #define CHX_PRICE_SATURATIONS_ADDR  0x0038u
 #define CHX_PORT_STATE_0_ADDR       0x0040u
 #define CHX_PORT_STATE_1_ADDR       0x0044u
+#define CHX_VERSION_ADDR            0x004Cu
 
 /* Per-port registers, port p at CHX_PORT_BASE(p) */
 #define CHX_PORT_BASE(p)            (0x1000u + 0x100u * (unsigned)(p))
@@ -62,6 +63,14 @@
 #define CHX_ID_MAGIC_SHIFT          8
 #define CHX_ID_MAGIC_MASK           0xFFFFFF00u
 #define CHX_ID_MAGIC                0x434858u
+
+/* VERSION */
+#define CHX_VERSION_MINOR_SHIFT     0
+#define CHX_VERSION_MINOR_MASK      0x000000FFu
+#define CHX_VERSION_MAJOR_SHIFT     8
+#define CHX_VERSION_MAJOR_MASK      0x0000FF00u
+#define CHX_VERSION_MAJOR           1u
+#define CHX_VERSION_MINOR           0u
 
 /* APPLY */
 #define CHX_APPLY_GO_SHIFT          0

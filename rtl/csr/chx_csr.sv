@@ -70,6 +70,7 @@ module chx_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_PRICE_SATURATIONS = 16'h0038;
   localparam logic [APB_ADDR_W-1:0] ADDR_PORT_STATE_0 = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] ADDR_PORT_STATE_1 = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 16'h004C;
 
   // Per-port pages, 256 bytes each from 0x1000
   localparam int unsigned PAGE_W = 8;
@@ -109,6 +110,9 @@ module chx_csr
 
   // Field positions and reset values
   localparam word_data_t ID_WORD = {24'h434858, 8'(NPORTS)};
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam word_data_t VERSION_WORD = {16'h0000, VERSION_MAJOR, VERSION_MINOR};
   localparam int unsigned EPS_MODE_LSB = 0;
   localparam int unsigned EPS_SHIFT_LSB = 4;
   localparam int unsigned EPS_CONST_LSB = 16;
@@ -229,8 +233,8 @@ module chx_csr
     select_next.matchings = word_addr == ADDR_MATCHINGS;
     select_next.converged = word_addr == ADDR_CONVERGED;
     select_next.price_saturations = word_addr == ADDR_PRICE_SATURATIONS;
-    select_next.read_only = word_addr == ADDR_ID || word_addr == ADDR_PORT_STATE_0 ||
-        word_addr == ADDR_PORT_STATE_1;
+    select_next.read_only = word_addr == ADDR_ID || word_addr == ADDR_VERSION ||
+        word_addr == ADDR_PORT_STATE_0 || word_addr == ADDR_PORT_STATE_1;
     select_next.mapped = select_next.read_only || select_next.apply ||
         select_next.loop_latency || select_next.epsilon || select_next.weight ||
         select_next.age_threshold || select_next.voq_limit || select_next.window ||
@@ -684,6 +688,7 @@ module chx_csr
       ADDR_PRICE_SATURATIONS: global_read_next = global_counter_q[GLOBAL_PRICE_SATURATIONS];
       ADDR_PORT_STATE_0: global_read_next = port_state_word[0];
       ADDR_PORT_STATE_1: global_read_next = port_state_word[1];
+      ADDR_VERSION: global_read_next = VERSION_WORD;
       default: global_read_next = '0;
     endcase
   end

@@ -43,6 +43,9 @@ SHADOW_RESET = {
 }
 CREDIT_LIMIT_RESET = (64 << 16) | 64
 IRQ_MASK = 0xF
+READ_ONLY_REGS = ("ID", "VERSION", "PORT_STATE_0", "PORT_STATE_1")
+# Release 1.0: major in bits 15:8, minor in bits 7:0
+VERSION_WORD = 0x00000100
 
 
 def read_header(path=REGS_HEADER):
@@ -131,8 +134,8 @@ class CsrModel:
     def decode(self, addr):
         """(kind, name, port) of a byte address; kind is None for an unmapped address."""
         addr &= ~3
-        for name in SHADOW_REGS + ("ID", "APPLY", "ADMIN_ENABLE", "IRQ_STATUS", "IRQ_ENABLE", "PORT_STATE_0",
-                                   "PORT_STATE_1") + GLOBAL_COUNTERS:
+        for name in SHADOW_REGS + ("ID", "VERSION", "APPLY", "ADMIN_ENABLE", "IRQ_STATUS", "IRQ_ENABLE",
+                                   "PORT_STATE_0", "PORT_STATE_1") + GLOBAL_COUNTERS:
             if addr == global_addr(name):
                 return ("global", name, None)
         if addr >= PORT_BASE:
@@ -148,6 +151,8 @@ class CsrModel:
     def read_value(self, name, port, fence_state):
         if name == "ID":
             return (0x434858 << 8) | self.nports
+        if name == "VERSION":
+            return VERSION_WORD
         if name == "APPLY":
             return 0
         if name in SHADOW_REGS:
@@ -191,7 +196,7 @@ class CsrModel:
         if access:
             if kind is None:
                 error = True
-            elif apb.pwrite and name in ("ID", "PORT_STATE_0", "PORT_STATE_1"):
+            elif apb.pwrite and name in READ_ONLY_REGS:
                 error = True
             elif apb.pwrite and name == "APPLY" and (apb.pstrb & 1) and (apb.pwdata & 1):
                 error = self.apply_refused(inputs)

@@ -14,7 +14,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from csr_model import (COUNTER_MAX, CREDIT_LIMIT_RESET, GLOBAL_COUNTERS, IRQ_COUNTER_SATURATION, IRQ_DEGRADED,
                        IRQ_PROTOCOL_ERROR, IRQ_STATE_CHANGE, PORT_COUNTERS, SHADOW_MASKS, SHADOW_REGS, SHADOW_RESET,
-                       Apb, CsrModel, Inputs, global_addr, port_addr)
+                       READ_ONLY_REGS, VERSION_WORD, Apb, CsrModel, Inputs, global_addr, port_addr, read_header)
 
 CLOCK_NS = 2
 CFG_W = 89
@@ -323,7 +323,7 @@ class Bench:
 
 
 def every_register(nports):
-    names = ["ID", "APPLY"] + list(SHADOW_REGS) + ["ADMIN_ENABLE", "IRQ_STATUS", "IRQ_ENABLE"] + \
+    names = ["ID", "VERSION", "APPLY"] + list(SHADOW_REGS) + ["ADMIN_ENABLE", "IRQ_STATUS", "IRQ_ENABLE"] + \
         list(GLOBAL_COUNTERS) + ["PORT_STATE_0", "PORT_STATE_1"]
     addrs = [(name, None, global_addr(name)) for name in names]
     for port in range(nports):
@@ -335,6 +335,8 @@ def reset_value(name, nports):
     """Reset values from the register description."""
     if name == "ID":
         return (0x434858 << 8) | nports
+    if name == "VERSION":
+        return VERSION_WORD
     if name in SHADOW_RESET:
         return SHADOW_RESET[name]
     if name == "CREDIT_LIMIT":
@@ -358,6 +360,26 @@ async def test_reset_values(dut):
         assert not transfer.error, f"{name} port {port}: PSLVERR on read"
         assert transfer.rdata == want, f"{name} port {port}: 0x{transfer.rdata:08X}, expected 0x{want:08X}"
     assert live_fields(bench.model.live) == live_fields(SHADOW_RESET)
+
+
+@cocotb.test()
+async def test_version(dut):
+    """VERSION reads release 1.0 through the header's field masks, and a write to it is refused."""
+    bench = Bench(dut, seed=28)
+    await bench.start(200)
+    header = read_header()
+    transfer = await bench.read(global_addr("VERSION"))
+    assert not transfer.error, "read of VERSION ended with PSLVERR"
+    major = (transfer.rdata & header["VERSION_MAJOR_MASK"]) >> header["VERSION_MAJOR_SHIFT"]
+    minor = (transfer.rdata & header["VERSION_MINOR_MASK"]) >> header["VERSION_MINOR_SHIFT"]
+    assert (major, minor) == (1, 0), f"VERSION 0x{transfer.rdata:08X} reads {major}.{minor}, expected 1.0"
+    assert (header["VERSION_MAJOR"], header["VERSION_MINOR"]) == (1, 0), "header names a release other than 1.0"
+    assert transfer.rdata == VERSION_WORD, f"VERSION 0x{transfer.rdata:08X}, expected 0x{VERSION_WORD:08X}"
+    refused = await bench.write(global_addr("VERSION"), 0xFFFFFFFF)
+    assert refused.error, "write to VERSION without PSLVERR"
+    again = await bench.read(global_addr("VERSION"))
+    assert again.rdata == VERSION_WORD, f"VERSION 0x{again.rdata:08X} after a refused write"
+    dut._log.info(f"test_version: VERSION reads {major}.{minor}")
 
 
 @cocotb.test()
@@ -634,7 +656,7 @@ async def test_pslverr(dut):
             assert transfer.error, f"{'write' if write else 'read'} of unmapped 0x{addr:04X} without PSLVERR"
             assert transfer.rdata == 0, f"read data 0x{transfer.rdata:08X} at unmapped 0x{addr:04X}"
     bench.fence_state = [bench.random.randrange(4) for _ in range(bench.nports)]
-    for name in ("ID", "PORT_STATE_0", "PORT_STATE_1"):
+    for name in READ_ONLY_REGS:
         before = await bench.read(global_addr(name))
         transfer = await bench.write(global_addr(name), 0x12345678)
         assert transfer.error, f"write to read-only {name} without PSLVERR"
