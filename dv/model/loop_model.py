@@ -10,6 +10,7 @@ default limit in these runs and is left out.
 from dataclasses import dataclass, field
 
 import numpy as np
+from scipy.optimize import linear_sum_assignment
 
 # Import as part of the model package or as a flat module on the path
 try:
@@ -54,6 +55,8 @@ class LoopConfig:
     eps_constant_mode: bool = False
     eps_shift: int = 3
     eps_const: int = 1
+    # Forecast of arrivals added to the weights' occupancy, over this many slots (0 turns it off)
+    forecast_slots: int = 0
 
 
 @dataclass
@@ -70,6 +73,21 @@ class LoopStats:
     dropped_edges: int = 0
     filled: int = 0
     sojourn: list = field(default_factory=list)
+
+
+class MaxWeightContexts(AuctionContexts):
+    """Contexts that return a maximum-weight matching of their snapshot, to bound what any matcher reaches."""
+
+    def start(self, context, snapshot, epsilon, scheduled):
+        rows, cols = linear_sum_assignment(np.array(snapshot), maximize=True)
+        assigned = [None] * self.nports
+        for i, j in zip(rows, cols):
+            assigned[i] = int(j)
+        self.assignment[context] = assigned
+        weight = sum(snapshot[i][j] for i, j in enumerate(assigned))
+        iterations = [dict(assigned=assigned, prices=[0] * self.nports)] * len(self.prices)
+        return dict(assigned=assigned, converged=True, weight=weight, prices=[0] * self.nports, saturations=0,
+                    iterations=iterations)
 
 
 class LineCardModel:
@@ -149,14 +167,44 @@ class LoopModel:
         self.deliveries = {}
         self.grants_by_tx = {}
         self.answers_by_slot = {}
+        self.report_history = {}
+        self.lemma2 = dict(checked=0, failed=0, smallest_margin=None)
 
     # State snapshots
-    def _tracker_state(self):
-        """Return (estimates, boosts) [input][output][class] from the tracker."""
+    def _tracker_state(self, slot):
+        """Return (estimates, boosts, weighed) [input][output][class] from the tracker; `weighed` is the
+        occupancy the weights use, the estimate plus the forecast of arrivals when that is on."""
         n = self.n
         estimates = [[[self.tracker.estimate(i, o, c) for c in range(NCLASSES)] for o in range(n)] for i in range(n)]
         boosts = [[[self.tracker.record(i, o, c).boost for c in range(NCLASSES)] for o in range(n)] for i in range(n)]
-        return estimates, boosts
+        weighed = estimates
+        if self.config.forecast_slots:
+            weighed = [
+                [[estimates[i][o][c] + self._forecast(i, o, c, slot) for c in range(NCLASSES)] for o in range(n)]
+                for i in range(n)
+            ]
+        return estimates, boosts, weighed
+
+    def _note_reports(self, ingress, fields, slot):
+        """Keep each VOQ's cumulative arrivals (occupancy plus served grants) as its reports give them."""
+        horizon = self.config.forecast_slots
+        for output, cls, occupancy, grant_count in fields:
+            history = self.report_history.setdefault((ingress, output, cls), [])
+            history.append((slot, (occupancy + grant_count) % OCC_MOD))
+            while len(history) > 2 and history[1][0] <= slot - horizon:
+                history.pop(0)
+
+    def _forecast(self, ingress, output, cls, slot):
+        """Arrivals expected over the next forecast_slots slots: the reported arrivals of about the last
+        forecast_slots slots, scaled to the horizon."""
+        history = self.report_history.get((ingress, output, cls))
+        if not history or len(history) < 2:
+            return 0
+        (first_slot, first_count), (last_slot, last_count) = history[0], history[-1]
+        span = last_slot - first_slot
+        if span <= 0:
+            return 0
+        return ((last_count - first_count) % OCC_MOD) * self.config.forecast_slots // span
 
     def _visible(self, cycle, offset):
         """Return the latest tracker state visible at `cycle` with the given offset."""
@@ -175,27 +223,42 @@ class LoopModel:
     # Auction starts
     def _start_context(self, context, cycle):
         """Latch a snapshot and run the context's matching; queue it for commit."""
-        estimates, boosts = self._visible(cycle, self.timing.snapshot_visible)
+        estimates, boosts, weighed = self._visible(cycle, self.timing.snapshot_visible)
         cfg = self.config
         weights = weight_model.weight_matrix(
-            estimates, boosts, self.credit, self.scheduled, cfg.hi_shift, cfg.boost_add, self.n
+            weighed, boosts, self.credit, self.scheduled, cfg.hi_shift, cfg.boost_add, self.n
         )
         cells = weight_model.pair_cells(estimates, self.credit, self.n)
         others = [self._current_assignment(k, cycle - 1) for k in range(NCONTEXTS) if k != context]
         snapshot = self.discount_rule(weights, cells, others, self.n)
         epsilon = weight_model.epsilon(weights, cfg.eps_constant_mode, cfg.eps_shift, cfg.eps_const)
         result = self.contexts.start(context, snapshot, epsilon, self.scheduled)
+        if result["converged"] and not result["saturations"]:
+            self._check_lemma2(snapshot, epsilon, result["weight"])
         self.context_start[context] = cycle
         self.context_result[context] = result
         finish = cycle + NITER * STAGES
         delivery_cycle = finish + (COMMIT_PHASE - finish) % CYCLES_PER_SLOT
         self.deliveries[delivery_cycle // CYCLES_PER_SLOT] = result
 
+    def _check_lemma2(self, snapshot, epsilon, weight):
+        """Count a converged matching against W* - n*eps over the scheduled ports."""
+        ports = [p for p in range(self.n) if self.scheduled[p]]
+        if not ports:
+            return
+        matrix = np.array([[snapshot[i][j] for j in ports] for i in ports])
+        rows, cols = linear_sum_assignment(matrix, maximize=True)
+        margin = weight - (int(matrix[rows, cols].sum()) - len(ports) * epsilon)
+        self.lemma2["checked"] += 1
+        self.lemma2["failed"] += margin < 0
+        smallest = self.lemma2["smallest_margin"]
+        self.lemma2["smallest_margin"] = margin if smallest is None else min(smallest, margin)
+
     # Commit
     def _commit(self, slot, result):
         """Grant the matching delivered in `slot` for tx slot slot + 2."""
         cycle = slot * CYCLES_PER_SLOT + COMMIT_PHASE
-        estimates, boosts = self._visible(cycle, self.timing.commit_visible)
+        estimates, boosts, _ = self._visible(cycle, self.timing.commit_visible)
         seen_through = (cycle - self.timing.commit_visible) // CYCLES_PER_SLOT
         tx_slot = slot + COMMIT_TO_TX_SLOTS
         effective = [[list(estimates[i][o]) for o in range(self.n)] for i in range(self.n)]
@@ -211,7 +274,7 @@ class LoopModel:
         """Run over a slots x n x n arrival array. Return LoopStats after warm-up."""
         n = self.n
         stats = LoopStats()
-        self.estimate_history[-1] = self._tracker_state()
+        self.estimate_history[-1] = self._tracker_state(-1)
         for slot in range(arrivals.shape[0]):
             measuring = slot >= warmup
 
@@ -235,7 +298,10 @@ class LoopModel:
                 None if g is None else (g[0], g[1]) for g in self.grants_by_tx.get(slot + 1, [None] * n)
             ]
             self.tracker.apply_slot(slot, answers, reports, grants)
-            self.estimate_history[slot] = self._tracker_state()
+            if self.config.forecast_slots:
+                for i in range(n):
+                    self._note_reports(i, reports[i], slot)
+            self.estimate_history[slot] = self._tracker_state(slot)
             self.estimate_history.pop(slot - 8, None)
 
             # Start the contexts whose frame cycle falls in this slot

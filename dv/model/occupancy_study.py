@@ -10,12 +10,11 @@ from multiprocessing import Pool
 from pathlib import Path
 
 import numpy as np
-from scipy.optimize import linear_sum_assignment
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import loop_model, mwm_model  # noqa: E402
-from model.auction_model import AuctionContexts, discount  # noqa: E402
+from model.auction_model import discount  # noqa: E402
 
 NPORTS = 8
 LOADS = (0.9, 0.95, 0.98)
@@ -30,20 +29,6 @@ def discount_count3_discounted(weights, pair_cells, other_assignments, nports):
             if j is not None:
                 claims[i][j] += 1
     return [[0 if pair_cells[i][j] <= claims[i][j] else weights[i][j] for j in range(nports)] for i in range(nports)]
-
-
-class MaxWeightContexts(AuctionContexts):
-    """Contexts that return a maximum-weight matching of their snapshot, to bound what any matcher reaches."""
-
-    def start(self, context, snapshot, epsilon, scheduled):
-        rows, cols = linear_sum_assignment(np.array(snapshot), maximize=True)
-        assigned = [None] * self.nports
-        for i, j in zip(rows, cols):
-            assigned[i] = int(j)
-        self.assignment[context] = assigned
-        iterations = [dict(assigned=assigned, prices=[0] * self.nports)] * len(self.prices)
-        return dict(assigned=assigned, converged=True, weight=0, prices=[0] * self.nports, saturations=0,
-                    iterations=iterations)
 
 
 def delayed_max_weight(arrivals, warmup, info_delay, answer_delay):
@@ -82,9 +67,9 @@ def run_case(case):
     elif kind == "delay":
         figures = dict(mean_occupancy=delayed_max_weight(arrivals, args.warmup, *options))
     else:
-        timing = loop_model.LoopTiming(loop_latency=options["loop_latency"])
+        timing = loop_model.LoopTiming(loop_latency=options["loop_latency"], **options.get("timing", {}))
         config = loop_model.LoopConfig(**options.get("config", {}))
-        contexts = MaxWeightContexts(NPORTS) if options.get("matcher") == "max-weight" else None
+        contexts = loop_model.MaxWeightContexts(NPORTS) if options.get("matcher") == "max-weight" else None
         rule = discount_count3_discounted if options.get("first_discount") else discount
         model = loop_model.LoopModel(NPORTS, timing=timing, config=config, discount_rule=rule, contexts=contexts)
         stats = model.run(arrivals, args.warmup)
@@ -96,9 +81,60 @@ def run_case(case):
             converged_fraction=stats.converged / max(1, stats.matchings),
             dropped_per_matching=stats.dropped_edges / max(1, stats.matchings),
             mean_sojourn=float(np.mean(stats.sojourn)),
+            lemma2_checked=model.lemma2["checked"],
+            lemma2_failed=model.lemma2["failed"],
+            lemma2_margin=model.lemma2["smallest_margin"],
         )
     figures["seconds"] = round(time.time() - started, 1)
     return case, figures
+
+
+def epsilon_cases(args):
+    """Reset epsilon candidates at every load, with the max-weight reference beside them."""
+    candidates = {f"fraction, eps_shift {shift}": dict(eps_shift=shift) for shift in (3, 4, 5, 6, 8)}
+    candidates.update(
+        {f"constant, eps_const {value}": dict(eps_constant_mode=True, eps_const=value) for value in (1, 2, 4)}
+    )
+    cases = [("mwm", load, args, None) for load in LOADS]
+    cases += [
+        ("loop", load, args, dict(name=name, loop_latency=3, config=config))
+        for name, config in candidates.items()
+        for load in LOADS
+    ]
+    return cases
+
+
+def forecast_cases(args):
+    """The shortened loop with and without the forecast of arrivals, and with an exact max-weight matcher."""
+    mode, value = args.eps.split(":")
+    config = dict(eps_shift=int(value)) if mode == "fraction" else dict(eps_constant_mode=True, eps_const=int(value))
+    timing = dict(snapshot_visible=args.snapshot_visible, commit_visible=args.commit_visible)
+    variants = {"no forecast": dict(config=config)}
+    variants.update({f"forecast {h} slots": dict(config=dict(config, forecast_slots=h)) for h in (6, 10, 16)})
+    variants["max-weight matcher"] = dict(config=config, matcher="max-weight")
+    cases = [("mwm", load, args, None) for load in LOADS]
+    cases += [
+        ("loop", load, args, dict(options, name=name, loop_latency=3, timing=timing))
+        for name, options in variants.items()
+        for load in LOADS
+    ]
+    return cases
+
+
+def run_cases(args, cases):
+    """Run the cases in parallel, print each as it finishes and return their figures by (kind, load, label)."""
+    results = {}
+    print(f"occupancy study: {args.slots} slots after {args.warmup} warm-up, seed {args.seed}, "
+          f"{args.arrivals} arrivals, {len(cases)} cases",
+          flush=True)
+    with Pool(args.jobs) as pool:
+        for case, figures in pool.imap_unordered(run_case, cases):
+            kind, load, _, options = case
+            label = options["name"] if kind == "loop" else (f"delay {options}" if kind == "delay" else "max-weight")
+            results[(kind, load, label)] = figures
+            shown = ", ".join(f"{k}={v:.3f}" if isinstance(v, float) else f"{k}={v}" for k, v in figures.items())
+            print(f"{kind:5s} load {load:.2f} {label:32s} {shown}", flush=True)
+    return results
 
 
 def main():
@@ -109,7 +145,21 @@ def main():
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--arrivals", choices=("pair", "input"), default="pair",
                         help="pair: independent Bernoulli per pair; input: at most one cell per input and slot")
+    parser.add_argument("--study", choices=("budget", "epsilon", "forecast"), default="budget",
+                        help="budget: delay cost and loop variants; epsilon: reset epsilon candidates; "
+                        "forecast: forecast of arrivals on the shortened loop")
+    parser.add_argument("--snapshot-visible", type=int, default=10,
+                        help="forecast study: cycles from a slot's start to its tracker events in the snapshot")
+    parser.add_argument("--commit-visible", type=int, default=9,
+                        help="forecast study: cycles from a slot's start to its events in commit's estimate")
+    parser.add_argument("--eps", default="fraction:3", help="forecast study: fraction:SHIFT or constant:VALUE")
     args = parser.parse_args()
+    if args.study == "epsilon":
+        run_cases(args, epsilon_cases(args))
+        return
+    if args.study == "forecast":
+        run_cases(args, forecast_cases(args))
+        return
 
     # List the cases
     cases = [("mwm", load, args, None) for load in LOADS]
@@ -124,18 +174,7 @@ def main():
     }
     cases += [("loop", load, args, dict(options, name=name)) for name, options in variants.items() for load in LOADS]
 
-    # Run them in parallel and print as they finish
-    results = {}
-    print(f"occupancy study: {args.slots} slots after {args.warmup} warm-up, seed {args.seed}, "
-          f"{args.arrivals} arrivals, {len(cases)} cases",
-          flush=True)
-    with Pool(args.jobs) as pool:
-        for case, figures in pool.imap_unordered(run_case, cases):
-            kind, load, _, options = case
-            label = options["name"] if kind == "loop" else (f"delay {options}" if kind == "delay" else "max-weight")
-            results[(kind, load, label)] = figures
-            shown = ", ".join(f"{k}={v:.3f}" if isinstance(v, float) else f"{k}={v}" for k, v in figures.items())
-            print(f"{kind:5s} load {load:.2f} {label:32s} {shown}", flush=True)
+    results = run_cases(args, cases)
 
     # Derive the delay budget
     print("\nbudget at 1.5x max-weight:")

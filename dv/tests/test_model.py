@@ -408,3 +408,24 @@ def test_loop_model_conserves_cells(load):
     expect("write-offs", stats.write_offs, 0)
     assert abs(stats.carried - stats.offered) <= held, (stats.carried, stats.offered, held)
     assert np.mean(stats.occupancy) < 8 * load * 20, np.mean(stats.occupancy)
+    expect("Lemma 2 failures", model.lemma2["failed"], 0)
+    assert model.lemma2["checked"] > 100, model.lemma2
+
+
+def test_loop_model_forecast_from_reports():
+    """Reports of cumulative arrivals 0, 2, 4 and 8 at slots 0, 4, 8 and 16 with an 8-slot horizon keep the
+    window from slot 8 on and forecast (8 - 4) * 8 / 8 = 4 arrivals."""
+    model = loop_model.LoopModel(8, config=loop_model.LoopConfig(forecast_slots=8))
+    for slot, occupancy, served in ((0, 0, 0), (4, 2, 0), (8, 3, 1), (16, 5, 3)):
+        model._note_reports(0, [(1, 0, occupancy, served)], slot)
+    expect("window", model.report_history[(0, 1, 0)], [(8, 4), (16, 8)])
+    expect("forecast", model._forecast(0, 1, 0, 16), 4)
+    expect("no reports", model._forecast(0, 2, 0, 16), 0)
+
+
+def test_max_weight_contexts_weigh_their_matching():
+    """The max-weight matcher of the loop study returns the optimum and its weight."""
+    contexts = loop_model.MaxWeightContexts(3)
+    result = contexts.start(0, [[5, 3, 0], [4, 0, 0], [0, 0, 2]], 1, 0b111)
+    expect("assigned", result["assigned"], [1, 0, 2])
+    expect("weight", result["weight"], 9)
