@@ -1,6 +1,6 @@
 """Top-level error tests: injected faults counted per reason and port, unexpected and late cells,
 idle cells after reset (DR-3), late answers with a bad header (DR-10), report coverage of the card
-model (DR-9) and the bad-links use case."""
+model (DR-9) and the bad-links use case, whose runs carry the scheduling monitor."""
 
 import os
 
@@ -13,6 +13,7 @@ from tb.env import Env, diagonal_rates, uniform_rates
 from tb.linecard import Grant, LineCard
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
 from tb.top_run import cases, run_top
+from test_top_sched import SchedEnv, SchedMonitor, finish
 
 LIGHT_LOAD = 0.3
 FAULT_SPACING_SLOTS = 7
@@ -32,8 +33,8 @@ QUIET_SLOTS_AFTER_DRAIN = 100
 COUNTERS_CHECKED = ("EMPTY_SLOTS", "HEADER_ERRORS", "PCS_ERRORS", "PAYLOAD_ERRORS", "FRAMING_ERRORS")
 
 
-async def start_env(dut, watchdog_slots, **kwargs):
-    env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")), **kwargs)
+async def start_env(dut, watchdog_slots, env_class=Env, **kwargs):
+    env = env_class(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")), **kwargs)
     env.set_watchdog(4 * watchdog_slots)
     await env.start()
     return env
@@ -237,9 +238,16 @@ async def late_answer_bad_header(dut):
 
 
 async def bad_links_run(dut, with_errors):
-    """One bad-links run; returns (env, carried cells in the measured window, error stop slot)."""
-    env = await start_env(dut, 30000)
+    """One bad-links run under a SchedMonitor, which compares matchings, snapshot weights and the discount
+    with the models. Returns (env, monitor, carried cells in the measured window, error stop slot)."""
+    env = await start_env(dut, 30000, env_class=SchedEnv)
+    monitor = SchedMonitor(env)
+    env.monitor = monitor
+
+    # Leave grant-time occupancy to the tracker check below, since lost reports and grants make it inexact
+    monitor.check_occupancy = False
     await env.bring_up()
+    monitor.enabled = True
     nports = env.nports
     first = env.slot + 2
     measure_first = first + BAD_LINKS_WARMUP[nports]
@@ -251,7 +259,7 @@ async def bad_links_run(dut, with_errors):
     await env.wait_slot(stop)
     env.set_error_rates()
     carried = env.carried(measure_first + env.latency, stop + env.latency)
-    return env, carried, stop
+    return env, monitor, carried, stop
 
 
 async def check_tracker_after_errors(env, stop):
@@ -292,11 +300,13 @@ async def bad_links(dut):
     reports dropped. No cell is duplicated or misrouted (checked per cell), every lost cell is counted
     with a reason (accounting), carried throughput is within 2% of an error-free run with the same seed,
     and the tracker is exact within 40 slots after the errors stop."""
-    clean_env, clean_carried, _ = await bad_links_run(dut, with_errors=False)
+    clean_env, clean_monitor, clean_carried, _ = await bad_links_run(dut, with_errors=False)
     await clean_env.drain()
     await clean_env.check_accounting()
+    clean_monitor.enabled = False
+    finish(clean_env, clean_monitor)
     clean_env.stop()
-    env, carried, stop = await bad_links_run(dut, with_errors=True)
+    env, monitor, carried, stop = await bad_links_run(dut, with_errors=True)
     env.log.info(
         f"bad links: carried {carried} with errors, {clean_carried} without; "
         f"{sum(len(pcs.injections) for pcs in env.pcs)} headers corrupted, "
@@ -311,6 +321,8 @@ async def bad_links(dut):
         )
     await check_tracker_after_errors(env, stop)
     await env.check_accounting()
+    monitor.enabled = False
+    finish(env, monitor)
 
 
 def test_report_coverage_model():

@@ -23,10 +23,12 @@ import numpy as np
 import pytest
 from scipy.optimize import linear_sum_assignment
 
-from model import mwm_model
+from model import mwm_model, weight_model
 from model.auction_model import run_matching, scheduled_ports
 from model.credit_model import CreditModel
-from model.params import NCLASSES, NCONTEXTS, NITER, OCC_MOD, PAIR_CELLS_MAX, PRICE_W, SLOT_MOD, STAGES, WEIGHT_MAX, WEIGHT_W
+from model.params import (
+    AGE_MOD, NCLASSES, NCONTEXTS, NITER, OCC_MOD, PAIR_CELLS_MAX, PRICE_W, SLOT_MOD, STAGES, WEIGHT_MAX, WEIGHT_W,
+)
 from model.tracker_model import TrackerModel
 from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
@@ -43,6 +45,12 @@ CYCLES_PER_SLOT = 4
 DISCOUNT_STABLE_SLOTS = 4
 # Counted classes are known only away from the credit limit
 CREDIT_MARGIN = 2
+# A weight is compared when it held one value from four slots before the latch slot through the latch slot
+# itself, so a shorter path from tracker event to snapshot still falls inside the window
+WEIGHT_STABLE_SLOTS = 4
+# A VOQ whose age is this close to the threshold may be boosted on either side of the latch
+AGE_MARGIN_SLOTS = 8
+UNKNOWN = -1
 # A matching's trace follows its start by 16 cycles of iterations, up to 3 in the holding register, and
 # the commit pipeline; a start older than this window has lost its trace
 TRACE_WINDOW_CYCLES = 48
@@ -85,9 +93,12 @@ class Started:
 class SchedMonitor:
     """Checks the scheduler of an Env's DUT against the auction, tracker and credit models."""
 
-    def __init__(self, env, credit_limit=64, voq_limit=4095, age_threshold=256):
+    def __init__(self, env, credit_limit=64, voq_limit=4095, age_threshold=256, hi_shift=1, boost_add=1024):
         self.env = env
         self.n = env.nports
+        self.hi_shift = hi_shift
+        self.boost_add = boost_add
+        self.age_threshold = age_threshold
         auction = env.dut.u_top.u_sched.u_auction
         self.hook_start = auction.ctx_start_q
         self.hook_snapshot = auction.ctx_snapshot_q
@@ -113,7 +124,11 @@ class SchedMonitor:
         self.history = [[] for _ in range(NCONTEXTS)]
         self.pair_cells = {}
         self.discount_checks = dict(zero=0, kept=0)
-        self.history = [[] for _ in range(NCONTEXTS)]
+        self.pair_weights = {}
+        self.weight_pending = deque()
+        self.weight_checks = {
+            "exact": 0, "within window": 0, "nonzero": 0, "unknown": 0, "starts": 0, "starts_without_window": 0
+        }
         self.enabled = False
         for card in env.cards:
             self._wrap_card(card)
@@ -181,6 +196,7 @@ class SchedMonitor:
                 self.counts["snapshots_weight"] += sum(map(sum, snapshot))
             started = Started(context, cycle, snapshot, epsilons[context], masks[context], result)
             self._check_discount(started)
+            self.weight_pending.append(started)
             self.pending[context].append(started)
             self.history[context] = self.history[context][-2:] + [started]
 
@@ -194,11 +210,74 @@ class SchedMonitor:
             return -1
         return min(PAIR_CELLS_MAX, sum(estimates))
 
+    def _pair_weight(self, i, o, slot):
+        """Weight of pair (i, o) from the tracker and credit models, UNKNOWN where a class with cells is near
+        its credit limit or near the age threshold, since either side of the latch is then possible."""
+        estimates = [self.tracker.estimate(i, o, c) for c in range(NCLASSES)]
+        boosts = [self.tracker.record(i, o, c).boost for c in range(NCLASSES)]
+        classes = []
+        for c, estimate in enumerate(estimates):
+            available = self.credit.available(o, c)
+            if estimate and abs(available) <= CREDIT_MARGIN:
+                return UNKNOWN
+            age = (slot - self.tracker.record(i, o, c).age_stamp) % AGE_MOD
+            if estimate and not boosts[c] and abs(age - self.age_threshold) <= AGE_MARGIN_SLOTS:
+                return UNKNOWN
+            if available > 0:
+                classes.append(c)
+        return weight_model.pair_weight(estimates, boosts, classes, self.hi_shift, self.boost_add)
+
+    def _check_weights(self, started):
+        """A snapshot weight must be one the models gave the pair from WEIGHT_STABLE_SLOTS slots before the
+        latch slot through the latch slot, or zero where one of its cell counts would be discounted. A pair
+        that held still over the window is so checked exactly."""
+        latch_cycle = started.cycle - 1
+        latch_slot = latch_cycle // CYCLES_PER_SLOT
+        slots = range(latch_slot - WEIGHT_STABLE_SLOTS, latch_slot + 1)
+        weights = [self.pair_weights.get(slot) for slot in slots]
+        cells = [self.pair_cells.get(slot) for slot in slots]
+        if self.enabled:
+            self.weight_checks["starts"] += 1
+        if any(window is None for window in weights + cells):
+            if self.enabled:
+                self.weight_checks["starts_without_window"] += 1
+            return
+        claims = self.claims(started.context, latch_cycle)
+        ports = scheduled_ports(started.scheduled, self.n)
+        for i in ports:
+            for j in ports:
+                weight_values = set().union(*(window[i][j] for window in weights))
+                cell_values = set().union(*(window[i][j] for window in cells))
+                if UNKNOWN in weight_values | cell_values:
+                    self.weight_checks["unknown"] += self.enabled
+                    continue
+
+                # Allow zero wherever one of the pair's cell counts would be discounted
+                allowed = set(weight_values)
+                if any(count < PAIR_CELLS_MAX and count <= claims[i][j] for count in cell_values):
+                    allowed.add(0)
+                    if not any(count >= PAIR_CELLS_MAX or count > claims[i][j] for count in cell_values):
+                        allowed = {0}
+                kind = "exact" if len(allowed) == 1 else "within window"
+                self.weight_checks[kind] += self.enabled
+                self.weight_checks["nonzero"] += self.enabled and 0 not in allowed
+                seen = started.snapshot[i][j]
+                if seen not in allowed:
+                    estimates = [self.tracker.estimate(i, j, c) for c in range(NCLASSES)]
+                    boosts = [int(self.tracker.record(i, j, c).boost) for c in range(NCLASSES)]
+                    self.violation(
+                        "snapshot weight",
+                        f"cycle {started.cycle} context {started.context} pair ({i}, {j}): snapshot {seen}, models "
+                        f"{sorted(allowed)} over the window (now estimates {estimates}, boosts {boosts}, "
+                        f"hi_shift {self.hi_shift}, boost_add {self.boost_add})",
+                    )
+
     def _apply_tracker(self, slot, answers, reports, grants):
         """Apply the slot's events in the specified order and keep, per pair, every pair-cell value the
         weight unit can show during the slot (after each event), for the last DISCOUNT_STABLE_SLOTS slots."""
         n = self.n
         seen = [[{self._pair_cells(i, o)} for o in range(n)] for i in range(n)]
+        weights = [[{self._pair_weight(i, o, slot)} for o in range(n)] for i in range(n)]
         for i in range(n):
             steps = []
             if answers[i] is not None:
@@ -211,8 +290,11 @@ class SchedMonitor:
                 step()
                 for o in range(n):
                     seen[i][o].add(self._pair_cells(i, o))
+                    weights[i][o].add(self._pair_weight(i, o, slot))
         self.pair_cells[slot] = seen
-        self.pair_cells.pop(slot - DISCOUNT_STABLE_SLOTS, None)
+        self.pair_weights[slot] = weights
+        self.pair_cells.pop(slot - max(DISCOUNT_STABLE_SLOTS, WEIGHT_STABLE_SLOTS) - 1, None)
+        self.pair_weights.pop(slot - WEIGHT_STABLE_SLOTS - 1, None)
 
     def claims(self, context, latch_cycle):
         """Claims per pair by the other contexts in `latch_cycle`. An iteration's assignment counts from the
@@ -397,6 +479,10 @@ class SchedMonitor:
                 )
             self.credit.grant(o, c)
         self._apply_tracker(done, answers, reports, grants)
+
+        # Check the weights of starts whose latch slot has been replayed
+        while self.weight_pending and (self.weight_pending[0].cycle - 1) // CYCLES_PER_SLOT <= done:
+            self._check_weights(self.weight_pending.popleft())
         for i, grant in enumerate(grants):
             if grant is None:
                 continue
@@ -441,22 +527,41 @@ def arrival_seed():
     return int(os.environ.get("CHX_TEST_SEED", "1"))
 
 
-async def start_sched(dut, watchdog_slots, latency=LOOP_LATENCY, registers=None, credit_limits=None, credit_limit=64):
-    """Start an Env with a SchedMonitor from reset, configure and bring every port UP."""
+def monitor_config(registers):
+    """The WEIGHT and AGE_THRESHOLD fields a run writes, at their reset values where it leaves them."""
+    registers = registers or {}
+    weight = registers.get("WEIGHT", 1 | 1024 << 16)
+    return dict(
+        hi_shift=weight & 0xF,
+        boost_add=(weight >> 16) & WEIGHT_MAX,
+        age_threshold=registers.get("AGE_THRESHOLD", 256) & (AGE_MOD - 1),
+    )
+
+
+async def start_sched(
+    dut, watchdog_slots, latency=LOOP_LATENCY, registers=None, credit_limits=None, credit_limit=64, preload=None
+):
+    """Start an Env with a SchedMonitor from reset, configure and bring every port UP. `preload(env)` runs
+    before the ports are enabled."""
     env = SchedEnv(dut, latency=latency, seed=arrival_seed())
     env.set_watchdog(4 * watchdog_slots)
     await env.start()
-    monitor = SchedMonitor(env, credit_limit=credit_limit)
+    monitor = SchedMonitor(env, credit_limit=credit_limit, **monitor_config(registers))
     env.monitor = monitor
     if credit_limits:
         await env.configure(credit_limits=credit_limits, apply=False)
+    if preload:
+        preload(env)
     await env.bring_up(registers=registers)
     return env, monitor
 
 
 def finish(env, monitor, extra=()):
     """Log the monitor's counts and fail with every violation and extra failure."""
-    env.log.info(f"slot {env.slot}: monitor counts {monitor.counts}, discount checks {monitor.discount_checks}")
+    env.log.info(
+        f"slot {env.slot}: monitor counts {monitor.counts}, discount checks {monitor.discount_checks}, "
+        f"weight checks {monitor.weight_checks}"
+    )
     if monitor.trace_delay:
         env.log.info(f"trace follows its start by {min(monitor.trace_delay)} to {max(monitor.trace_delay)} cycles")
     failures = monitor.failures() + list(extra)
@@ -521,38 +626,75 @@ async def sustained_scheduling(dut):
 @cocotb.test()
 async def all_weights_equal(dut):
     """Corner case: every VOQ's weight sits at 8191 for 10,000 slots (hi_shift 4, 2,400 high-class cells per
-    VOQ). Every matching equals the model with its rotating ties, no price saturates, and with every pair
-    eligible commit keeps every pre-fill edge as it is. Grants per slot and per VOQ are reported."""
+    VOQ). The cells are in place before the ports come up, so every port enters the scheduled set with its
+    weights equal and the prices, zero from reset, stay equal. Every matching then equals the model, is
+    the permutation i -> (r + i) mod NPORTS, converges and passes the Lemma 2 check, no price saturates,
+    commit keeps every pre-fill edge, and each pair is granted exactly NCONTEXTS times in every window of
+    NCONTEXTS x NPORTS consecutive tx slots."""
     hi_shift = 4
-    registers = {"WEIGHT": hi_shift | 1024 << 16}
-    env, monitor = await start_sched(dut, EQUAL_SLOTS + 4000, registers=registers)
-    n = env.nports
     cells_per_voq = 2400
-    for card in env.cards:
-        for output in range(n):
-            card.add_cells(output, 0, cells_per_voq, env.slot)
+    registers = {"WEIGHT": hi_shift | 1024 << 16}
+
+    # Fill every high-class VOQ before the ports come up
+    def preload(env):
+        for card in env.cards:
+            for output in range(env.nports):
+                card.add_cells(output, 0, cells_per_voq, env.slot)
+
+    env, monitor = await start_sched(dut, EQUAL_SLOTS + 4000, registers=registers, preload=preload)
+    n = env.nports
     first = env.slot + SETTLE_SLOTS
     await env.wait_slot(first)
+    env.log.info(f"slot {env.slot}: measuring {EQUAL_SLOTS} slots, carried prices {monitor.prices}")
     monitor.enabled = True
     await env.wait_slot(first + EQUAL_SLOTS)
     monitor.enabled = False
     extra = []
-    served = np.zeros((n, n), dtype=np.int64)
-    per_slot = np.zeros(n + 1, dtype=np.int64)
-    for record in env.trace:
-        if not first <= record.slot < first + EQUAL_SLOTS:
-            continue
-        per_slot[len(record.grants)] += 1
+
+    # Collect the grants and the pre-fill matchings of the window
+    records = [record for record in env.trace if first <= tx_slot_of(record) < first + EQUAL_SLOTS]
+    grants = np.zeros((len(records), n, n), dtype=np.int64)
+    shifts = {}
+    for index, record in enumerate(records):
         for i, (o, _) in record.grants.items():
-            served[i, o] += 1
+            grants[index, i, o] = 1
         kept = {i: record.grants.get(i, (None,))[0] for i in record.match}
         if kept != record.match:
             extra.append(f"tx slot {record.slot}: pre-fill {record.match} with every pair eligible, grants {record.grants}")
-    fair = EQUAL_SLOTS / n
+        offsets = {(o - i) % n for i, o in record.match.items()}
+        shape = "perfect shift" if len(record.match) == n and len(offsets) == 1 else "other"
+        shifts[shape] = shifts.get(shape, 0) + 1
+    if len(records) != EQUAL_SLOTS:
+        extra.append(f"{len(records)} traced matchings in {EQUAL_SLOTS} tx slots")
+
+    # Check convergence and the Lemma 2 count
+    counts = monitor.counts
     env.log.info(
-        f"grants per slot histogram {per_slot.tolist()}; grants per VOQ min {served.min()}, max {served.max()}, "
-        f"fair share {fair:.0f}"
+        f"matchings {counts['matchings']}, converged {counts['converged']}, Lemma 2 checked {counts['lemma2']}, "
+        f"smallest margin {min(monitor.lemma2_margin) if monitor.lemma2_margin else None}, shapes {shifts}"
     )
+    if not counts["matchings"] or counts["converged"] != counts["matchings"]:
+        extra.append(f"{counts['converged']} of {counts['matchings']} matchings converged, expected every one")
+    if counts["lemma2"] != counts["converged"]:
+        extra.append(f"Lemma 2 checked on {counts['lemma2']} of {counts['converged']} converged matchings")
+
+    # Check the service of every pair over every window of NCONTEXTS x NPORTS slots
+    window = NCONTEXTS * n
+    cumulative = np.concatenate([np.zeros((1, n, n), dtype=np.int64), np.cumsum(grants, axis=0)])
+    per_window = cumulative[window:] - cumulative[:-window]
+    fewest, most = int(per_window.min()), int(per_window.max())
+    totals = grants.sum(axis=0)
+    env.log.info(
+        f"grants per pair in every {window}-slot window: {fewest} to {most}, expected {NCONTEXTS}; "
+        f"grants per pair over the run: {int(totals.min())} to {int(totals.max())}"
+    )
+    if fewest != NCONTEXTS or most != NCONTEXTS:
+        where = np.argwhere(per_window != NCONTEXTS)[0]
+        extra.append(
+            f"pair ({where[1]}, {where[2]}) got {per_window[tuple(where)]} grants in the {window} slots from tx slot "
+            f"{tx_slot_of(records[where[0]])}, expected {NCONTEXTS}; windows hold {fewest} to {most}"
+        )
+
     saturations = await env.apb.read_reg("PRICE_SATURATIONS")
     if saturations:
         extra.append(f"PRICE_SATURATIONS {saturations}, expected 0")
