@@ -264,7 +264,7 @@ Every port sends one cell in every slot. Word ``k`` of the cell of tx slot ``t``
 Receive and alignment
 ~~~~~~~~~~~~~~~~~~~~~
 
-A card may start its cells at any of the four phases, but it keeps its phase. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded. A framing error found after the cell's slot has begun (word 2 or 3 of a cell at phase 2, word 3 of a cell at phase 1) cannot stop the cell: its words from the cut on are sent as zero, and the cell is marked with a CRC error and a PCS error and counted as a framing error and a payload error.
+A card may start its cells at any of the four phases, but it keeps its phase. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded. Every cut counts as one framing error, so a stray start-of-cell counts two when the words it opens are cut in turn by the next start-of-cell, and up to four framing errors can end in one slot. A framing error found after the cell's slot has begun (word 2 or 3 of a cell at phase 2, word 3 of a cell at phase 1) cannot stop the cell: its words from the cut on are sent as zero, and the cell is marked with a CRC error and a PCS error and counted as a framing error and a payload error.
 
 Loop contract
 ~~~~~~~~~~~~~
@@ -351,6 +351,8 @@ One iteration of context ``k`` with rotation pointer ``r`` works as follows. Eve
 4. Every output that receives bids takes the largest increment; equal increments go to the first input at or after ``r`` in the order ``r, r+1, ..., NPORTS-1, 0, ...``. The output's price becomes ``p[j] + increment``, saturated at 2\ :sup:`18` - 1. An iteration in which at least one price saturates counts once in PRICE_SATURATIONS. The winner is assigned to the output and the previous owner, if any, becomes unassigned.
 
 In the first iteration of a matching, the minimum price over the scheduled outputs at the start of the matching (zero if there are none) is subtracted from every output's price after step 4, with a floor at zero. A matching has converged when every scheduled input holds an output after the fourth iteration. A context's pointer ``r`` is the number of matchings it started since reset before this one, mod ``NPORTS``, so its first matching uses ``r = 0``. Prices reset to zero.
+
+When every port is scheduled, every pair weighs the same and a context's prices are equal at the start of a matching, input ``i`` bids for output ``(r + i) mod NPORTS`` in the first iteration. Every output then takes one bid of increment ``epsilon``, the matching converges in that iteration with input ``i`` on output ``(r + i) mod NPORTS``, and the renormalization takes the common rise off again, so the prices stay equal. Each pair is then matched in exactly one of any ``NPORTS`` consecutive matchings of a context. With every pair eligible at commit, each pair is granted exactly four times in any ``4 NPORTS`` consecutive tx slots. Prices that differ when the weights become equal can stay apart, and the matchings then need not converge.
 
 Finished matchings are delivered to commit at phase 3, one a slot, in the order in which they finish. A matching that starts in cycle ``s`` is delivered in the first phase-3 cycle at or after ``s + 16``. It carries the context, the converged flag, the latched epsilon and its weight, the sum of the snapshot weights of its assigned pairs. An input that holds no output is delivered with output 0.
 

@@ -17,7 +17,7 @@ A read returns the value the register held in the setup cycle, the cycle before 
 ``apb_pslverr`` is raised, and the transfer has no effect, in these cases:
 
 * a read or write of an unmapped address (read data is zero),
-* a write to a read-only register (``ID``, ``PORT_STATE_0``, ``PORT_STATE_1``),
+* a write to a read-only register (``ID``, ``VERSION``, ``PORT_STATE_0``, ``PORT_STATE_1``),
 * a refused apply (see `Applying the configuration`_).
 
 The slave accepts a transfer in the first cycle after reset ends. While the block is in reset, ``apb_pready`` is low.
@@ -123,6 +123,11 @@ Global registers
      - RO
      - 0x00000000
      - Fence state of ports 16 to 31
+   * - 0x004C
+     - ``VERSION``
+     - RO
+     - 0x00000100
+     - Release of the register map and RTL
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
@@ -181,7 +186,7 @@ Port ``p`` has its registers at ``0x1000 + 0x100 * p`` plus the offset below. Po
      - ``FRAMING_ERRORS``
      - counter
      - 0
-     - Cells discarded for a misplaced or missing start-of-cell
+     - Cells and fragments discarded for a misplaced or missing start-of-cell, one count each
    * - 0x60
      - ``FENCED``
      - counter
@@ -229,6 +234,16 @@ Fields
      - nports
      - ``NPORTS``
      - Number of ports of the build (8 or 32)
+   * - ``VERSION``
+     - 15:8
+     - major
+     - 1
+     - Major release number
+   * - ``VERSION``
+     - 7:0
+     - minor
+     - 0
+     - Minor release number
    * - ``APPLY``
      - 0
      - go
@@ -288,7 +303,7 @@ Fields
      - 0
      - fence_on_degrade
      - 0
-     - 1 sends a port that becomes DEGRADED to DOWN
+     - 1 sends a DEGRADED port to DOWN when a further window ends with at least ``degrade_threshold`` errored cells
    * - ``ADMIN_ENABLE``
      - ``NPORTS``-1:0
      - enable
