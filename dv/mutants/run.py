@@ -1,7 +1,8 @@
 """Run each mutant of the table against its test on a patched copy of the RTL.
 
 Usage: python3 dv/mutants/run.py [--jobs N] [ID ...]
-A mutant is killed when its test fails, the testbench's cycle watchdog included. A build error is no kill.
+A mutant is killed when its test fails, the testbench's cycle watchdog included. A build error is no kill,
+and no row counts as killed when its test already fails on the unmodified RTL.
 Exits 1 when a mutant survives that the table does not waive, or when a row cannot be applied."""
 
 import argparse
@@ -37,18 +38,34 @@ def apply(row, root):
     return True
 
 
+def run_test(test, root):
+    """Run a unit test against the RTL under root; return its exit code and log."""
+    env = dict(os.environ, CHX_RTL_ROOT=str(root), CHX_BUILD=str(root / "build"))
+    result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-m", "not long", str(REPO / test)],
+                            cwd=REPO, env=env, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    (root / f"pytest_{Path(test).name}.log").write_text(log)
+    return result.returncode, log
+
+
+def run_baseline(test):
+    """Run a test on an unmodified copy of the RTL, so that a kill means the fault was seen."""
+    root = WORK / f"baseline_{Path(test).name}"
+    if root.exists():
+        shutil.rmtree(root)
+    shutil.copytree(REPO / "rtl", root / "rtl")
+    code, _ = run_test(test, root)
+    return test, code == 0
+
+
 def run_one(row):
     root = WORK / f"m{row['id']}"
     if not apply(row, root):
         return row, "line gone", ""
-    env = dict(os.environ, CHX_RTL_ROOT=str(root), CHX_BUILD=str(root / "build"))
-    result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-m", "not long", str(REPO / row["test"])],
-                            cwd=REPO, env=env, capture_output=True, text=True)
-    log = result.stdout + result.stderr
-    (root / "pytest.log").write_text(log)
+    code, log = run_test(row["test"], root)
     if "runner: build failed for" in log:
         return row, "build error", log
-    return row, ("killed" if result.returncode != 0 else "survived"), log
+    return row, ("killed" if code != 0 else "survived"), log
 
 
 def main():
@@ -65,11 +82,19 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     failures = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Check every test on the unmodified RTL first
+        tests = sorted({row["test"] for row in rows})
+        clean = {}
+        for test, passed in pool.map(run_baseline, tests):
+            clean[test] = passed
+            print(f"baseline {test}: {'passes' if passed else 'FAILS on the unmodified RTL'}", flush=True)
         for row, verdict, _ in pool.map(run_one, rows):
+            if verdict == "killed" and not clean[row["test"]]:
+                verdict = "unknown, test fails without the fault"
             note = ""
             if verdict == "survived" and row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
-            elif verdict in ("survived", "line gone", "build error"):
+            elif verdict != "killed":
                 failures += 1
             print(f"mutant {row['id']:>3} {row['unit']:<10} {row['kind']:<8} {verdict}{note}: "
                   f"{row['file']}:{row['line']}  {row['old']}  ->  {row['new']}", flush=True)
