@@ -1,89 +1,283 @@
-// Auction timing wrapper
+// Auction stage timing wrapper
 
 // The module keeps the house prefix while the file keeps the wrapper's file name
 // verilog_lint: waive module-filename
 module chx_auction_iter_wrap
   import chx_pkg::*;
+  import chx_auction_pkg::*;
 #(
     parameter int unsigned NPORTS = 32,
+    parameter int unsigned STAGE = 1,
+    parameter int unsigned GROUP_LEVELS = 2,
     parameter int unsigned FOLD_W = 64
 ) (
     input logic clk,
+    // Timed as a data pin, as the unit's own reset is
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic load_shift,
     input logic load_data,
     output logic [FOLD_W-1:0] result_fold
 );
 
-  // The auction's inputs come from flops, as the weight unit's registers drive them
-  localparam int unsigned INPUT_W = NPORTS * NPORTS * (WEIGHT_W + 2) + WEIGHT_W + NPORTS;
-  localparam int unsigned RESULT_W = $bits(match_info_t) + NPORTS * (PORT_W + 1) + 1;
+  localparam int unsigned NGROUPS = NPORTS >> GROUP_LEVELS;
+  localparam int unsigned S1_COPIES = NPORTS / S1_COPY_ROWS;
+  localparam int unsigned RESULT_MAX_W = 1 << 16;
+
+  // Operands of each stage, loaded through one shift chain
+  typedef struct packed {
+    weight_t [NPORTS-1:0][NPORTS-1:0] snapshot;
+    price_t [S1_COPIES-1:0][NPORTS-1:0] price;
+    logic [S1_COPIES-1:0][NPORTS-1:0] scheduled;
+    logic [NPORTS-1:0][NPORTS-1:0] priority_row;
+    logic [NPORTS-1:0] bidder;
+    logic first;
+  } value_operands_t;
+
+  typedef struct packed {
+    top_two_t [NPORTS-1:0][NGROUPS-1:0] group;
+    logic [NPORTS-1:0] bidder;
+    logic lone;
+  } reduce_operands_t;
+
+  typedef struct packed {
+    port_t [NPORTS-1:0] choice;
+    weight_t [NPORTS-1:0] best_weight;
+    value_t [NPORTS-1:0] best_value;
+    value_t [NPORTS-1:0] second_value;
+    logic [NPORTS-1:0] bidder;
+    price_t [NPORTS-1:0] price;
+    logic [NPORTS-1:0] priority_input;
+    logic first;
+    logic [NPORTS-1:0] assigned;
+    port_t [NPORTS-1:0] output_port;
+    weight_t [NPORTS-1:0] held_weight;
+    weight_t epsilon;
+    price_t renorm_price;
+  } increment_operands_t;
+
+  typedef struct packed {
+    logic [NPORTS-1:0][NPORTS-1:0] win_onehot;
+    price_t [NPORTS-1:0] bid_price;
+    price_t [NPORTS-1:0] kept_price;
+    logic [NPORTS-1:0] assigned;
+    weight_t [NPORTS-1:0] held_weight;
+    logic [NPORTS-1:0] scheduled;
+  } assign_operands_t;
+
+  localparam int unsigned INPUT_W = (STAGE == 1) ? $bits(
+      value_operands_t
+  ) : (STAGE == 2) ? $bits(
+      reduce_operands_t
+  ) : (STAGE == 3) ? $bits(
+      increment_operands_t
+  ) : $bits(
+      assign_operands_t
+  );
 
   logic [INPUT_W-1:0] input_chain_q;
-  phase_t slot_phase_q;
-  slot_t slot_count_q;
-  weight_t [NPORTS-1:0][NPORTS-1:0] weight_matrix;
-  logic [NPORTS-1:0][NPORTS-1:0][1:0] weight_pair_cells;
-  weight_t weight_epsilon;
-  logic [NPORTS-1:0] fence_scheduled;
-  match_info_t auction_commit_info;
-  logic [NPORTS-1:0] auction_commit_assigned;
-  port_t [NPORTS-1:0] auction_commit_output;
-  logic auction_csr_price_saturated;
-  logic [RESULT_W-1:0] result;
 
-  // Serial input load
+  // Serial operand load
   always_ff @(posedge clk) begin
     if (load_shift) begin
       input_chain_q <= {input_chain_q[INPUT_W-2:0], load_data};
     end
   end
 
-  always_comb begin
-    {weight_matrix, weight_pair_cells, weight_epsilon, fence_scheduled} = input_chain_q;
-  end
+  // Fold every stage output bit into a few pins
+  function automatic logic [FOLD_W-1:0] fold(input logic [FOLD_W-1:0] folded,
+                                             input logic [RESULT_MAX_W-1:0] bits,
+                                             input int unsigned width);
+    for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
+      folded[bit_index%FOLD_W] = folded[bit_index%FOLD_W] ^ bits[bit_index];
+    end
+    return folded;
+  endfunction
 
-  // Slot counter
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_phase_q <= '0;
-      slot_count_q <= '0;
-    end else begin
-      slot_phase_q <= slot_phase_q + phase_t'(1);
-      if (slot_phase_q == '1) begin
-        slot_count_q <= slot_count_q + slot_t'(1);
+  if (STAGE == 1) begin : g_value
+    value_operands_t operands;
+    top_two_t [NPORTS-1:0][NGROUPS-1:0] s2_group;
+    logic [NPORTS-1:0] s2_bidder;
+    price_t s3_renorm_price;
+    price_t [NPORTS-1:0][NPORTS-1:0] row_price;
+    logic [NPORTS-1:0][NPORTS-1:0] row_scheduled;
+
+    always_comb begin
+      operands = input_chain_q;
+      for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+        row_price[input_index] = operands.price[input_index/S1_COPY_ROWS];
+        row_scheduled[input_index] = operands.scheduled[input_index/S1_COPY_ROWS];
       end
     end
-  end
 
-  chx_auction #(
-      .NPORTS(NPORTS)
-  ) u_auction (
-      .clk(clk),
-      .rst_n(rst_n),
-      .slot_phase(slot_phase_q),
-      .slot_count(slot_count_q),
-      .weight_matrix(weight_matrix),
-      .weight_pair_cells(weight_pair_cells),
-      .weight_epsilon(weight_epsilon),
-      .fence_scheduled(fence_scheduled),
-      .auction_commit_info(auction_commit_info),
-      .auction_commit_assigned(auction_commit_assigned),
-      .auction_commit_output(auction_commit_output),
-      .auction_csr_price_saturated(auction_csr_price_saturated)
-  );
+    chx_auction_value #(
+        .NPORTS(NPORTS),
+        .GROUP_LEVELS(GROUP_LEVELS)
+    ) u_value (
+        .clk(clk),
+        .s1_snapshot(operands.snapshot),
+        .s1_price(row_price),
+        .s1_scheduled(row_scheduled),
+        .s1_priority(operands.priority_row),
+        .s1_bidder(operands.bidder),
+        .s2_group(s2_group),
+        .s2_bidder(s2_bidder)
+    );
 
-  // Result fold, so that every output stays in the netlist
-  always_comb begin
-    result = {
-      auction_commit_info,
-      auction_commit_assigned,
-      auction_commit_output,
-      auction_csr_price_saturated
-    };
-    result_fold = '0;
-    for (int unsigned bit_index = 0; bit_index < RESULT_W; bit_index++) begin
-      result_fold[bit_index%FOLD_W] = result_fold[bit_index%FOLD_W] ^ result[bit_index];
+    chx_auction_min_tree #(
+        .NPORTS(NPORTS),
+        .FIRST_LEVELS(2)
+    ) u_min_tree (
+        .clk(clk),
+        .s1_price(operands.price[0]),
+        .s1_scheduled(operands.scheduled[0]),
+        .s2_first(operands.first),
+        .s3_renorm_price(s3_renorm_price)
+    );
+
+    always_comb begin
+      result_fold = fold('0, {s2_group, s2_bidder, s3_renorm_price},
+                         $bits({s2_group, s2_bidder, s3_renorm_price}));
+    end
+  end else if (STAGE == 2) begin : g_reduce
+    reduce_operands_t operands;
+    port_t [NPORTS-1:0] s3_choice;
+    weight_t [NPORTS-1:0] s3_best_weight;
+    value_t [NPORTS-1:0] s3_best_value;
+    value_t [NPORTS-1:0] s3_second_value;
+    logic [NPORTS-1:0] s3_bidder;
+
+    always_comb begin
+      operands = input_chain_q;
+    end
+
+    chx_auction_reduce #(
+        .NPORTS (NPORTS),
+        .NGROUPS(NGROUPS)
+    ) u_reduce (
+        .clk(clk),
+        .s2_group(operands.group),
+        .s2_bidder(operands.bidder),
+        .s2_lone(operands.lone),
+        .s3_choice(s3_choice),
+        .s3_best_weight(s3_best_weight),
+        .s3_best_value(s3_best_value),
+        .s3_second_value(s3_second_value),
+        .s3_bidder(s3_bidder)
+    );
+
+    always_comb begin
+      result_fold = fold(
+        '0,
+        {
+          s3_choice, s3_best_weight, s3_best_value, s3_second_value, s3_bidder
+        },
+        $bits(
+            {s3_choice, s3_best_weight, s3_best_value, s3_second_value, s3_bidder})
+      );
+    end
+  end else if (STAGE == 3) begin : g_increment
+    increment_operands_t operands;
+    logic [NPORTS-1:0][NPORTS-1:0] s4_win_onehot;
+    price_t [NPORTS-1:0] s4_bid_price;
+    price_t [NPORTS-1:0] s4_kept_price;
+    logic [NPORTS-1:0] s4_assigned;
+    port_t [NPORTS-1:0] s4_output;
+    weight_t [NPORTS-1:0] s4_held_weight;
+    logic s4_saturated;
+
+    always_comb begin
+      operands = input_chain_q;
+    end
+
+    chx_auction_increment #(
+        .NPORTS(NPORTS)
+    ) u_increment (
+        .clk(clk),
+        .s3_choice(operands.choice),
+        .s3_best_weight(operands.best_weight),
+        .s3_best_value(operands.best_value),
+        .s3_second_value(operands.second_value),
+        .s3_bidder(operands.bidder),
+        .s3_price(operands.price),
+        .s3_priority(operands.priority_input),
+        .s3_first(operands.first),
+        .s3_assigned(operands.assigned),
+        .s3_output(operands.output_port),
+        .s3_held_weight(operands.held_weight),
+        .s3_epsilon(operands.epsilon),
+        .s3_renorm_price(operands.renorm_price),
+        .s4_win_onehot(s4_win_onehot),
+        .s4_bid_price(s4_bid_price),
+        .s4_kept_price(s4_kept_price),
+        .s4_assigned(s4_assigned),
+        .s4_output(s4_output),
+        .s4_held_weight(s4_held_weight),
+        .s4_saturated(s4_saturated)
+    );
+
+    always_comb begin
+      result_fold = fold(
+        '0,
+        {
+          s4_win_onehot,
+          s4_bid_price,
+          s4_kept_price,
+          s4_assigned,
+          s4_output,
+          s4_held_weight,
+          s4_saturated
+        },
+        $bits(
+            {
+              s4_win_onehot,
+              s4_bid_price,
+              s4_kept_price,
+              s4_assigned,
+              s4_output,
+              s4_held_weight,
+              s4_saturated
+            })
+      );
+    end
+  end else begin : g_assign
+    assign_operands_t operands;
+    price_t [NPORTS-1:0] assign_price;
+    match_weight_t assign_weight;
+    logic assign_converged;
+    price_t [NPORTS-1:0] price_q;
+    match_weight_t weight_q;
+    logic converged_q;
+
+    always_comb begin
+      operands = input_chain_q;
+    end
+
+    chx_auction_assign #(
+        .NPORTS(NPORTS)
+    ) u_assign (
+        .s4_win_onehot(operands.win_onehot),
+        .s4_bid_price(operands.bid_price),
+        .s4_kept_price(operands.kept_price),
+        .s4_assigned(operands.assigned),
+        .s4_held_weight(operands.held_weight),
+        .s4_scheduled(operands.scheduled),
+        .assign_price(assign_price),
+        .assign_weight(assign_weight),
+        .assign_converged(assign_converged)
+    );
+
+    // Write-back registers
+    always_ff @(posedge clk) begin
+      price_q <= assign_price;
+      weight_q <= assign_weight;
+      converged_q <= assign_converged;
+    end
+
+    always_comb begin
+      result_fold =
+          fold('0, {price_q, weight_q, converged_q}, $bits({price_q, weight_q, converged_q}));
     end
   end
 

@@ -27,8 +27,11 @@ module chx_auction
 );
 
   localparam int unsigned GROUP_LEVELS = 2;
+  localparam int unsigned MIN_FIRST_LEVELS = 2;
   localparam int unsigned NGROUPS = NPORTS >> GROUP_LEVELS;
   localparam int unsigned S1_COPIES = NPORTS / S1_COPY_ROWS;
+
+  typedef logic [PORT_W:0] tie_index_t;
 
   // Frame control
   frame_t frame;
@@ -49,6 +52,7 @@ module chx_auction
   logic [NCONTEXTS-1:0] ctx_running_q;
   logic [NCONTEXTS-1:0] ctx_lone_q;
   port_t [NCONTEXTS-1:0] ctx_pointer_q;
+  port_t [NCONTEXTS-1:0] ctx_rotation_q;
   logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_priority_q;
   logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_assigned_q;
   port_t [NCONTEXTS-1:0][NPORTS-1:0] ctx_output_q;
@@ -61,22 +65,26 @@ module chx_auction
 
   // Stage signals
   weight_t [NPORTS-1:0][NPORTS-1:0] s4_snapshot;
-  ctx_onehot_t [S1_COPIES-1:0][NPORTS-1:0] s1_port_context_q;
+  ctx_onehot_t [NPORTS-1:0] s1_port_context_q;
   ctx_onehot_t [NPORTS-1:0] s2_port_context_q;
   ctx_onehot_t [NPORTS-1:0] s4_port_context_q;
   logic [NPORTS-1:0][NCONTEXTS-1:0] s4_port_write;
   ctx_onehot_t [NPORTS-1:0] latch_row_q;
   weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot_q;
-  price_t [S1_COPIES-1:0][NPORTS-1:0] s1_price;
-  logic [S1_COPIES-1:0][NPORTS-1:0] s1_scheduled;
-  logic [S1_COPIES-1:0][NPORTS-1:0] s1_priority;
+  logic [NPORTS-1:0] s4_port_running;
+  logic [NPORTS-1:0] s4_scheduled_next;
+  price_t [S1_COPIES-1:0][NPORTS-1:0] s1_price_q  /* verilator public_flat_rw */;
+  logic [S1_COPIES-1:0][NPORTS-1:0] s1_scheduled_q;
   price_t [NPORTS-1:0][NPORTS-1:0] s1_row_price;
   logic [NPORTS-1:0][NPORTS-1:0] s1_row_scheduled;
-  logic [NPORTS-1:0][NPORTS-1:0] s1_row_priority;
+  port_t s4_rotation;
+  tie_index_t [NPORTS-1:0] tie_start;
+  logic [NPORTS-1:0][NPORTS-1:0] s1_row_priority_q;
   logic [NPORTS-1:0] s1_bidder;
   top_two_t [NPORTS-1:0][NGROUPS-1:0] s2_group;
   logic [NPORTS-1:0] s2_bidder;
   port_t [NPORTS-1:0] s3_choice;
+  weight_t [NPORTS-1:0] s3_best_weight;
   value_t [NPORTS-1:0] s3_best_value;
   value_t [NPORTS-1:0] s3_second_value;
   logic [NPORTS-1:0] s3_bidder;
@@ -88,27 +96,18 @@ module chx_auction
   weight_t [NPORTS-1:0] s3_held_weight_q;
   weight_t s3_epsilon_q;
   logic [NPORTS-1:0] s4_scheduled_q;
-  port_t [NPORTS-1:0] s4_output_q;
-  logic [NPORTS-1:0] s4_bidder;
-  port_t [NPORTS-1:0] s4_choice;
-  logic [NPORTS-1:0][NPORTS-1:0] s4_choice_onehot;
-  logic [NPORTS-1:0][NPORTS-1:0] s4_loses;
+  logic [NPORTS-1:0][NPORTS-1:0] s4_win_onehot;
   price_t [NPORTS-1:0] s4_bid_price;
-  logic [NPORTS-1:0] s4_saturated;
+  logic s4_saturated;
   price_t [NPORTS-1:0] s4_kept_price;
-  logic [NPORTS-1:0] s4_got_bid;
-  logic [NPORTS-1:0] s4_keep;
-  weight_t [NPORTS-1:0] s4_weight_choice;
-  weight_t [NPORTS-1:0] s4_weight_kept;
+  logic [NPORTS-1:0] s4_assigned;
+  port_t [NPORTS-1:0] s4_output;
+  weight_t [NPORTS-1:0] s4_held_weight;
 
   // Write-back
   logic s4_write;
   logic s4_finish;
   price_t [NPORTS-1:0] assign_price;
-  logic [NPORTS-1:0] assign_assigned;
-  port_t [NPORTS-1:0] assign_output;
-  weight_t [NPORTS-1:0] assign_held_weight;
-  logic assign_saturated;
   match_weight_t assign_weight;
   logic assign_converged;
 
@@ -274,10 +273,12 @@ module chx_auction
   // Rotation pointer, matchings started mod NPORTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_pointer_q <= '0;
+      ctx_pointer_q  <= '0;
+      ctx_rotation_q <= '0;
     end else begin
       for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
         if (frame_ctl_q.latch[context_index]) begin
+          ctx_rotation_q[context_index] <= ctx_pointer_q[context_index];
           if (ctx_pointer_q[context_index] == port_t'(NPORTS - 1)) begin
             ctx_pointer_q[context_index] <= '0;
           end else begin
@@ -322,48 +323,51 @@ module chx_auction
     end
   end
 
-  // Stage 1 context, one-hot, one ring per port and operand copy
-  // The context in stage 1 advances by one every cycle. A shared select would fan out to every
-  // stage 1 operand mux through a long buffer chain; each ring feeds only its own muxes. The
-  // rings are distinct state, so synthesis keeps them apart where it merges equal flops.
+  // Stage 1 context, one-hot, one ring per port
+  // The rings select only the bidder state, which is read in stage 1 itself because the
+  // assignment of the previous iteration lands at the end of the cycle before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned copy_index = 0; copy_index < S1_COPIES; copy_index++) begin
-        for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
-          s1_port_context_q[copy_index][port_index] <=
-              context_onehot(frame_control('0).stage.context_id);
-        end
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        s1_port_context_q[port_index] <= context_onehot(frame_control('0).stage.context_id);
       end
     end else begin
-      for (int unsigned copy_index = 0; copy_index < S1_COPIES; copy_index++) begin
-        for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
-          s1_port_context_q[copy_index][port_index] <=
-              context_advance(s1_port_context_q[copy_index][port_index]);
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        s1_port_context_q[port_index] <= context_advance(s1_port_context_q[port_index]);
+      end
+    end
+  end
+
+  // Running flag of the stage 4 context, per port
+  always_comb begin
+    for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+      s4_port_running[port_index] = |(s4_port_context_q[port_index] & ctx_running_q);
+    end
+  end
+
+  // Scheduled mask of the stage 4 context, the fence mask in its latch cycle
+  always_comb begin
+    for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+      s4_scheduled_next[port_index] = 1'b0;
+      for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+        if (s4_port_context_q[port_index][context_index]) begin
+          s4_scheduled_next[port_index] = latch_row_q[port_index][context_index] ?
+              fence_scheduled[port_index] : ctx_scheduled_q[context_index][port_index];
         end
       end
     end
   end
 
   // Stage 1 operands, one copy per S1_COPY_ROWS inputs
-  // The prices are read in stage 1 itself, not a cycle ahead, because the price write of the
-  // context's last iteration lands at the end of the cycle before. Each copy reaches only its
-  // own inputs' value logic, so no price bit spans every row.
-  always_comb begin
+  // The context in stage 4 enters stage 1 next, so its prices are taken straight from the
+  // write-back rather than from ctx_price_q, which they reach only at the same edge. A context
+  // that has not started carries the reset prices.
+  always_ff @(posedge clk) begin
     for (int unsigned copy_index = 0; copy_index < S1_COPIES; copy_index++) begin
       for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
-        s1_price[copy_index][port_index] = '0;
-        s1_scheduled[copy_index][port_index] = 1'b0;
-        s1_priority[copy_index][port_index] = 1'b0;
-        for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
-          if (s1_port_context_q[copy_index][port_index][context_index]) begin
-            s1_price[copy_index][port_index] = s1_price[copy_index][port_index]
-                | ctx_price_q[context_index][port_index];
-            s1_scheduled[copy_index][port_index] = s1_scheduled[copy_index][port_index]
-                | ctx_scheduled_q[context_index][port_index];
-            s1_priority[copy_index][port_index] = s1_priority[copy_index][port_index]
-                | ctx_priority_q[context_index][port_index];
-          end
-        end
+        s1_price_q[copy_index][port_index] <=
+            s4_port_running[port_index] ? assign_price[port_index] : '0;
+        s1_scheduled_q[copy_index][port_index] <= s4_scheduled_next[port_index];
       end
     end
   end
@@ -371,9 +375,39 @@ module chx_auction
   // Operands seen by each input row
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      s1_row_price[input_index] = s1_price[input_index/S1_COPY_ROWS];
-      s1_row_scheduled[input_index] = s1_scheduled[input_index/S1_COPY_ROWS];
-      s1_row_priority[input_index] = s1_priority[input_index/S1_COPY_ROWS];
+      s1_row_price[input_index] = s1_price_q[input_index/S1_COPY_ROWS];
+      s1_row_scheduled[input_index] = s1_scheduled_q[input_index/S1_COPY_ROWS];
+    end
+  end
+
+  // Stage 1 tie order, one start per input
+  // Input i starts its tie order at output (r + i) mod NPORTS. The rows are decoded a cycle ahead
+  // from the pointer of the context in stage 4, which is still being latched in its start cycle.
+  always_comb begin
+    s4_rotation = '0;
+    for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+      if (s4_port_context_q[0][context_index]) begin
+        s4_rotation = s4_rotation | (frame_ctl_q.latch[context_index] ?
+            ctx_pointer_q[context_index] : ctx_rotation_q[context_index]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      tie_start[input_index] = tie_index_t'(s4_rotation) + tie_index_t'(input_index);
+      if (tie_start[input_index] >= tie_index_t'(NPORTS)) begin
+        tie_start[input_index] = tie_start[input_index] - tie_index_t'(NPORTS);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
+        s1_row_priority_q[input_index][output_index] <=
+            tie_index_t'(output_index) >= tie_start[input_index];
+      end
     end
   end
 
@@ -382,7 +416,7 @@ module chx_auction
     s1_bidder = '0;
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
-        if (s1_port_context_q[input_index/S1_COPY_ROWS][input_index][context_index]) begin
+        if (s1_port_context_q[input_index][context_index]) begin
           s1_bidder[input_index] = s1_bidder[input_index]
               | ctx_scheduled_q[context_index][input_index]
               & (frame_ctl_q.stage.first | ~ctx_assigned_q[context_index][input_index]);
@@ -399,18 +433,19 @@ module chx_auction
       .s1_snapshot(s1_snapshot_q),
       .s1_price(s1_row_price),
       .s1_scheduled(s1_row_scheduled),
-      .s1_priority(s1_row_priority),
+      .s1_priority(s1_row_priority_q),
       .s1_bidder(s1_bidder),
       .s2_group(s2_group),
       .s2_bidder(s2_bidder)
   );
 
   chx_auction_min_tree #(
-      .NPORTS(NPORTS)
+      .NPORTS(NPORTS),
+      .FIRST_LEVELS(MIN_FIRST_LEVELS)
   ) u_min_tree (
       .clk(clk),
-      .s1_price(s1_price[0]),
-      .s1_scheduled(s1_scheduled[0]),
+      .s1_price(s1_price_q[0]),
+      .s1_scheduled(s1_scheduled_q[0]),
       .s2_first(s2_ctl_q.first),
       .s3_renorm_price(s3_renorm_price)
   );
@@ -424,6 +459,7 @@ module chx_auction
       .s2_bidder(s2_bidder),
       .s2_lone(ctx_lone_q[s2_ctl_q.context_id]),
       .s3_choice(s3_choice),
+      .s3_best_weight(s3_best_weight),
       .s3_best_value(s3_best_value),
       .s3_second_value(s3_second_value),
       .s3_bidder(s3_bidder)
@@ -468,7 +504,6 @@ module chx_auction
   // Stage 4 context operands
   always_ff @(posedge clk) begin
     s4_scheduled_q <= ctx_scheduled_q[s3_ctl_q.context_id];
-    s4_output_q <= s3_output_q;
   end
 
   chx_auction_increment #(
@@ -476,6 +511,7 @@ module chx_auction
   ) u_increment (
       .clk(clk),
       .s3_choice(s3_choice),
+      .s3_best_weight(s3_best_weight),
       .s3_best_value(s3_best_value),
       .s3_second_value(s3_second_value),
       .s3_bidder(s3_bidder),
@@ -487,40 +523,25 @@ module chx_auction
       .s3_held_weight(s3_held_weight_q),
       .s3_epsilon(s3_epsilon_q),
       .s3_renorm_price(s3_renorm_price),
-      .s4_bidder(s4_bidder),
-      .s4_choice(s4_choice),
-      .s4_choice_onehot(s4_choice_onehot),
-      .s4_loses(s4_loses),
+      .s4_win_onehot(s4_win_onehot),
       .s4_bid_price(s4_bid_price),
-      .s4_saturated(s4_saturated),
       .s4_kept_price(s4_kept_price),
-      .s4_got_bid(s4_got_bid),
-      .s4_keep(s4_keep),
-      .s4_weight_choice(s4_weight_choice),
-      .s4_weight_kept(s4_weight_kept)
+      .s4_assigned(s4_assigned),
+      .s4_output(s4_output),
+      .s4_held_weight(s4_held_weight),
+      .s4_saturated(s4_saturated)
   );
 
   chx_auction_assign #(
       .NPORTS(NPORTS)
   ) u_assign (
-      .s4_bidder(s4_bidder),
-      .s4_choice(s4_choice),
-      .s4_choice_onehot(s4_choice_onehot),
-      .s4_loses(s4_loses),
+      .s4_win_onehot(s4_win_onehot),
       .s4_bid_price(s4_bid_price),
-      .s4_saturated(s4_saturated),
       .s4_kept_price(s4_kept_price),
-      .s4_got_bid(s4_got_bid),
-      .s4_keep(s4_keep),
-      .s4_weight_choice(s4_weight_choice),
-      .s4_weight_kept(s4_weight_kept),
+      .s4_assigned(s4_assigned),
+      .s4_held_weight(s4_held_weight),
       .s4_scheduled(s4_scheduled_q),
-      .s4_output(s4_output_q),
       .assign_price(assign_price),
-      .assign_assigned(assign_assigned),
-      .assign_output(assign_output),
-      .assign_held_weight(assign_held_weight),
-      .assign_saturated(assign_saturated),
       .assign_weight(assign_weight),
       .assign_converged(assign_converged)
   );
@@ -561,7 +582,7 @@ module chx_auction
       for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
         for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
           if (s4_port_write[port_index][context_index]) begin
-            ctx_assigned_q[context_index][port_index] <= assign_assigned[port_index];
+            ctx_assigned_q[context_index][port_index] <= s4_assigned[port_index];
           end
         end
       end
@@ -573,8 +594,8 @@ module chx_auction
     for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
       for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
         if (s4_port_write[port_index][context_index]) begin
-          ctx_output_q[context_index][port_index] <= assign_output[port_index];
-          ctx_held_weight_q[context_index][port_index] <= assign_held_weight[port_index];
+          ctx_output_q[context_index][port_index] <= s4_output[port_index];
+          ctx_held_weight_q[context_index][port_index] <= s4_held_weight[port_index];
         end
       end
     end
@@ -585,7 +606,7 @@ module chx_auction
     if (!rst_n) begin
       auction_csr_price_saturated <= 1'b0;
     end else begin
-      auction_csr_price_saturated <= s4_write && assign_saturated;
+      auction_csr_price_saturated <= s4_write && s4_saturated;
     end
   end
 
@@ -596,10 +617,10 @@ module chx_auction
       holding_converged_q <= assign_converged;
       holding_epsilon_q <= ctx_epsilon_q[s4_context_q];
       holding_weight_q <= assign_weight;
-      auction_commit_assigned <= assign_assigned;
+      auction_commit_assigned <= s4_assigned;
       for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-        if (assign_assigned[input_index]) begin
-          auction_commit_output[input_index] <= assign_output[input_index];
+        if (s4_assigned[input_index]) begin
+          auction_commit_output[input_index] <= s4_output[input_index];
         end else begin
           auction_commit_output[input_index] <= '0;
         end

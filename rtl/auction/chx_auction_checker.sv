@@ -24,7 +24,7 @@ module chx_auction_checker
     input logic [NCONTEXTS-1:0] ctx_running_q,
     input weight_t [NCONTEXTS-1:0][NPORTS-1:0][NPORTS-1:0] ctx_snapshot_q,
     input weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot_q,
-    input ctx_onehot_t [NPORTS/S1_COPY_ROWS-1:0][NPORTS-1:0] s1_port_context_q,
+    input ctx_onehot_t [NPORTS-1:0] s1_port_context_q,
     input ctx_onehot_t [NPORTS-1:0] s2_port_context_q,
     input ctx_onehot_t [NPORTS-1:0] s4_port_context_q,
     input ctx_onehot_t [NPORTS-1:0] latch_row_q,
@@ -64,21 +64,18 @@ module chx_auction_checker
     );
 
   // Every stage 1 ring names the stage 1 context
-  for (genvar copy_index = 0; copy_index < NPORTS / S1_COPY_ROWS; copy_index++) begin : g_copy
-    for (genvar port_index = 0; port_index < NPORTS; port_index++) begin : g_port_context
-      assert property (@(posedge clk) disable iff (!rst_n)
-          s1_port_context_q[copy_index][port_index] == context_onehot(
+  for (genvar port_index = 0; port_index < NPORTS; port_index++) begin : g_port_context
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s1_port_context_q[port_index] == context_onehot(
+        frame_ctl_q.stage.context_id
+    ))
+    else
+      $error(
+          "auction: port %0d stage 1 ring %b at context %0d",
+          port_index,
+          s1_port_context_q[port_index],
           frame_ctl_q.stage.context_id
-      ))
-      else
-        $error(
-            "auction: copy %0d port %0d stage 1 ring %b at context %0d",
-            copy_index,
-            port_index,
-            s1_port_context_q[copy_index][port_index],
-            frame_ctl_q.stage.context_id
-        );
-    end
+      );
   end
 
   // Every port's stage 2 and stage 4 rings and latch flags follow the shared stage control

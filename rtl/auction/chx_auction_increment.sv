@@ -1,4 +1,4 @@
-// Auction stage 3: bid prices and the first output comparison
+// Auction stage 3: bid prices and per-output winners
 
 module chx_auction_increment
   import chx_pkg::*;
@@ -8,6 +8,7 @@ module chx_auction_increment
 ) (
     input logic clk,
     input port_t [NPORTS-1:0] s3_choice,
+    input weight_t [NPORTS-1:0] s3_best_weight,
     input value_t [NPORTS-1:0] s3_best_value,
     input value_t [NPORTS-1:0] s3_second_value,
     input logic [NPORTS-1:0] s3_bidder,
@@ -19,17 +20,13 @@ module chx_auction_increment
     input weight_t [NPORTS-1:0] s3_held_weight,
     input weight_t s3_epsilon,
     input price_t s3_renorm_price,
-    output logic [NPORTS-1:0] s4_bidder,
-    output port_t [NPORTS-1:0] s4_choice,
-    output logic [NPORTS-1:0][NPORTS-1:0] s4_choice_onehot,
-    output logic [NPORTS-1:0][NPORTS-1:0] s4_loses,
+    output logic [NPORTS-1:0][NPORTS-1:0] s4_win_onehot,
     output price_t [NPORTS-1:0] s4_bid_price,
-    output logic [NPORTS-1:0] s4_saturated,
     output price_t [NPORTS-1:0] s4_kept_price,
-    output logic [NPORTS-1:0] s4_got_bid,
-    output logic [NPORTS-1:0] s4_keep,
-    output weight_t [NPORTS-1:0] s4_weight_choice,
-    output weight_t [NPORTS-1:0] s4_weight_kept
+    output logic [NPORTS-1:0] s4_assigned,
+    output port_t [NPORTS-1:0] s4_output,
+    output weight_t [NPORTS-1:0] s4_held_weight,
+    output logic s4_saturated
 );
 
   localparam int unsigned INDEX_W = $clog2(NPORTS);
@@ -41,21 +38,13 @@ module chx_auction_increment
 
   logic [NPORTS-1:0][NPORTS-1:0] choice_onehot;
   logic [NPORTS-1:0][NPORTS-1:0] loses;
+  logic [NPORTS-1:0] won;
   logic [NPORTS-1:0] got_bid;
   logic [NPORTS-1:0] keep;
-  price_t [NPORTS-1:0] choice_price;
   price_t [NPORTS-1:0] bid_price;
   logic [NPORTS-1:0] saturated;
   price_t [NPORTS-1:0] kept_price;
-  weight_t [NPORTS-1:0] weight_choice;
   price_t saturated_price;
-
-  // Price of the chosen output
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      choice_price[input_index] = s3_price[s3_choice[input_index][INDEX_W-1:0]];
-    end
-  end
 
   // Saturated price after renormalization
   always_comb begin
@@ -63,30 +52,18 @@ module chx_auction_increment
   end
 
   // Bid price per input
-  // The bid p + (v - u + eps) and its renormalized form are each one multi-operand sum of
-  // registered terms, so the increment never sits alone on the path. Every term but u is
-  // nonnegative and v >= u, so both sums lie in 0 .. 2^20 - 1.
+  // The bid p + (v - u + eps) equals w - u + eps, where w is the snapshot weight that the value
+  // tree carries with its best key, so no price of the chosen output is looked up here. Since
+  // v >= u, both sums lie in 0 .. 2^20 - 1.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      saturated[input_index] = sum_t'({1'b0, choice_price[input_index]})
-          + sum_t'(s3_best_value[input_index])
+      saturated[input_index] = sum_t'({1'b0, s3_best_weight[input_index]})
           - sum_t'(s3_second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
           > sum_t'({1'b0, PRICE_MAX});
       bid_price[input_index] = saturated[input_index] ? saturated_price
-          : price_t'(sum_t'({1'b0, choice_price[input_index]}) + sum_t'(s3_best_value[input_index])
+          : price_t'(sum_t'({1'b0, s3_best_weight[input_index]})
           - sum_t'(s3_second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
           - sum_t'({1'b0, s3_renorm_price}));
-    end
-  end
-
-  // Renormalized price of outputs without a bid
-  always_comb begin
-    for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
-      if (s3_price[output_index] >= s3_renorm_price) begin
-        kept_price[output_index] = s3_price[output_index] - s3_renorm_price;
-      end else begin
-        kept_price[output_index] = '0;
-      end
     end
   end
 
@@ -99,6 +76,17 @@ module chx_auction_increment
             && s3_choice[input_index] == port_t'(output_index);
       end
       got_bid = got_bid | choice_onehot[input_index];
+    end
+  end
+
+  // Renormalized price of outputs without a bid, zero where a bid replaces it
+  always_comb begin
+    for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
+      if (got_bid[output_index] || s3_price[output_index] < s3_renorm_price) begin
+        kept_price[output_index] = '0;
+      end else begin
+        kept_price[output_index] = s3_price[output_index] - s3_renorm_price;
+      end
     end
   end
 
@@ -134,27 +122,25 @@ module chx_auction_increment
     end
   end
 
-  // Snapshot weight of the chosen pair, recovered as value plus price
+  // Winners, the one bidder per output that no competitor beats
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      weight_choice[input_index] = weight_t'(s3_best_value[input_index]
-          + value_t'({1'b0, choice_price[input_index]}));
+      won[input_index] = s3_bidder[input_index] && !(|loses[input_index]);
     end
   end
 
   // Stage 4 registers
   always_ff @(posedge clk) begin
-    s4_bidder <= s3_bidder;
-    s4_choice <= s3_choice;
-    s4_choice_onehot <= choice_onehot;
-    s4_loses <= loses;
-    s4_bid_price <= bid_price;
-    s4_saturated <= saturated;
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      s4_win_onehot[input_index] <= won[input_index] ? choice_onehot[input_index] : '0;
+      s4_assigned[input_index] <= won[input_index] || keep[input_index];
+      s4_output[input_index] <= won[input_index] ? s3_choice[input_index] : s3_output[input_index];
+      s4_held_weight[input_index] <= won[input_index] ? s3_best_weight[input_index]
+          : s3_held_weight[input_index];
+    end
+    s4_bid_price  <= bid_price;
     s4_kept_price <= kept_price;
-    s4_got_bid <= got_bid;
-    s4_keep <= keep;
-    s4_weight_choice <= weight_choice;
-    s4_weight_kept <= s3_held_weight;
+    s4_saturated  <= |(won & saturated);
   end
 
 endmodule

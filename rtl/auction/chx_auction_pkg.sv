@@ -10,8 +10,8 @@ package chx_auction_pkg;
   localparam int unsigned FRAME_CYCLES = 1 << FRAME_W;
   localparam int unsigned ITER_W = $clog2(NITER);
 
-  // Inputs served by one copy of the stage 1 operands
-  localparam int unsigned S1_COPY_ROWS = 2;
+  // Inputs served by one copy of the stage 1 prices
+  localparam int unsigned S1_COPY_ROWS = 4;
 
   // Context k starts in frame cycle k * START_STAGGER, one slot and one cycle after context k-1
   localparam int unsigned START_STAGGER = SLOT_CYCLES + 1;
@@ -41,11 +41,12 @@ package chx_auction_pkg;
   localparam key_t KEY_NONE = {1'b1, {(KEY_W - 1) {1'b0}}};
   localparam min_price_t MIN_NONE = {1'b1, {PRICE_W{1'b0}}};
 
-  // Best and second-best keys of one input over a range of outputs
+  // Best and second-best keys of one input over a range of outputs, with the best one's weight
   typedef struct packed {
-    key_t  best;
-    port_t choice;
-    key_t  second;
+    key_t    best;
+    port_t   choice;
+    weight_t weight;
+    key_t    second;
   } top_two_t;
 
   // Stage control of one cycle
@@ -66,10 +67,12 @@ package chx_auction_pkg;
     if (lower.best >= upper.best) begin
       merged.best   = lower.best;
       merged.choice = lower.choice;
+      merged.weight = lower.weight;
       merged.second = (lower.second >= upper.best) ? lower.second : upper.best;
     end else begin
       merged.best   = upper.best;
       merged.choice = upper.choice;
+      merged.weight = upper.weight;
       merged.second = (upper.second >= lower.best) ? upper.second : lower.best;
     end
     return merged;

@@ -12,14 +12,16 @@ module chx_auction_reduce
     input logic [NPORTS-1:0] s2_bidder,
     input logic s2_lone,
     output port_t [NPORTS-1:0] s3_choice,
+    output weight_t [NPORTS-1:0] s3_best_weight,
     output value_t [NPORTS-1:0] s3_best_value,
     output value_t [NPORTS-1:0] s3_second_value,
     output logic [NPORTS-1:0] s3_bidder
 );
 
-  port_t  [NPORTS-1:0] choice;
-  value_t [NPORTS-1:0] best_value;
-  value_t [NPORTS-1:0] second_value;
+  port_t   [NPORTS-1:0] choice;
+  weight_t [NPORTS-1:0] best_weight;
+  value_t  [NPORTS-1:0] best_value;
+  value_t  [NPORTS-1:0] second_value;
 
   // Merge groups per input
   always_comb begin
@@ -32,6 +34,7 @@ module chx_auction_reduce
         end
       end
       choice[input_index] = level[0].choice;
+      best_weight[input_index] = level[0].weight;
       best_value[input_index] = value_t'(level[0].best >>> 1);
       second_value[input_index] = value_t'(level[0].second >>> 1);
     end
@@ -41,6 +44,7 @@ module chx_auction_reduce
   // A lone candidate prices against zero, so its second value becomes min(v, 0).
   always_ff @(posedge clk) begin
     s3_choice <= choice;
+    s3_best_weight <= best_weight;
     s3_best_value <= best_value;
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       if (!s2_lone) begin

@@ -72,10 +72,12 @@ module chx_auction_value
         if (lower_wins) begin
           pair_top_two[input_index][pair_index].best   = value_key[input_index][lower];
           pair_top_two[input_index][pair_index].choice = port_t'(lower);
+          pair_top_two[input_index][pair_index].weight = s1_snapshot[input_index][lower];
           pair_top_two[input_index][pair_index].second = value_key[input_index][upper];
         end else begin
           pair_top_two[input_index][pair_index].best   = value_key[input_index][upper];
           pair_top_two[input_index][pair_index].choice = port_t'(upper);
+          pair_top_two[input_index][pair_index].weight = s1_snapshot[input_index][upper];
           pair_top_two[input_index][pair_index].second = value_key[input_index][lower];
         end
       end

@@ -27,6 +27,7 @@ FRAME_CYCLES = SLOT_CYCLES * NCONTEXTS
 START_STAGGER = SLOT_CYCLES + 1
 MATCHING_CYCLES = NITER * SLOT_CYCLES
 PAIR_CELLS_W = 2
+S1_COPY_ROWS = 4
 CTX_W = 2
 MATCH_WEIGHT_W = WEIGHT_W + PORT_W
 CLOCK_NS = 2
@@ -214,10 +215,15 @@ class AuctionBench:
         if self.preload is not None:
             preloaded = self.preload(self, context)
             if preloaded is not None:
-                # Deposit before the first iteration reads the prices in this cycle
+                # Deposit before the first iteration reads the prices in this cycle. Stage 1 reads
+                # its own registered copies of the starting context's prices, so they take the
+                # preload as well.
                 prices = [list(row) for row in hook["prices"]]
                 prices[context] = list(preloaded)
-                self.deposit = pack([p for row in prices for p in row], PRICE_W)
+                self.deposit = (
+                    pack([p for row in prices for p in row], PRICE_W),
+                    pack(list(preloaded) * (n // S1_COPY_ROWS), PRICE_W),
+                )
                 self.prices[context] = list(preloaded)
         matching = Matching(
             context, self.cycle, expected_snapshot, epsilon, scheduled, self.prices[context],
@@ -350,7 +356,7 @@ class AuctionBench:
             self.check_delivery()
             await FallingEdge(dut.clk)
             if self.deposit is not None:
-                dut.ctx_price_q.value = self.deposit
+                dut.ctx_price_q.value, dut.s1_price_q.value = self.deposit
                 self.deposit = None
             self.drive_cycle(self.cycle)
         if self.pending and self.pending[0].deliver_cycle < self.cycle:
