@@ -11,7 +11,6 @@ top=$1
 out=$2
 shift 2
 period=${CHX_PERIOD_PS:-2083}
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
 repo=$(cd "$(dirname "$0")/.." && pwd)
 
 # Expand file lists and parameters
@@ -37,18 +36,8 @@ while [ $# -gt 0 ]; do
   esac
 done
 
-mkdir -p "$out/lib"
-libs=()
-for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120; do
-  lib="$out/lib/asap7sc7p5t_$name.lib"
-  [ -f "$lib" ] || gunzip -c "$platform/lib/NLDM/asap7sc7p5t_$name.lib.gz" > "$lib"
-  libs+=("$lib")
-done
-seq_lib="$platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-libs+=("$seq_lib")
-
-liberty_args=""
-for lib in "${libs[@]}"; do liberty_args+=" -liberty $lib"; done
+# Load the ASAP7 libraries
+source "$repo/syn/asap7_setup.sh"
 
 # Synthesize
 echo "unit_timing: synthesizing $top"
@@ -68,7 +57,6 @@ echo "unit_timing: $top cells $cells flops $flops"
 
 # Place, buffer and time. Pins stay unplaced, because the wide units have more pins than a small die edge
 # holds; resets are unbuffered before placement, so only data pins are timed
-lef_dir=$platform/lef
 cat > "$out/sta.tcl" <<TCL
 read_lef $lef_dir/asap7_tech_1x_201209.lef
 read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
