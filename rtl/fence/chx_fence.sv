@@ -109,14 +109,14 @@ module chx_fence
         FENCE_UP: begin
           if (link_lost) begin
             state_next = FENCE_DOWN;
-          end else if (rx_fence_link[port].degraded) begin
+          end else if (rx_fence_link[port].window_bad) begin
             state_next = FENCE_DEGRADED;
           end
         end
         FENCE_DEGRADED: begin
-          if (link_lost || cfg.fence_on_degrade) begin
+          if (link_lost || (cfg.fence_on_degrade && rx_fence_link[port].window_bad)) begin
             state_next = FENCE_DOWN;
-          end else if (!rx_fence_link[port].degraded) begin
+          end else if (rx_fence_link[port].window_good) begin
             state_next = FENCE_UP;
           end
         end

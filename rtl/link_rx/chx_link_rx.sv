@@ -104,6 +104,10 @@ module chx_link_rx
   hdr_count_t header_bad_run_q;
   hdr_count_t header_bad_run_next;
   logic window_degraded;
+  logic window_bad;
+  logic window_good;
+  logic window_bad_seen_q;
+  logic window_good_seen_q;
 
   // Events
   framing_events_t framing_seen_q;
@@ -396,6 +400,22 @@ module chx_link_rx
       rx_fence_link.framing_lost <= pcs_rx_link_up && missing_slots_next == FRAMING_LOSS_COUNT;
       rx_fence_link.header_lost  <= header_bad_run_next == HDR_LOSS_COUNT;
       rx_fence_link.degraded     <= window_degraded;
+      rx_fence_link.window_bad   <= window_bad_seen_q || window_bad;
+      rx_fence_link.window_good  <= window_good_seen_q || window_good;
+    end
+  end
+
+  // Hold the window-end pulses until the slot boundary
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_bad_seen_q  <= 1'b0;
+      window_good_seen_q <= 1'b0;
+    end else if (slot_boundary) begin
+      window_bad_seen_q  <= 1'b0;
+      window_good_seen_q <= 1'b0;
+    end else begin
+      window_bad_seen_q  <= window_bad_seen_q || window_bad;
+      window_good_seen_q <= window_good_seen_q || window_good;
     end
   end
 
@@ -456,7 +476,9 @@ module chx_link_rx
       .window_cell(rx_csr_events.cell_received || rx_csr_events.framing_error),
       .window_cell_errored(rx_csr_events.header_error || rx_csr_events.payload_error ||
                            rx_csr_events.framing_error),
-      .window_degraded(window_degraded)
+      .window_degraded(window_degraded),
+      .window_bad(window_bad),
+      .window_good(window_good)
   );
 
 endmodule

@@ -9,7 +9,9 @@ module chx_link_rx_window
     input  window_t clear_threshold,
     input  logic    window_cell,
     input  logic    window_cell_errored,
-    output logic    window_degraded
+    output logic    window_degraded,
+    output logic    window_bad,
+    output logic    window_good
 );
 
   localparam int unsigned CELL_COUNT_W = $clog2(WINDOW_CELLS);
@@ -41,16 +43,36 @@ module chx_link_rx_window
     end
   end
 
-  // Degraded flag, set ahead of clear when the thresholds overlap
+  // Window verdicts, bad ahead of good when the thresholds overlap
+  logic window_verdict_bad;
+  logic window_verdict_good;
+
+  always_comb begin
+    window_verdict_bad  = window_errors_total >= degrade_threshold;
+    window_verdict_good = !window_verdict_bad && window_errors_total <= clear_threshold;
+  end
+
+  // Degraded flag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_degraded <= 1'b0;
     end else if (window_end) begin
-      if (window_errors_total >= degrade_threshold) begin
+      if (window_verdict_bad) begin
         window_degraded <= 1'b1;
-      end else if (window_errors_total <= clear_threshold) begin
+      end else if (window_verdict_good) begin
         window_degraded <= 1'b0;
       end
+    end
+  end
+
+  // Window-end pulses, in the cycle the flag takes the verdict
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_bad  <= 1'b0;
+      window_good <= 1'b0;
+    end else begin
+      window_bad  <= window_end && window_verdict_bad;
+      window_good <= window_end && window_verdict_good;
     end
   end
 

@@ -184,6 +184,8 @@ package chx_pkg;
     logic framing_lost;
     logic header_lost;
     logic degraded;
+    logic window_bad;
+    logic window_good;
   } rx_link_t;
 
   // commit: grant of one input for one tx slot

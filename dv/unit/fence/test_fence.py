@@ -16,9 +16,9 @@ HDR_LOSS_SLOTS = 3
 DOWN, RESYNC, UP, DEGRADED = range(4)
 STATE_NAMES = ["DOWN", "RESYNC", "UP", "DEGRADED"]
 
-# rx_link_t bit positions: {link_up, good_header, framing_lost, header_lost, degraded}
-LINK_UP, GOOD_HEADER, FRAMING_LOST, HEADER_LOST, LINK_DEGRADED = 4, 3, 2, 1, 0
-LINK_W = 5
+# rx_link_t bit positions: {link_up, good_header, framing_lost, header_lost, degraded, window_bad, window_good}
+LINK_UP, GOOD_HEADER, FRAMING_LOST, HEADER_LOST, LINK_DEGRADED, WINDOW_BAD, WINDOW_GOOD = 6, 5, 4, 3, 2, 1, 0
+LINK_W = 7
 
 
 class PortInputs:
@@ -30,6 +30,8 @@ class PortInputs:
         self.header = "none"  # good, bad or none
         self.framing_lost = 0
         self.degraded = 0
+        self.window_bad = 0
+        self.window_good = 0
         self.round_done = 0
         self.idle_in = 1
         self.idle_out = 1
@@ -39,7 +41,8 @@ class PortInputs:
         good = self.header == "good"
         header_lost = self.bad_run >= HDR_LOSS_SLOTS
         return ((self.link_up << LINK_UP) | (good << GOOD_HEADER) | (self.framing_lost << FRAMING_LOST)
-                | (header_lost << HEADER_LOST) | (self.degraded << LINK_DEGRADED))
+                | (header_lost << HEADER_LOST) | (self.degraded << LINK_DEGRADED)
+                | (self.window_bad << WINDOW_BAD) | (self.window_good << WINDOW_GOOD))
 
     def count_header(self):
         """The receive link flags header loss after three cells in a row with header errors."""
@@ -73,9 +76,9 @@ class FenceModel:
                 else:
                     new = RESYNC
             elif state == UP:
-                new = DOWN if lost else DEGRADED if pin.degraded else UP
+                new = DOWN if lost else DEGRADED if pin.window_bad else UP
             else:
-                new = DOWN if lost or fence_on_degrade else UP if not pin.degraded else DEGRADED
+                new = DOWN if lost or (fence_on_degrade and pin.window_bad) else UP if pin.window_good else DEGRADED
             self.freed_seen[port] = state == RESYNC and freed
             self.state[port] = new
             events.append((new != state, new == RESYNC and state != RESYNC, new == DEGRADED and state != DEGRADED))
@@ -195,6 +198,8 @@ def healthy(pin):
     pin.header = "good"
     pin.framing_lost = 0
     pin.degraded = 0
+    pin.window_bad = 0
+    pin.window_good = 0
 
 
 async def bring_up(bench, port):
@@ -238,18 +243,32 @@ async def every_transition(dut):
     pin.idle_out = 1
     await bench.run_until(0, UP, limit=2)
 
-    # UP <-> DEGRADED
+    # UP <-> DEGRADED on window ends; the degraded level alone moves nothing
     pin.degraded = 1
+    await bench.run_slots(3)
+    assert bench.state(0) == UP, "port 0 left UP on the degraded level without a window end"
+    pin.window_bad = 1
     await bench.run_until(0, DEGRADED, limit=2)
+    pin.window_bad = 0
     pin.degraded = 0
+    await bench.run_slots(3)
+    assert bench.state(0) == DEGRADED, "port 0 left DEGRADED without a good window end"
+    pin.window_good = 1
     await bench.run_until(0, UP, limit=2)
+    pin.window_good = 0
 
-    # DEGRADED -> DOWN with fence-on-degrade
+    # DEGRADED -> DOWN with fence-on-degrade, only at a further bad window
     pin.degraded = 1
+    pin.window_bad = 1
     await bench.run_until(0, DEGRADED, limit=2)
+    pin.window_bad = 0
     bench.fence_on_degrade = 1
+    await bench.run_slots(3)
+    assert bench.state(0) == DEGRADED, "port 0 left DEGRADED when fence-on-degrade was set, before a window end"
+    pin.window_bad = 1
     await bench.run_until(0, DOWN, limit=2)
     bench.fence_on_degrade = 0
+    pin.window_bad = 0
     pin.degraded = 0
 
     # Every cause of DOWN from RESYNC, UP and DEGRADED
@@ -263,8 +282,9 @@ async def every_transition(dut):
                 pin.round_done = 1
                 await bench.run_until(0, UP, limit=2)
             if from_state == DEGRADED:
-                pin.degraded = 1
+                pin.window_bad = 1
                 await bench.run_until(0, DEGRADED, limit=2)
+                pin.window_bad = 0
             if cause == "admin":
                 pin.admin = 0
             elif cause == "link_up":
@@ -318,6 +338,40 @@ async def readmission_waits_for_in_flight(dut):
 
 
 @cocotb.test()
+async def readmission_while_degraded(dut):
+    """A port readmitted through RESYNC while its link is still flagged degraded stays UP with fence-on-degrade
+    set until a window ends: a good window end keeps it UP, a bad one makes it DEGRADED, and only the next
+    bad one sends it DOWN."""
+    bench = FenceBench(dut)
+    await bench.start()
+    pin = bench.inputs[0]
+    healthy(pin)
+    pin.degraded = 1
+    bench.fence_on_degrade = 1
+    pin.round_done = 0
+    await bench.run_until(0, RESYNC, limit=4)
+    pin.round_done = 1
+    await bench.run_until(0, UP, limit=4)
+    await bench.run_slots(20)
+    assert bench.state(0) == UP, f"port 0 {STATE_NAMES[bench.state(0)]} on the degraded level alone, expected UP"
+    pin.window_good = 1
+    await bench.run_slots(1)
+    pin.window_good = 0
+    assert bench.state(0) == UP, f"port 0 {STATE_NAMES[bench.state(0)]} after a good window end, expected UP"
+    pin.window_bad = 1
+    await bench.run_slots(1)
+    pin.window_bad = 0
+    assert bench.state(0) == DEGRADED, f"port 0 {STATE_NAMES[bench.state(0)]} after a bad window, expected DEGRADED"
+    await bench.run_slots(10)
+    assert bench.state(0) == DEGRADED, f"port 0 {STATE_NAMES[bench.state(0)]} between windows, expected DEGRADED"
+    pin.window_bad = 1
+    await bench.run_slots(1)
+    pin.window_bad = 0
+    assert bench.state(0) == DOWN, f"port 0 {STATE_NAMES[bench.state(0)]} after a further bad window, expected DOWN"
+    dut._log.info("readmission_while_degraded: UP, DEGRADED and DOWN only at window ends")
+
+
+@cocotb.test()
 async def random_links(dut):
     """Checks every port's state and pulses every slot against the model under random link, admin, round
     and in-flight inputs for 3,000 slots."""
@@ -334,6 +388,9 @@ async def random_links(dut):
             pin.framing_lost = int(rng.random() < 0.01)
             if rng.random() < 0.03:
                 pin.degraded ^= 1
+            window = rng.random()
+            pin.window_bad = int(window < 0.02)
+            pin.window_good = int(0.02 <= window < 0.04)
             pin.round_done = int(rng.random() < 0.3)
             pin.idle_in = int(rng.random() < 0.7)
             pin.idle_out = int(rng.random() < 0.7)
@@ -361,13 +418,18 @@ async def reset_mid_slot(dut):
     for port in range(NPORTS):
         await bring_up(bench, port)
     bench.inputs[3].degraded = 1
-    await bench.run_slots(2)
+    bench.inputs[3].window_bad = 1
+    await bench.run_slots(1)
+    bench.inputs[3].window_bad = 0
+    await bench.run_slots(1)
     assert bench.state(3) == DEGRADED, "port 3 not DEGRADED before reset"
     inputs = bench.inputs
     bench = FenceBench(dut)
     bench.inputs = inputs
     for pin in bench.inputs:
         pin.degraded = 0
+        pin.window_bad = 0
+        pin.window_good = 0
         pin.round_done = 0
     await bench.start(clock=False)
     await bench.run_slots(1)

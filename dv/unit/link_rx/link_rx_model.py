@@ -175,7 +175,8 @@ class SlotExpect:
 # Packed bit positions of the output structs
 RX_CELL_PRESENT = 17
 RX_CELL_HEADER_OK = 16
-LINK_UP, LINK_GOOD_HEADER, LINK_FRAMING_LOST, LINK_HEADER_LOST, LINK_DEGRADED = 4, 3, 2, 1, 0
+LINK_UP, LINK_GOOD_HEADER, LINK_FRAMING_LOST, LINK_HEADER_LOST, LINK_DEGRADED = 6, 5, 4, 3, 2
+LINK_WINDOW_BAD, LINK_WINDOW_GOOD = 1, 0
 EV_CELL, EV_HEADER, EV_FRAMING, EV_PAYLOAD, EV_PCS = 4, 3, 2, 1, 0
 PAYLOAD_CRC_ERROR, PAYLOAD_PCS_ERROR = 1, 0
 
@@ -297,6 +298,7 @@ class LinkRxModel:
                 self.pulses.append((4 * (s + 1) + extra, 1 << EV_FRAMING))
         # Error window over the event pulses, with the flag after each pulse
         self.window_ends = []
+        self.window_verdicts = {}
         self.degraded_steps = []
         degraded = 0
         window_cells = 0
@@ -306,10 +308,16 @@ class LinkRxModel:
                 window_cells += 1
                 window_errors += int(bool(events & ((1 << EV_HEADER) | (1 << EV_PAYLOAD) | (1 << EV_FRAMING))))
                 if window_cells == WINDOW_CELLS:
-                    if window_errors >= self.degrade_threshold:
+                    bad = window_errors >= self.degrade_threshold
+                    good = not bad and window_errors <= self.clear_threshold
+                    if bad:
                         degraded = 1
-                    elif window_errors <= self.clear_threshold:
+                    elif good:
                         degraded = 0
+                    # A window that ends in cycle c reaches the link status of slot ceil((c + 2) / 4)
+                    verdict_slot = (cycle + 5) // 4
+                    verdict = self.window_verdicts.get(verdict_slot, (0, 0))
+                    self.window_verdicts[verdict_slot] = (verdict[0] | int(bad), verdict[1] | int(good))
                     self.window_ends.append((cycle // 4 - 1, window_errors, degraded))
                     window_cells = 0
                     window_errors = 0
@@ -336,6 +344,8 @@ class LinkRxModel:
                 | (int(bool(link_up and missing == FRAMING_LOSS_SLOTS)) << LINK_FRAMING_LOST)
                 | (int(header_run == HDR_LOSS_SLOTS) << LINK_HEADER_LOST)
                 | (degraded << LINK_DEGRADED)
+                | (self.window_verdicts.get(s, (0, 0))[0] << LINK_WINDOW_BAD)
+                | (self.window_verdicts.get(s, (0, 0))[1] << LINK_WINDOW_GOOD)
             )
 
     def _degraded_before(self, cycle):

@@ -23,6 +23,8 @@ from link_rx_model import (
     LINK_FRAMING_LOST,
     LINK_HEADER_LOST,
     LINK_UP,
+    LINK_WINDOW_BAD,
+    LINK_WINDOW_GOOD,
     PAYLOAD_CRC_ERROR,
     PAYLOAD_PCS_ERROR,
     RX_CELL_HEADER_OK,
@@ -107,7 +109,7 @@ def describe(name, value):
             f"type {(value >> 14) & 3} dest {(value >> 9) & 31} class {(value >> 8) & 1} stamp {value & 255})"
         )
     if name == "rx_fence_link":
-        return f"{value:#07b} (link_up good_header framing_lost header_lost degraded)"
+        return f"{value:#09b} (link_up good_header framing_lost header_lost degraded window_bad window_good)"
     if name == "rx_csr_events":
         return f"{value:#07b} (cell header framing payload pcs)"
     if name == "rx_xbar_payload":
@@ -484,7 +486,8 @@ async def payload_errors(dut):
 @cocotb.test()
 async def error_window(dut):
     """A 1,024-cell window with degrade_threshold errors sets degraded, one less does not; a window with
-    clear_threshold errors clears it, one more does not."""
+    clear_threshold errors clears it, one more does not. The bad and good window-end flags mark exactly
+    the slots where those two windows reach the link status."""
     rng = random.Random(17)
     degrade_threshold = 5
     clear_threshold = 2
@@ -511,6 +514,13 @@ async def error_window(dut):
         for slot, value in ((end_slot + 1, expected_flag[window - 1] if window else 0), (end_slot + 2, flag)):
             got = bit(slot_values(observed, slot, "rx_fence_link"), LINK_DEGRADED)
             assert got == value, f"slot {slot} port {PORT}: degraded {got} after window {window}, expected {value}"
+    window_end_slot = [first_slot + WINDOW_CELLS * (window + 1) + 1 for window in range(len(plan))]
+    slots = range(len(observed) // 4)
+    bad_slots = [s for s in slots if bit(slot_values(observed, s, "rx_fence_link"), LINK_WINDOW_BAD)]
+    good_slots = [s for s in slots if bit(slot_values(observed, s, "rx_fence_link"), LINK_WINDOW_GOOD)]
+    assert bad_slots == [window_end_slot[1]], f"port {PORT}: window_bad in slots {bad_slots}, expected {window_end_slot[1]}"
+    assert good_slots == [window_end_slot[3]], (
+        f"port {PORT}: window_good in slots {good_slots}, expected {window_end_slot[3]}")
     watch.cancel()
 
 
