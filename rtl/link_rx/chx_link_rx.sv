@@ -437,7 +437,8 @@ module chx_link_rx
   // Counter events of the slot cell
   always_comb begin
     slot_events.cell_received = rx_slot_cell.present;
-    slot_events.header_error = rx_slot_cell.present && !rx_slot_cell.header_ok;
+    // A cell cut after its slot began is counted as a framing error only
+    slot_events.header_error = rx_slot_cell.present && !rx_slot_cell.header_ok && !slot_cut_q;
     slot_events.framing_error = framing_slot_count != '0;
     slot_events.payload_error = payload_verdict.crc_error || payload_verdict.pcs_error;
     slot_events.pcs_error = rx_slot_cell.present &&

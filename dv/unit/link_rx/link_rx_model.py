@@ -278,7 +278,8 @@ class LinkRxModel:
             e.payload = payload
             present = int(cell is not None)
             e.framing = framing_per_slot.get(s, 0)
-            e.header_error = int(present and not e.header_ok)
+            # A cell cut after its slot began counts as a framing error, never as a header error
+            e.header_error = int(present and not e.header_ok and cell.cut_cycle is None)
             e.payload_error = int(payload != 0)
             e.events = (
                 (present << EV_CELL)

@@ -311,9 +311,9 @@ async def framing_errors(dut):
 @cocotb.test()
 async def stray_start_of_cell(dut):
     """A stray start-of-cell on word 2 cuts its cell and opens a two-word fragment that the next cell's
-    start-of-cell cuts: two framing errors at every phase. Only a fragment at phase 2 has entered its
-    slot before the cut, and it leaves with its late words zeroed. A run of one-word fragments ends four
-    in one slot, and each gets its own framing pulse."""
+    start-of-cell cuts: two framing errors at every phase and no header error. Only a fragment at phase 2
+    has entered its slot before the cut, and it leaves with its late words zeroed. A run of one-word
+    fragments ends four in one slot, and each gets its own framing pulse."""
     rng = random.Random(21)
     cycles = 700
     watch = start_clock(dut, "stray_start_of_cell", cycles + RESET_CYCLES)
@@ -327,9 +327,8 @@ async def stray_start_of_cell(dut):
         base = start - (start % 4) + phase + 8
         placed = back_to_back(stream, rng, base, 2)
         cut_start = placed[-1][0] + 4
-        stream.put_cell(cut_start, random_data_cell(rng), words=2)
-        fragment = random_data_cell(rng)
-        stream.put_cell(cut_start + 2, fragment, words=2)
+        stream.put_cell(cut_start, random_data_cell(rng))
+        stream.sop[cut_start + 2] = 1
         fragments.append(cut_start + 2)
         expected_errors += 2
         placed = back_to_back(stream, rng, cut_start + 4, 3)
