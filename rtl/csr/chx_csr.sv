@@ -127,7 +127,7 @@ module chx_csr
   localparam cfg_t CFG_RESET = '{
       loop_latency: latency_t'(8),
       eps_constant_mode: 1'b0,
-      eps_shift: 4'd3,
+      eps_shift: 4'd8,
       eps_const: weight_t'(1),
       hi_shift: 4'd1,
       age_threshold: age_t'(256),

@@ -34,7 +34,7 @@ SHADOW_MASKS = {
 }
 SHADOW_RESET = {
     "LOOP_LATENCY": 8,
-    "EPSILON": (1 << 16) | (3 << 4),
+    "EPSILON": (1 << 16) | (8 << 4),
     "WEIGHT": (1024 << 16) | 1,
     "AGE_THRESHOLD": 256,
     "VOQ_LIMIT": 4095,
