@@ -25,6 +25,7 @@ module chx_weight
 );
 
   localparam int unsigned PAIRS = NPORTS * NPORTS;
+  localparam int unsigned COLUMN_W = (NPORTS > 1) ? $clog2(NPORTS) : 1;
   localparam int unsigned PAIR_CELLS_W = 2;
   localparam int unsigned PAIR_CELLS_MAX = 3;
   localparam int unsigned SHIFT_SPAN_W = OCC_W + (1 << SHIFT_W) - 1;
@@ -32,6 +33,7 @@ module chx_weight
   localparam int unsigned TREE_STAGES = ($clog2(PAIRS) + TREE_RADIX_W - 1) / TREE_RADIX_W;
   localparam weight_t EPSILON_MIN = WEIGHT_W'(1);
 
+  typedef logic [COLUMN_W-1:0] column_t;
   typedef logic [PAIR_CELLS_W-1:0] pair_cells_t;
   // Wide enough for the high term, the low term and boost_add together
   typedef logic [WEIGHT_W+1:0] weight_sum_t;
@@ -57,25 +59,52 @@ module chx_weight
     return pair_cells_t'(estimate);
   endfunction
 
-  weight_t     [NPORTS-1:0][NPORTS-1:0] hi_term_s1;
-  occ_t        [NPORTS-1:0][NPORTS-1:0] lo_term_s1;
-  logic        [NPORTS-1:0][NPORTS-1:0] boosted_s1;
-  pair_cells_t [NPORTS-1:0][NPORTS-1:0] pair_cells_s1;
+  // High-class estimate shifted above the low class, saturated to the weight width
+  function automatic weight_t high_term(input occ_t estimate, input logic [SHIFT_W-1:0] shift);
+    logic [SHIFT_SPAN_W-1:0] shifted;
+    shifted = SHIFT_SPAN_W'(estimate) << shift;
+    if (|shifted[SHIFT_SPAN_W-1:WEIGHT_W]) begin
+      return WEIGHT_MAX;
+    end
+    return shifted[WEIGHT_W-1:0];
+  endfunction
+
+  // The sweep visits one output column per cycle in every row so that a new hi_shift reaches every held
+  // high term within NPORTS cycles. Column c is visited in every cycle that is c modulo NPORTS.
+  column_t sweep_column_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_column_q <= '0;
+    end else if (sweep_column_q == column_t'(NPORTS - 1)) begin
+      sweep_column_q <= '0;
+    end else begin
+      sweep_column_q <= sweep_column_q + 1'b1;
+    end
+  end
 
   for (genvar row = 0; row < NPORTS; row++) begin : g_row
 
     occ_t        [ NPORTS-1:0][NCLASSES-1:0] estimate_q;
     logic        [ NPORTS-1:0][NCLASSES-1:0] boost_q;
     logic        [ NPORTS-1:0][NCLASSES-1:0] estimate_write;
-    weight_t     [ NPORTS-1:0]               hi_term;
-    occ_t        [ NPORTS-1:0]               lo_term;
-    logic        [ NPORTS-1:0]               boosted;
-    pair_cells_t [ NPORTS-1:0]               pair_cells;
+    weight_t     [ NPORTS-1:0]               high_term_q;
+    weight_t     [ NPORTS-1:0]               high_term_next;
+    logic        [ NPORTS-1:0]               high_term_write;
+    weight_t                                 update_high_term;
+    weight_t                                 sweep_high_term;
     weight_t     [ NPORTS-1:0]               weight_next;
+    pair_cells_t [ NPORTS-1:0]               pair_cells_next;
     logic        [SHIFT_W-1:0]               hi_shift_q;
     weight_t                                 boost_add_q;
 
-    // Live estimate write decode
+    // Each row keeps its own copy of the shift and the boost so that no configuration net spans the array.
+    always_ff @(posedge clk) begin
+      hi_shift_q  <= cfg.hi_shift;
+      boost_add_q <= cfg.boost_add;
+    end
+
+    // Decode the estimate update
     always_comb begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
         for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
@@ -105,58 +134,64 @@ module chx_weight
     assign weight_estimate[row] = estimate_q;
     assign weight_boost[row] = boost_q;
 
-    // Each row keeps its own copy of the shift and the boost so that no configuration net spans the array.
-    always_ff @(posedge clk) begin
-      hi_shift_q  <= cfg.hi_shift;
-      boost_add_q <= cfg.boost_add;
+    // Shift the updated and the swept high-class estimates
+    always_comb begin
+      update_high_term = high_term(track_weight_update[row].estimate, hi_shift_q);
+      sweep_high_term  = high_term(estimate_q[sweep_column_q][CLASS_HI], hi_shift_q);
     end
 
-    // Credit-masked class terms
+    // An update of the same pair wins over the sweep, which still reads the old estimate.
     always_comb begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        occ_t hi_counted;
-        logic [SHIFT_SPAN_W-1:0] hi_shifted;
-        logic [PAIR_CELLS_W:0] cells_sum;
-
-        hi_counted = credit_available[output_port][CLASS_HI] ?
-            estimate_q[output_port][CLASS_HI] : '0;
-        lo_term[output_port] = credit_available[output_port][CLASS_LO] ?
-            estimate_q[output_port][CLASS_LO] : '0;
-
-        hi_shifted = SHIFT_SPAN_W'(hi_counted) << hi_shift_q;
-        hi_term[output_port] = (|hi_shifted[SHIFT_SPAN_W-1:WEIGHT_W]) ?
-            WEIGHT_MAX : hi_shifted[WEIGHT_W-1:0];
-
-        boosted[output_port] =
-            (boost_q[output_port][CLASS_HI] && hi_counted != '0) ||
-            (boost_q[output_port][CLASS_LO] && lo_term[output_port] != '0);
-
-        cells_sum = (PAIR_CELLS_W + 1)'(capped_cells(hi_counted)) +
-            (PAIR_CELLS_W + 1)'(capped_cells(lo_term[output_port]));
-        pair_cells[output_port] = (cells_sum >= (PAIR_CELLS_W + 1)'(PAIR_CELLS_MAX)) ?
-            pair_cells_t'(PAIR_CELLS_MAX) : cells_sum[PAIR_CELLS_W-1:0];
+        high_term_write[output_port] = estimate_write[output_port][CLASS_HI] ||
+            sweep_column_q == column_t'(output_port);
+        high_term_next[output_port] = estimate_write[output_port][CLASS_HI] ?
+            update_high_term : sweep_high_term;
       end
     end
 
-    always_ff @(posedge clk) begin
-      hi_term_s1[row] <= hi_term;
-      lo_term_s1[row] <= lo_term;
-      boosted_s1[row] <= boosted;
-      pair_cells_s1[row] <= pair_cells;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        high_term_q <= '0;
+      end else begin
+        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+          if (high_term_write[output_port]) begin
+            high_term_q[output_port] <= high_term_next[output_port];
+          end
+        end
+      end
     end
 
-    // The low term joins the sum here so that the shifter and the adder sit in separate stages.
+    // Mask by credit and schedule, add and saturate
     always_comb begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        weight_sum_t weight_sum;
-        weight_sum = weight_sum_t'(hi_term_s1[row][output_port]) +
-            weight_sum_t'(lo_term_s1[row][output_port]) +
-            (boosted_s1[row][output_port] ? weight_sum_t'(boost_add_q) : '0);
+        logic                         high_counted;
+        logic                         low_counted;
+        logic                         boosted;
+        weight_sum_t                  weight_sum;
+        logic        [PAIR_CELLS_W:0] cells_sum;
+
+        high_counted = credit_available[output_port][CLASS_HI] &&
+            estimate_q[output_port][CLASS_HI] != '0;
+        low_counted = credit_available[output_port][CLASS_LO] &&
+            estimate_q[output_port][CLASS_LO] != '0;
+        boosted = (high_counted && boost_q[output_port][CLASS_HI]) ||
+            (low_counted && boost_q[output_port][CLASS_LO]);
+
+        weight_sum = (high_counted ? weight_sum_t'(high_term_q[output_port]) : '0) +
+            (low_counted ? weight_sum_t'(estimate_q[output_port][CLASS_LO]) : '0) +
+            (boosted ? weight_sum_t'(boost_add_q) : '0);
         weight_next[output_port] = (weight_sum > weight_sum_t'(WEIGHT_MAX)) ?
             WEIGHT_MAX : weight_sum[WEIGHT_W-1:0];
         if (!fence_scheduled[row] || !fence_scheduled[output_port]) begin
           weight_next[output_port] = '0;
         end
+
+        cells_sum = (PAIR_CELLS_W + 1)
+            '(high_counted ? capped_cells(estimate_q[output_port][CLASS_HI]) : '0) +
+            (PAIR_CELLS_W + 1)'(low_counted ? capped_cells(estimate_q[output_port][CLASS_LO]) : '0);
+        pair_cells_next[output_port] = (cells_sum >= (PAIR_CELLS_W + 1)'(PAIR_CELLS_MAX)) ?
+            pair_cells_t'(PAIR_CELLS_MAX) : cells_sum[PAIR_CELLS_W-1:0];
       end
     end
 
@@ -166,7 +201,7 @@ module chx_weight
         weight_pair_cells[row] <= '0;
       end else begin
         weight_matrix[row] <= weight_next;
-        weight_pair_cells[row] <= pair_cells_s1[row];
+        weight_pair_cells[row] <= pair_cells_next;
       end
     end
 

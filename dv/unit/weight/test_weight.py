@@ -9,7 +9,7 @@ from pathlib import Path
 import cocotb
 
 from weight_bench import WeightBench
-from weight_model import WEIGHT_MAX, epsilon_latency, tree_stages
+from weight_model import UPDATE_TO_WEIGHT, WEIGHT_MAX, epsilon_latency, tree_stages
 
 WATCHDOG_US = 400
 SETTLE_CYCLES = 6
@@ -37,8 +37,8 @@ async def started(dut):
     return bench
 
 
-async def settle_and_read(bench, pair, stimulus=None):
-    await bench.run(SETTLE_CYCLES, stimulus)
+async def settle_and_read(bench, pair, stimulus=None, cycles=SETTLE_CYCLES):
+    await bench.run(cycles, stimulus)
     weights, cells, _, _, eps = bench.read_outputs()
     row, output = pair
     index = row * bench.nports + output
@@ -53,7 +53,8 @@ async def weights_with_hi_shift(dut):
     await bench.run(2, loader([(1, 2, 0, 5, 0), (1, 2, 1, 3, 0)]))
     for shift in (0, 1, 4, 9, 12, 15):
         bench.inputs.cfg["hi_shift"] = shift
-        weight, _, _ = await settle_and_read(bench, pair)
+        # A new shift reaches a held high term on the column sweep, up to NPORTS cycles later
+        weight, _, _ = await settle_and_read(bench, pair, cycles=bench.nports + SETTLE_CYCLES)
         want = min(WEIGHT_MAX, (5 << shift) + 3)
         assert weight == want, f"pair {pair} hi_shift {shift}: weight {weight} expected {want}"
 
@@ -112,6 +113,7 @@ async def saturation_at_8191(dut):
     for shift, boost_add, entries, want in cases:
         bench.inputs.cfg["hi_shift"] = shift
         bench.inputs.cfg["boost_add"] = boost_add
+        await bench.run(2)
         weight, _, _ = await settle_and_read(bench, pair, loader(entries))
         assert weight == want, f"pair {pair} shift {shift} boost_add {boost_add} {entries}: weight {weight} != {want}"
 
@@ -164,7 +166,7 @@ async def epsilon_modes_and_latency(dut):
     _, _, _, _, eps = bench.read_outputs()
     assert eps == 1, f"epsilon {eps} with an all-zero matrix, expected 1"
 
-    # Update at cycle k: weight in k+3, epsilon in k+3+tree_stages+1
+    # Update at cycle k: weight in k+2, epsilon in k+2+tree_stages+1
     update_cycle = bench.cycle
     seen = {}
 
@@ -180,8 +182,8 @@ async def epsilon_modes_and_latency(dut):
     epsilon_cycle = seen[("epsilon", 25)] - update_cycle
     dut._log.info(f"NPORTS={n}: update to weight {weight_cycle} cycles, to epsilon {epsilon_cycle} cycles "
                   f"({tree_stages(n)} tree stages)")
-    assert weight_cycle == 3, f"update to weight took {weight_cycle} cycles, expected 3"
-    assert epsilon_cycle == 3 + epsilon_latency(n), f"update to epsilon took {epsilon_cycle} cycles"
+    assert weight_cycle == UPDATE_TO_WEIGHT, f"update to weight took {weight_cycle} cycles, expected {UPDATE_TO_WEIGHT}"
+    assert epsilon_cycle == UPDATE_TO_WEIGHT + epsilon_latency(n), f"update to epsilon took {epsilon_cycle} cycles"
 
     checks = (
         ({"eps_shift": 0}, 200),
@@ -198,6 +200,47 @@ async def epsilon_modes_and_latency(dut):
         await bench.run(2)
         _, _, _, _, eps = bench.read_outputs()
         assert eps == want, f"epsilon {eps} with {fields} and Q* 200, expected {want}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def hi_shift_sweep_timing(dut):
+    """A new hi_shift written in cycle c reaches pair (i, o) in cycle t + 2, where t is the first cycle
+    after c that is o modulo NPORTS; an update of a pair in between uses the new shift at once."""
+    bench = await started(dut)
+    n = bench.nports
+    entries = [(row, output, 0, 1 + (row + output) % 3, 0) for row in range(n) for output in range(n)]
+    await bench.run(n + SETTLE_CYCLES, loader(entries))
+    await bench.run(n + SETTLE_CYCLES)
+    updated = (1, 2 % n)
+    change_cycle = bench.cycle
+    seen = {}
+
+    def observe(bench, cycle):
+        if cycle == change_cycle:
+            bench.inputs.cfg["hi_shift"] = 4
+        if cycle == change_cycle + 2:
+            bench.inputs.updates[updated[0]] = (updated[1], 0, 7, 0)
+        weights, _, _, _, _ = bench.read_outputs()
+        for index, weight in enumerate(weights):
+            row, output = divmod(index, n)
+            if (row, output) != updated and weight == (1 + (row + output) % 3) << 4:
+                seen.setdefault((row, output), cycle)
+            if (row, output) == updated and weight == 7 << 4:
+                seen.setdefault((row, output), cycle)
+
+    await bench.run(2 * n + SETTLE_CYCLES, observe)
+    for row in range(n):
+        for output in range(n):
+            if (row, output) == updated:
+                want = change_cycle + 2 + 2
+            else:
+                sweep = change_cycle + 1
+                while sweep % n != output:
+                    sweep += 1
+                want = sweep + 2
+            got = seen.get((row, output))
+            assert got == want, f"pair {row},{output}: new shift seen in cycle {got}, expected {want}"
+    dut._log.info(f"NPORTS={n}: new hi_shift reached every pair on the column sweep, at most {n + 2} cycles")
 
 
 def random_stimulus(rng, busy=True):

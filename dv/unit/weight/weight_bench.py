@@ -53,6 +53,7 @@ class WeightBench:
         self._states = {}
         self._weights = {}
         self._release = False
+        self._driven_cfg = dict(CFG_RESET)
 
     async def start(self, reset_cycles=5):
         Clock(self.dut.clk, CLOCK_PS, unit="ps").start()
@@ -92,10 +93,11 @@ class WeightBench:
             if stimulus:
                 stimulus(self, cycle)
             self._check(cycle)
+            held_hi_shift = self._driven_cfg["hi_shift"]
             self._drive(self.inputs)
             self._history[cycle] = self.inputs.copy()
             self._states[cycle] = self.model.snapshot()
-            self.model.apply(self.inputs.updates)
+            self.model.apply(self.inputs.updates, held_hi_shift, cycle)
             for old in [key for key in self._history if key < cycle - 16]:
                 del self._history[old]
                 del self._states[old]
@@ -117,6 +119,7 @@ class WeightBench:
         dut.credit_available.value = credit
         dut.fence_scheduled.value = sum(int(bit) << port for port, bit in enumerate(inputs.scheduled))
         dut.cfg.value = pack_cfg(inputs.cfg)
+        self._driven_cfg = dict(inputs.cfg)
 
     def read_outputs(self):
         dut = self.dut
@@ -141,9 +144,8 @@ class WeightBench:
             return None
         inputs = self._history[source]
         masked = self._history[mask]
-        hi_shift = self._history[source - CFG_LATENCY].cfg["hi_shift"]
-        boost_add = self._history[mask - CFG_LATENCY].cfg["boost_add"]
-        weights = WeightModel.matrix(self._states[source], inputs.credit, hi_shift, boost_add, masked.scheduled)
+        boost_add = self._history[source - CFG_LATENCY].cfg["boost_add"]
+        weights = WeightModel.matrix(self._states[source], inputs.credit, boost_add, masked.scheduled)
         return weights, WeightModel.cells(self._states[source], inputs.credit)
 
     def _check(self, cycle):
@@ -154,7 +156,7 @@ class WeightBench:
             self._weights[cycle] = [0] * (n * n)
             return
 
-        want_estimates, want_boosts = self.model.snapshot()
+        want_estimates, want_boosts, _ = self.model.snapshot()
         if estimates != want_estimates or boosts != want_boosts:
             for index in range(n * n * 2):
                 pair, cls = divmod(index, 2)

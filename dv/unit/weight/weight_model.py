@@ -1,17 +1,23 @@
 """Reference model of the weight unit, written from the interface specification (Weights and epsilon).
 
 Latencies of the unit, in cycles: an estimate update is in the estimate registers one cycle later;
-the weight matrix and pair cells reflect the estimates and credit of two cycles earlier, hi_shift of
-three, the scheduled mask of one and boost_add of two; epsilon reflects Q* of the weight matrix
-tree_stages(nports) + 1 cycles earlier and the epsilon fields of one cycle earlier."""
+the weight matrix and pair cells reflect the estimates, held high terms, credit and scheduled mask
+of one cycle earlier and boost_add of two; epsilon reflects Q* of the weight matrix
+tree_stages(nports) + 1 cycles earlier and the epsilon fields of one cycle earlier.
+
+A pair's high term is its high-class estimate shifted by hi_shift and saturated. It is computed with
+the hi_shift of the previous cycle when the estimate is written, and again by a sweep that visits
+output column c of every row in each cycle that is c modulo NPORTS; an update of the pair in the
+same cycle takes precedence over the sweep."""
 
 WEIGHT_MAX = 8191
 PAIR_CELLS_MAX = 3
 CLASS_HI = 0
 CLASS_LO = 1
-WEIGHT_LATENCY = 2
+WEIGHT_LATENCY = 1
 MASK_LATENCY = 1
 CFG_LATENCY = 1
+UPDATE_TO_WEIGHT = 2
 
 
 def tree_stages(nports):
@@ -28,12 +34,16 @@ def epsilon_latency(nports):
     return tree_stages(nports) + 1
 
 
-def pair_weight(estimate, boost, credit, hi_shift, boost_add, scheduled_pair):
-    """Weight of one pair from its per-class estimates, boost flags and credit."""
+def high_term(estimate, hi_shift):
+    return min(WEIGHT_MAX, estimate << hi_shift)
+
+
+def pair_weight(estimate, boost, credit, high, boost_add, scheduled_pair):
+    """Weight of one pair from its per-class estimates, held high term, boost flags and credit."""
     if not scheduled_pair:
         return 0
     counted = [estimate[cls] if credit[cls] else 0 for cls in (CLASS_HI, CLASS_LO)]
-    weight = min(WEIGHT_MAX, (counted[CLASS_HI] << hi_shift) + counted[CLASS_LO])
+    weight = min(WEIGHT_MAX, (high if counted[CLASS_HI] else 0) + counted[CLASS_LO])
     if any(boost[cls] and counted[cls] > 0 for cls in (CLASS_HI, CLASS_LO)):
         weight = min(WEIGHT_MAX, weight + boost_add)
     return weight
@@ -51,7 +61,8 @@ def epsilon(q_star, cfg):
 
 
 class WeightModel:
-    """Live estimates and boost flags, flat in the order [input][output][class]."""
+    """Live estimates and boost flags, flat in the order [input][output][class], and high terms, flat
+    in the order [input][output]."""
 
     def __init__(self, nports):
         self.nports = nports
@@ -61,35 +72,43 @@ class WeightModel:
         count = self.nports * self.nports * 2
         self.estimate = [0] * count
         self.boost = [0] * count
+        self.high = [0] * (self.nports * self.nports)
 
     def index(self, row, output, cls):
         return (row * self.nports + output) * 2 + cls
 
-    def apply(self, updates):
-        """updates: {input: (output, class, estimate, boost)}, at most one per input."""
+    def apply(self, updates, hi_shift, cycle):
+        """updates: {input: (output, class, estimate, boost)}, at most one per input; hi_shift is the
+        value the unit holds in this cycle (the configuration of the previous cycle)."""
+        n = self.nports
+        sweep = cycle % n
+        for row in range(n):
+            self.high[row * n + sweep] = high_term(self.estimate[self.index(row, sweep, CLASS_HI)], hi_shift)
         for row, (output, cls, estimate, boost) in updates.items():
             self.estimate[self.index(row, output, cls)] = estimate
             self.boost[self.index(row, output, cls)] = int(bool(boost))
+            if cls == CLASS_HI:
+                self.high[row * n + output] = high_term(estimate, hi_shift)
 
     def snapshot(self):
-        return list(self.estimate), list(self.boost)
+        return list(self.estimate), list(self.boost), list(self.high)
 
     @staticmethod
-    def matrix(snapshot, credit, hi_shift, boost_add, scheduled):
+    def matrix(snapshot, credit, boost_add, scheduled):
         """Weights, flat [input][output]."""
-        estimate, boost = snapshot
+        estimate, boost, high = snapshot
         n = len(scheduled)
         weights = []
         for row in range(n):
             for output in range(n):
                 base = (row * n + output) * 2
-                weights.append(pair_weight(estimate[base:base + 2], boost[base:base + 2], credit[output], hi_shift,
-                                           boost_add, scheduled[row] and scheduled[output]))
+                weights.append(pair_weight(estimate[base:base + 2], boost[base:base + 2], credit[output],
+                                           high[row * n + output], boost_add, scheduled[row] and scheduled[output]))
         return weights
 
     @staticmethod
     def cells(snapshot, credit):
         """Pair cells, flat [input][output]."""
-        estimate, _ = snapshot
+        estimate = snapshot[0]
         n = len(credit)
         return [pair_cells(estimate[(pair * 2):(pair * 2) + 2], credit[pair % n]) for pair in range(n * n)]
