@@ -5,13 +5,14 @@ module chx_weight_checker
 #(
     parameter int unsigned NPORTS = 8
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic        [NPORTS-1:0]             fence_scheduled,
-    input weight_t     [NPORTS-1:0][NPORTS-1:0] weight_matrix,
-    input weight_t                              weight_epsilon,
-    input occ_t                                 voq_limit,
-    input est_update_t [NPORTS-1:0]             track_weight_update
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic        [NPORTS-1:0]                           fence_scheduled,
+    input weight_t     [NPORTS-1:0][NPORTS-1:0]               weight_matrix,
+    input occ_t        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] weight_estimate,
+    input weight_t                                            weight_epsilon,
+    input occ_t                                               voq_limit,
+    input est_update_t [NPORTS-1:0]                           track_weight_update
 );
 
   // A lowered limit leaves older occupancies above it until their next report.
@@ -66,6 +67,19 @@ module chx_weight_checker
             weight_matrix[row][column]
         );
 
+      // Nonzero weight needs a live estimate
+      assert property (@(posedge clk) disable iff (!rst_n)
+          weight_matrix[row][column] != '0 |-> $past(
+          weight_estimate[row][column]
+      ) != '0)
+      else
+        $error(
+            "weight: pair %0d,%0d weighs %0d with both estimates zero",
+            row,
+            column,
+            weight_matrix[row][column]
+        );
+
     end
   end
 
@@ -78,6 +92,7 @@ bind chx_weight chx_weight_checker #(
     .rst_n              (rst_n),
     .fence_scheduled    (fence_scheduled),
     .weight_matrix      (weight_matrix),
+    .weight_estimate    (weight_estimate),
     .weight_epsilon     (weight_epsilon),
     .voq_limit          (cfg.voq_limit),
     .track_weight_update(track_weight_update)
