@@ -24,12 +24,13 @@ module chx_auction_iter_wrap
   localparam int unsigned NGROUPS = NPORTS >> GROUP_LEVELS;
   localparam int unsigned S1_COPIES = NPORTS / S1_COPY_ROWS;
   localparam int unsigned RESULT_MAX_W = 1 << 16;
+  localparam int unsigned RESULT_W = NPORTS * (PRICE_W + 1 + PORT_W + WEIGHT_W) + 1
+      + MATCH_WEIGHT_W + 1;
 
   // Operands of each stage, loaded through one shift chain
   typedef struct packed {
     weight_t [NPORTS-1:0][NPORTS-1:0] snapshot;
-    price_t [S1_COPIES-1:0][NPORTS-1:0] price;
-    logic [S1_COPIES-1:0][NPORTS-1:0] scheduled;
+    price_or_none_t [S1_COPIES-1:0][NPORTS-1:0] price;
     logic [NPORTS-1:0][NPORTS-1:0] priority_row;
     logic [NPORTS-1:0] bidder;
     logic first;
@@ -58,11 +59,16 @@ module chx_auction_iter_wrap
   } increment_operands_t;
 
   typedef struct packed {
-    logic [NPORTS-1:0][NPORTS-1:0] win_onehot;
+    logic [NPORTS-1:0] won;
+    port_t [NPORTS-1:0] choice;
+    logic [NPORTS-1:0][NPORTS-1:0] choice_onehot;
     price_t [NPORTS-1:0] bid_price;
+    logic [NPORTS-1:0] saturated;
     price_t [NPORTS-1:0] kept_price;
-    logic [NPORTS-1:0] assigned;
-    weight_t [NPORTS-1:0] held_weight;
+    logic [NPORTS-1:0] keep;
+    port_t [NPORTS-1:0] output_port;
+    weight_t [NPORTS-1:0] weight_choice;
+    weight_t [NPORTS-1:0] weight_kept;
     logic [NPORTS-1:0] scheduled;
   } assign_operands_t;
 
@@ -100,14 +106,12 @@ module chx_auction_iter_wrap
     top_two_t [NPORTS-1:0][NGROUPS-1:0] s2_group;
     logic [NPORTS-1:0] s2_bidder;
     price_t s3_renorm_price;
-    price_t [NPORTS-1:0][NPORTS-1:0] row_price;
-    logic [NPORTS-1:0][NPORTS-1:0] row_scheduled;
+    price_or_none_t [NPORTS-1:0][NPORTS-1:0] row_price;
 
     always_comb begin
       operands = input_chain_q;
       for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
         row_price[input_index] = operands.price[input_index/S1_COPY_ROWS];
-        row_scheduled[input_index] = operands.scheduled[input_index/S1_COPY_ROWS];
       end
     end
 
@@ -118,7 +122,6 @@ module chx_auction_iter_wrap
         .clk(clk),
         .s1_snapshot(operands.snapshot),
         .s1_price(row_price),
-        .s1_scheduled(row_scheduled),
         .s1_priority(operands.priority_row),
         .s1_bidder(operands.bidder),
         .s2_group(s2_group),
@@ -131,7 +134,6 @@ module chx_auction_iter_wrap
     ) u_min_tree (
         .clk(clk),
         .s1_price(operands.price[0]),
-        .s1_scheduled(operands.scheduled[0]),
         .s2_first(operands.first),
         .s3_renorm_price(s3_renorm_price)
     );
@@ -179,13 +181,16 @@ module chx_auction_iter_wrap
     end
   end else if (STAGE == 3) begin : g_increment
     increment_operands_t operands;
-    logic [NPORTS-1:0][NPORTS-1:0] s4_win_onehot;
+    logic [NPORTS-1:0] s4_won;
+    port_t [NPORTS-1:0] s4_choice;
+    logic [NPORTS-1:0][NPORTS-1:0] s4_choice_onehot;
     price_t [NPORTS-1:0] s4_bid_price;
+    logic [NPORTS-1:0] s4_saturated;
     price_t [NPORTS-1:0] s4_kept_price;
-    logic [NPORTS-1:0] s4_assigned;
+    logic [NPORTS-1:0] s4_keep;
     port_t [NPORTS-1:0] s4_output;
-    weight_t [NPORTS-1:0] s4_held_weight;
-    logic s4_saturated;
+    weight_t [NPORTS-1:0] s4_weight_choice;
+    weight_t [NPORTS-1:0] s4_weight_kept;
 
     always_comb begin
       operands = input_chain_q;
@@ -208,47 +213,58 @@ module chx_auction_iter_wrap
         .s3_held_weight(operands.held_weight),
         .s3_epsilon(operands.epsilon),
         .s3_renorm_price(operands.renorm_price),
-        .s4_win_onehot(s4_win_onehot),
+        .s4_won(s4_won),
+        .s4_choice(s4_choice),
+        .s4_choice_onehot(s4_choice_onehot),
         .s4_bid_price(s4_bid_price),
+        .s4_saturated(s4_saturated),
         .s4_kept_price(s4_kept_price),
-        .s4_assigned(s4_assigned),
+        .s4_keep(s4_keep),
         .s4_output(s4_output),
-        .s4_held_weight(s4_held_weight),
-        .s4_saturated(s4_saturated)
+        .s4_weight_choice(s4_weight_choice),
+        .s4_weight_kept(s4_weight_kept)
     );
 
     always_comb begin
       result_fold = fold(
         '0,
         {
-          s4_win_onehot,
+          s4_won,
+          s4_choice,
+          s4_choice_onehot,
           s4_bid_price,
+          s4_saturated,
           s4_kept_price,
-          s4_assigned,
+          s4_keep,
           s4_output,
-          s4_held_weight,
-          s4_saturated
+          s4_weight_choice,
+          s4_weight_kept
         },
         $bits(
             {
-              s4_win_onehot,
+              s4_won,
+              s4_choice,
+              s4_choice_onehot,
               s4_bid_price,
+              s4_saturated,
               s4_kept_price,
-              s4_assigned,
+              s4_keep,
               s4_output,
-              s4_held_weight,
-              s4_saturated
+              s4_weight_choice,
+              s4_weight_kept
             })
       );
     end
   end else begin : g_assign
     assign_operands_t operands;
     price_t [NPORTS-1:0] assign_price;
+    logic [NPORTS-1:0] assign_assigned;
+    port_t [NPORTS-1:0] assign_output;
+    weight_t [NPORTS-1:0] assign_held_weight;
+    logic assign_saturated;
     match_weight_t assign_weight;
     logic assign_converged;
-    price_t [NPORTS-1:0] price_q;
-    match_weight_t weight_q;
-    logic converged_q;
+    logic [RESULT_W-1:0] result_q;
 
     always_comb begin
       operands = input_chain_q;
@@ -257,27 +273,41 @@ module chx_auction_iter_wrap
     chx_auction_assign #(
         .NPORTS(NPORTS)
     ) u_assign (
-        .s4_win_onehot(operands.win_onehot),
+        .s4_won(operands.won),
+        .s4_choice(operands.choice),
+        .s4_choice_onehot(operands.choice_onehot),
         .s4_bid_price(operands.bid_price),
+        .s4_saturated(operands.saturated),
         .s4_kept_price(operands.kept_price),
-        .s4_assigned(operands.assigned),
-        .s4_held_weight(operands.held_weight),
+        .s4_keep(operands.keep),
+        .s4_output(operands.output_port),
+        .s4_weight_choice(operands.weight_choice),
+        .s4_weight_kept(operands.weight_kept),
         .s4_scheduled(operands.scheduled),
         .assign_price(assign_price),
+        .assign_assigned(assign_assigned),
+        .assign_output(assign_output),
+        .assign_held_weight(assign_held_weight),
+        .assign_saturated(assign_saturated),
         .assign_weight(assign_weight),
         .assign_converged(assign_converged)
     );
 
     // Write-back registers
     always_ff @(posedge clk) begin
-      price_q <= assign_price;
-      weight_q <= assign_weight;
-      converged_q <= assign_converged;
+      result_q <= {
+        assign_price,
+        assign_assigned,
+        assign_output,
+        assign_held_weight,
+        assign_saturated,
+        assign_weight,
+        assign_converged
+      };
     end
 
     always_comb begin
-      result_fold =
-          fold('0, {price_q, weight_q, converged_q}, $bits({price_q, weight_q, converged_q}));
+      result_fold = fold('0, result_q, RESULT_W);
     end
   end
 

@@ -73,10 +73,8 @@ module chx_auction
   weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot_q;
   logic [NPORTS-1:0] s4_port_running;
   logic [NPORTS-1:0] s4_scheduled_next;
-  price_t [S1_COPIES-1:0][NPORTS-1:0] s1_price_q  /* verilator public_flat_rw */;
-  logic [S1_COPIES-1:0][NPORTS-1:0] s1_scheduled_q;
-  price_t [NPORTS-1:0][NPORTS-1:0] s1_row_price;
-  logic [NPORTS-1:0][NPORTS-1:0] s1_row_scheduled;
+  price_or_none_t [S1_COPIES-1:0][NPORTS-1:0] s1_price_q  /* verilator public_flat_rw */;
+  price_or_none_t [NPORTS-1:0][NPORTS-1:0] s1_row_price;
   port_t s4_rotation;
   tie_index_t [NPORTS-1:0] tie_start;
   logic [NPORTS-1:0][NPORTS-1:0] s1_row_priority_q;
@@ -96,18 +94,25 @@ module chx_auction
   weight_t [NPORTS-1:0] s3_held_weight_q;
   weight_t s3_epsilon_q;
   logic [NPORTS-1:0] s4_scheduled_q;
-  logic [NPORTS-1:0][NPORTS-1:0] s4_win_onehot;
+  logic [NPORTS-1:0] s4_won;
+  port_t [NPORTS-1:0] s4_choice;
+  logic [NPORTS-1:0][NPORTS-1:0] s4_choice_onehot;
   price_t [NPORTS-1:0] s4_bid_price;
-  logic s4_saturated;
+  logic [NPORTS-1:0] s4_saturated;
   price_t [NPORTS-1:0] s4_kept_price;
-  logic [NPORTS-1:0] s4_assigned;
+  logic [NPORTS-1:0] s4_keep;
   port_t [NPORTS-1:0] s4_output;
-  weight_t [NPORTS-1:0] s4_held_weight;
+  weight_t [NPORTS-1:0] s4_weight_choice;
+  weight_t [NPORTS-1:0] s4_weight_kept;
 
   // Write-back
   logic s4_write;
   logic s4_finish;
   price_t [NPORTS-1:0] assign_price;
+  logic [NPORTS-1:0] assign_assigned;
+  port_t [NPORTS-1:0] assign_output;
+  weight_t [NPORTS-1:0] assign_held_weight;
+  logic assign_saturated;
   match_weight_t assign_weight;
   logic assign_converged;
 
@@ -313,12 +318,18 @@ module chx_auction
     end
   end
 
+  // Zero the columns of unscheduled outputs, which stage 1 ranks by price alone
   always_ff @(posedge clk) begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      if (latch_row_q[input_index] != '0) begin
-        s1_snapshot_q[input_index] <= snapshot_discounted[input_index];
-      end else begin
-        s1_snapshot_q[input_index] <= s4_snapshot[input_index];
+      for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
+        if (!s4_scheduled_next[output_index]) begin
+          s1_snapshot_q[input_index][output_index] <= '0;
+        end else if (latch_row_q[input_index] != '0) begin
+          s1_snapshot_q[input_index][output_index] <=
+              snapshot_discounted[input_index][output_index];
+        end else begin
+          s1_snapshot_q[input_index][output_index] <= s4_snapshot[input_index][output_index];
+        end
       end
     end
   end
@@ -365,9 +376,13 @@ module chx_auction
   always_ff @(posedge clk) begin
     for (int unsigned copy_index = 0; copy_index < S1_COPIES; copy_index++) begin
       for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
-        s1_price_q[copy_index][port_index] <=
-            s4_port_running[port_index] ? assign_price[port_index] : '0;
-        s1_scheduled_q[copy_index][port_index] <= s4_scheduled_next[port_index];
+        if (!s4_scheduled_next[port_index]) begin
+          s1_price_q[copy_index][port_index] <= PRICE_NONE;
+        end else if (s4_port_running[port_index]) begin
+          s1_price_q[copy_index][port_index] <= {1'b0, assign_price[port_index]};
+        end else begin
+          s1_price_q[copy_index][port_index] <= '0;
+        end
       end
     end
   end
@@ -376,7 +391,6 @@ module chx_auction
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       s1_row_price[input_index] = s1_price_q[input_index/S1_COPY_ROWS];
-      s1_row_scheduled[input_index] = s1_scheduled_q[input_index/S1_COPY_ROWS];
     end
   end
 
@@ -432,7 +446,6 @@ module chx_auction
       .clk(clk),
       .s1_snapshot(s1_snapshot_q),
       .s1_price(s1_row_price),
-      .s1_scheduled(s1_row_scheduled),
       .s1_priority(s1_row_priority_q),
       .s1_bidder(s1_bidder),
       .s2_group(s2_group),
@@ -445,7 +458,6 @@ module chx_auction
   ) u_min_tree (
       .clk(clk),
       .s1_price(s1_price_q[0]),
-      .s1_scheduled(s1_scheduled_q[0]),
       .s2_first(s2_ctl_q.first),
       .s3_renorm_price(s3_renorm_price)
   );
@@ -523,25 +535,37 @@ module chx_auction
       .s3_held_weight(s3_held_weight_q),
       .s3_epsilon(s3_epsilon_q),
       .s3_renorm_price(s3_renorm_price),
-      .s4_win_onehot(s4_win_onehot),
+      .s4_won(s4_won),
+      .s4_choice(s4_choice),
+      .s4_choice_onehot(s4_choice_onehot),
       .s4_bid_price(s4_bid_price),
+      .s4_saturated(s4_saturated),
       .s4_kept_price(s4_kept_price),
-      .s4_assigned(s4_assigned),
+      .s4_keep(s4_keep),
       .s4_output(s4_output),
-      .s4_held_weight(s4_held_weight),
-      .s4_saturated(s4_saturated)
+      .s4_weight_choice(s4_weight_choice),
+      .s4_weight_kept(s4_weight_kept)
   );
 
   chx_auction_assign #(
       .NPORTS(NPORTS)
   ) u_assign (
-      .s4_win_onehot(s4_win_onehot),
+      .s4_won(s4_won),
+      .s4_choice(s4_choice),
+      .s4_choice_onehot(s4_choice_onehot),
       .s4_bid_price(s4_bid_price),
+      .s4_saturated(s4_saturated),
       .s4_kept_price(s4_kept_price),
-      .s4_assigned(s4_assigned),
-      .s4_held_weight(s4_held_weight),
+      .s4_keep(s4_keep),
+      .s4_output(s4_output),
+      .s4_weight_choice(s4_weight_choice),
+      .s4_weight_kept(s4_weight_kept),
       .s4_scheduled(s4_scheduled_q),
       .assign_price(assign_price),
+      .assign_assigned(assign_assigned),
+      .assign_output(assign_output),
+      .assign_held_weight(assign_held_weight),
+      .assign_saturated(assign_saturated),
       .assign_weight(assign_weight),
       .assign_converged(assign_converged)
   );
@@ -582,7 +606,7 @@ module chx_auction
       for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
         for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
           if (s4_port_write[port_index][context_index]) begin
-            ctx_assigned_q[context_index][port_index] <= s4_assigned[port_index];
+            ctx_assigned_q[context_index][port_index] <= assign_assigned[port_index];
           end
         end
       end
@@ -594,8 +618,8 @@ module chx_auction
     for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
       for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
         if (s4_port_write[port_index][context_index]) begin
-          ctx_output_q[context_index][port_index] <= s4_output[port_index];
-          ctx_held_weight_q[context_index][port_index] <= s4_held_weight[port_index];
+          ctx_output_q[context_index][port_index] <= assign_output[port_index];
+          ctx_held_weight_q[context_index][port_index] <= assign_held_weight[port_index];
         end
       end
     end
@@ -606,7 +630,7 @@ module chx_auction
     if (!rst_n) begin
       auction_csr_price_saturated <= 1'b0;
     end else begin
-      auction_csr_price_saturated <= s4_write && s4_saturated;
+      auction_csr_price_saturated <= s4_write && assign_saturated;
     end
   end
 
@@ -617,10 +641,10 @@ module chx_auction
       holding_converged_q <= assign_converged;
       holding_epsilon_q <= ctx_epsilon_q[s4_context_q];
       holding_weight_q <= assign_weight;
-      auction_commit_assigned <= s4_assigned;
+      auction_commit_assigned <= assign_assigned;
       for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-        if (s4_assigned[input_index]) begin
-          auction_commit_output[input_index] <= s4_output[input_index];
+        if (assign_assigned[input_index]) begin
+          auction_commit_output[input_index] <= assign_output[input_index];
         end else begin
           auction_commit_output[input_index] <= '0;
         end

@@ -24,6 +24,9 @@ module chx_auction_checker
     input logic [NCONTEXTS-1:0] ctx_running_q,
     input weight_t [NCONTEXTS-1:0][NPORTS-1:0][NPORTS-1:0] ctx_snapshot_q,
     input weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot_q,
+    input price_or_none_t [NPORTS/S1_COPY_ROWS-1:0][NPORTS-1:0] s1_price_q,
+    input logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_scheduled_q,
+    input price_t [NCONTEXTS-1:0][NPORTS-1:0] ctx_price_q,
     input ctx_onehot_t [NPORTS-1:0] s1_port_context_q,
     input ctx_onehot_t [NPORTS-1:0] s2_port_context_q,
     input ctx_onehot_t [NPORTS-1:0] s4_port_context_q,
@@ -115,11 +118,38 @@ module chx_auction_checker
       );
   end
 
-  // Stage 1 reads its own context's snapshot
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_running_q[frame_ctl_q.stage.context_id]
-      |-> s1_snapshot_q == ctx_snapshot_q[frame_ctl_q.stage.context_id])
-  else $error("auction: stage 1 snapshot differs from context %0d", frame_ctl_q.stage.context_id);
+  // Stage 1 reads its own context's snapshot and prices, unscheduled outputs masked
+  for (genvar output_index = 0; output_index < NPORTS; output_index++) begin : g_stage1_column
+    for (genvar copy_index = 0; copy_index < NPORTS / S1_COPY_ROWS; copy_index++) begin : g_copy
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctx_running_q[frame_ctl_q.stage.context_id]
+          |-> s1_price_q[copy_index][output_index]
+          == (ctx_scheduled_q[frame_ctl_q.stage.context_id][output_index]
+          ? {1'b0, ctx_price_q[frame_ctl_q.stage.context_id][output_index]} : PRICE_NONE))
+      else
+        $error(
+            "auction: stage 1 price copy %0d of output %0d differs from context %0d",
+            copy_index,
+            output_index,
+            frame_ctl_q.stage.context_id
+        );
+    end
+
+    for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_stage1_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctx_running_q[frame_ctl_q.stage.context_id]
+          |-> s1_snapshot_q[input_index][output_index]
+          == (ctx_scheduled_q[frame_ctl_q.stage.context_id][output_index]
+          ? ctx_snapshot_q[frame_ctl_q.stage.context_id][input_index][output_index] : '0))
+      else
+        $error(
+            "auction: stage 1 snapshot of pair %0d %0d differs from context %0d",
+            input_index,
+            output_index,
+            frame_ctl_q.stage.context_id
+        );
+    end
+  end
 
   // One start at a time
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_start_q))

@@ -20,13 +20,16 @@ module chx_auction_increment
     input weight_t [NPORTS-1:0] s3_held_weight,
     input weight_t s3_epsilon,
     input price_t s3_renorm_price,
-    output logic [NPORTS-1:0][NPORTS-1:0] s4_win_onehot,
+    output logic [NPORTS-1:0] s4_won,
+    output port_t [NPORTS-1:0] s4_choice,
+    output logic [NPORTS-1:0][NPORTS-1:0] s4_choice_onehot,
     output price_t [NPORTS-1:0] s4_bid_price,
+    output logic [NPORTS-1:0] s4_saturated,
     output price_t [NPORTS-1:0] s4_kept_price,
-    output logic [NPORTS-1:0] s4_assigned,
+    output logic [NPORTS-1:0] s4_keep,
     output port_t [NPORTS-1:0] s4_output,
-    output weight_t [NPORTS-1:0] s4_held_weight,
-    output logic s4_saturated
+    output weight_t [NPORTS-1:0] s4_weight_choice,
+    output weight_t [NPORTS-1:0] s4_weight_kept
 );
 
   localparam int unsigned INDEX_W = $clog2(NPORTS);
@@ -130,17 +133,19 @@ module chx_auction_increment
   end
 
   // Stage 4 registers
+  // Only the winner flags are registered here. Their selects fan out in stage 4, which
+  // otherwise starts from registers.
   always_ff @(posedge clk) begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      s4_win_onehot[input_index] <= won[input_index] ? choice_onehot[input_index] : '0;
-      s4_assigned[input_index] <= won[input_index] || keep[input_index];
-      s4_output[input_index] <= won[input_index] ? s3_choice[input_index] : s3_output[input_index];
-      s4_held_weight[input_index] <= won[input_index] ? s3_best_weight[input_index]
-          : s3_held_weight[input_index];
-    end
-    s4_bid_price  <= bid_price;
+    s4_won <= won;
+    s4_choice <= s3_choice;
+    s4_choice_onehot <= choice_onehot;
+    s4_bid_price <= bid_price;
+    s4_saturated <= saturated;
     s4_kept_price <= kept_price;
-    s4_saturated  <= |(won & saturated);
+    s4_keep <= keep;
+    s4_output <= s3_output;
+    s4_weight_choice <= s3_best_weight;
+    s4_weight_kept <= s3_held_weight;
   end
 
 endmodule

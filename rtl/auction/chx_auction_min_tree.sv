@@ -8,8 +8,7 @@ module chx_auction_min_tree
     parameter int unsigned FIRST_LEVELS = 3
 ) (
     input logic clk,
-    input price_t [NPORTS-1:0] s1_price,
-    input logic [NPORTS-1:0] s1_scheduled,
+    input price_or_none_t [NPORTS-1:0] s1_price,
     input logic s2_first,
     output price_t s3_renorm_price
 );
@@ -18,20 +17,14 @@ module chx_auction_min_tree
   localparam int unsigned S1_LEVELS = (FIRST_LEVELS < LEVELS) ? FIRST_LEVELS : LEVELS;
   localparam int unsigned PARTIALS = NPORTS >> S1_LEVELS;
 
-  min_price_t [PARTIALS-1:0] s1_partial;
-  min_price_t [PARTIALS-1:0] s2_partial;
-  min_price_t s2_minimum;
+  price_or_none_t [PARTIALS-1:0] s1_partial;
+  price_or_none_t [PARTIALS-1:0] s2_partial;
+  price_or_none_t s2_minimum;
 
   // First levels, unscheduled outputs above every price
   always_comb begin
-    min_price_t [NPORTS-1:0] level;
-    for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
-      if (s1_scheduled[output_index]) begin
-        level[output_index] = min_price_t'(s1_price[output_index]);
-      end else begin
-        level[output_index] = MIN_NONE;
-      end
-    end
+    price_or_none_t [NPORTS-1:0] level;
+    level = s1_price;
     for (int unsigned width = NPORTS; width > PARTIALS; width = width / 2) begin
       for (int unsigned node = 0; node < width / 2; node++) begin
         level[node] = (level[2*node] <= level[2*node+1]) ? level[2*node] : level[2*node+1];
@@ -46,7 +39,7 @@ module chx_auction_min_tree
 
   // Remaining levels
   always_comb begin
-    min_price_t [PARTIALS-1:0] level;
+    price_or_none_t [PARTIALS-1:0] level;
     level = s2_partial;
     for (int unsigned width = PARTIALS; width > 1; width = width / 2) begin
       for (int unsigned node = 0; node < width / 2; node++) begin

@@ -21,7 +21,6 @@ package chx_auction_pkg;
   localparam int unsigned KEY_W = VALUE_W + 1;
   localparam int unsigned INC_W = PRICE_W + 1;
   localparam int unsigned BID_W = PRICE_W + 2;
-  localparam int unsigned MIN_W = PRICE_W + 1;
   localparam int unsigned CLAIM_W = 2;
   localparam int unsigned PAIR_CELLS_W = 2;
 
@@ -34,12 +33,13 @@ package chx_auction_pkg;
   typedef logic signed [KEY_W-1:0] key_t;
   typedef logic [INC_W-1:0] increment_t;
   typedef logic [BID_W-1:0] bid_t;
-  typedef logic [MIN_W-1:0] min_price_t;
+  typedef logic [PRICE_W:0] price_or_none_t;
   typedef logic [CLAIM_W-1:0] claim_t;
 
   // A key is the value with the rotating-priority bit below it, so one signed compare ranks both
-  localparam key_t KEY_NONE = {1'b1, {(KEY_W - 1) {1'b0}}};
-  localparam min_price_t MIN_NONE = {1'b1, {PRICE_W{1'b0}}};
+  // An unscheduled output carries this price and a zero weight, so its value -2^18 lies below
+  // that of every scheduled output and no scheduled mask reaches the value logic
+  localparam price_or_none_t PRICE_NONE = {1'b1, {PRICE_W{1'b0}}};
 
   // Best and second-best keys of one input over a range of outputs, with the best one's weight
   typedef struct packed {
@@ -60,23 +60,6 @@ package chx_auction_pkg;
     stage_ctl_t stage;
     logic [NCONTEXTS-1:0] latch;
   } frame_ctl_t;
-
-  // Merge two top-two results, the lower-indexed range winning equal keys
-  function automatic top_two_t top_two_merge(input top_two_t lower, input top_two_t upper);
-    top_two_t merged;
-    if (lower.best >= upper.best) begin
-      merged.best   = lower.best;
-      merged.choice = lower.choice;
-      merged.weight = lower.weight;
-      merged.second = (lower.second >= upper.best) ? lower.second : upper.best;
-    end else begin
-      merged.best   = upper.best;
-      merged.choice = upper.choice;
-      merged.weight = upper.weight;
-      merged.second = (upper.second >= lower.best) ? upper.second : lower.best;
-    end
-    return merged;
-  endfunction
 
   typedef logic [NCONTEXTS-1:0] ctx_onehot_t;
 

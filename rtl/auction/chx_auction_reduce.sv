@@ -18,25 +18,106 @@ module chx_auction_reduce
     output logic [NPORTS-1:0] s3_bidder
 );
 
-  port_t   [NPORTS-1:0] choice;
-  weight_t [NPORTS-1:0] best_weight;
-  value_t  [NPORTS-1:0] best_value;
-  value_t  [NPORTS-1:0] second_value;
+  typedef logic [NGROUPS-1:0] group_mask_t;
 
-  // Merge groups per input
+  group_mask_t [NPORTS-1:0][NGROUPS-1:0] beats;
+  group_mask_t [NPORTS-1:0][NGROUPS-1:0] second_holds;
+  group_mask_t [NPORTS-1:0] winner;
+  group_mask_t [NPORTS-1:0] runner_up;
+  group_mask_t [NPORTS-1:0] take_second;
+  group_mask_t [NPORTS-1:0] take_best;
+  group_mask_t [NPORTS-1:0][NGROUPS-1:0] winner_yields;
+  port_t [NPORTS-1:0] choice;
+  weight_t [NPORTS-1:0] best_weight;
+  key_t [NPORTS-1:0] best_key;
+  key_t [NPORTS-1:0] second_key;
+  value_t [NPORTS-1:0] best_value;
+  value_t [NPORTS-1:0] second_value;
+
+  // Compare every pair of groups at once
+  // One level of comparators replaces a tree of merges, so the path crosses one compare and one
+  // one-hot select. The lower group wins equal keys, as in top_two_merge.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      top_two_t [NGROUPS-1:0] level;
-      level = s2_group[input_index];
-      for (int unsigned width = NGROUPS; width > 1; width = width / 2) begin
-        for (int unsigned node = 0; node < width / 2; node++) begin
-          level[node] = top_two_merge(level[2*node], level[2*node+1]);
+      for (int unsigned lower = 0; lower < NGROUPS; lower++) begin
+        beats[input_index][lower][lower] = 1'b0;
+        for (int unsigned upper = lower + 1; upper < NGROUPS; upper++) begin
+          beats[input_index][lower][upper] =
+              s2_group[input_index][lower].best >= s2_group[input_index][upper].best;
+          beats[input_index][upper][lower] = !beats[input_index][lower][upper];
         end
       end
-      choice[input_index] = level[0].choice;
-      best_weight[input_index] = level[0].weight;
-      best_value[input_index] = value_t'(level[0].best >>> 1);
-      second_value[input_index] = value_t'(level[0].second >>> 1);
+    end
+  end
+
+  // Compare each group's second key with every other group's best key
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+        for (int unsigned other = 0; other < NGROUPS; other++) begin
+          second_holds[input_index][holder][other] = holder != other
+              && s2_group[input_index][holder].second >= s2_group[input_index][other].best;
+        end
+      end
+    end
+  end
+
+  // Winner and runner-up groups, one-hot
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
+        winner[input_index][group_index] = &(beats[input_index][group_index]
+            | group_mask_t'(group_mask_t'(1) << group_index));
+      end
+      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
+        runner_up[input_index][group_index] = !winner[input_index][group_index]
+            && &(beats[input_index][group_index] | winner[input_index]
+            | group_mask_t'(group_mask_t'(1) << group_index));
+      end
+    end
+  end
+
+  // Second key source, the winner's own second or the runner-up's best
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
+        take_second[input_index][group_index] = winner[input_index][group_index]
+            && |(second_holds[input_index][group_index] & runner_up[input_index]);
+        for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+          winner_yields[input_index][group_index][holder] = winner[input_index][holder]
+              && !second_holds[input_index][holder][group_index];
+        end
+        take_best[input_index][group_index] = runner_up[input_index][group_index]
+            && |winner_yields[input_index][group_index];
+      end
+    end
+  end
+
+  // Select the merged fields
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      choice[input_index] = '0;
+      best_weight[input_index] = '0;
+      best_key[input_index] = '0;
+      second_key[input_index] = '0;
+      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
+        if (winner[input_index][group_index]) begin
+          choice[input_index] = choice[input_index] | s2_group[input_index][group_index].choice;
+          best_weight[input_index] = best_weight[input_index]
+              | s2_group[input_index][group_index].weight;
+          best_key[input_index] = best_key[input_index] | s2_group[input_index][group_index].best;
+        end
+        if (take_second[input_index][group_index]) begin
+          second_key[input_index] = second_key[input_index]
+              | s2_group[input_index][group_index].second;
+        end
+        if (take_best[input_index][group_index]) begin
+          second_key[input_index] = second_key[input_index]
+              | s2_group[input_index][group_index].best;
+        end
+      end
+      best_value[input_index]   = value_t'(best_key[input_index] >>> 1);
+      second_value[input_index] = value_t'(second_key[input_index] >>> 1);
     end
   end
 

@@ -1,4 +1,4 @@
-// Auction stage 1: values and first top-two levels
+// Auction stage 1: values and group top-two
 
 module chx_auction_value
   import chx_pkg::*;
@@ -10,8 +10,7 @@ module chx_auction_value
     input logic clk,
     input weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot,
     // Stage 1 operands as seen by each input row, [input][output]
-    input price_t [NPORTS-1:0][NPORTS-1:0] s1_price,
-    input logic [NPORTS-1:0][NPORTS-1:0] s1_scheduled,
+    input price_or_none_t [NPORTS-1:0][NPORTS-1:0] s1_price,
     input logic [NPORTS-1:0][NPORTS-1:0] s1_priority,
     input logic [NPORTS-1:0] s1_bidder,
     output top_two_t [NPORTS-1:0][NPORTS/(1<<GROUP_LEVELS)-1:0] s2_group,
@@ -20,81 +19,99 @@ module chx_auction_value
 
   localparam int unsigned GROUP_SIZE = 1 << GROUP_LEVELS;
   localparam int unsigned NGROUPS = NPORTS / GROUP_SIZE;
-  localparam int unsigned PAIRS = NPORTS / 2;
   localparam int unsigned FOLD_W = KEY_W + 1;
 
   typedef logic signed [FOLD_W-1:0] fold_t;
+  typedef logic [GROUP_SIZE-1:0] member_mask_t;
 
   key_t [NPORTS-1:0][NPORTS-1:0] value_key;
-  top_two_t [NPORTS-1:0][PAIRS-1:0] pair_top_two;
+  member_mask_t [NPORTS-1:0][NGROUPS-1:0][GROUP_SIZE-1:0] beats;
+  member_mask_t [NPORTS-1:0][NGROUPS-1:0] winner;
+  member_mask_t [NPORTS-1:0][NGROUPS-1:0] runner_up;
   top_two_t [NPORTS-1:0][NGROUPS-1:0] group_top_two;
 
-  // Keys of scheduled outputs
+  // Keys, modulo 2^VALUE_W
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned output_index = 0; output_index < NPORTS; output_index++) begin
-        if (s1_scheduled[input_index][output_index]) begin
-          value_key[input_index][output_index] = {
-            value_t'({1'b0, s1_snapshot[input_index][output_index]})
-                - value_t'({1'b0, s1_price[input_index][output_index]}),
-            s1_priority[input_index][output_index]
-          };
-        end else begin
-          value_key[input_index][output_index] = KEY_NONE;
+        value_key[input_index][output_index] = {
+          value_t'({1'b0, s1_snapshot[input_index][output_index]})
+              - value_t'(s1_price[input_index][output_index]),
+          s1_priority[input_index][output_index]
+        };
+      end
+    end
+  end
+
+  // Compare every pair of outputs in a group, the subtraction folded in
+  // The sign of (2w_lo + pri_lo + 2p_hi) - (2w_hi + pri_hi + 2p_lo) ranks a pair without
+  // waiting for either value, and all pairs of the group are ranked at once, so the stage
+  // crosses one carry chain and one one-hot select. The lower output wins equal keys.
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
+        for (int unsigned lower = 0; lower < GROUP_SIZE; lower++) begin
+          beats[input_index][group_index][lower][lower] = 1'b0;
+          for (int unsigned upper = lower + 1; upper < GROUP_SIZE; upper++) begin
+            int unsigned lower_port;
+            int unsigned upper_port;
+            fold_t fold_difference;
+            lower_port = group_index * GROUP_SIZE + lower;
+            upper_port = group_index * GROUP_SIZE + upper;
+            fold_difference = fold_t'({
+              s1_snapshot[input_index][lower_port], s1_priority[input_index][lower_port]
+            }) + fold_t'({
+              s1_price[input_index][upper_port], 1'b0
+            }) - fold_t'({
+              s1_snapshot[input_index][upper_port], s1_priority[input_index][upper_port]
+            }) - fold_t'({
+              s1_price[input_index][lower_port], 1'b0
+            });
+            beats[input_index][group_index][lower][upper] = !fold_difference[FOLD_W-1];
+            beats[input_index][group_index][upper][lower] = fold_difference[FOLD_W-1];
+          end
         end
       end
     end
   end
 
-  // Pair compare with the subtraction folded in
-  // The sign of (2w_lo + pri_lo + 2p_hi) - (2w_hi + pri_hi + 2p_lo) ranks the pair without
-  // waiting for either value, so the first level costs one carry-save adder and one carry chain.
+  // Best and second-best outputs of each group, one-hot
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      for (int unsigned pair_index = 0; pair_index < PAIRS; pair_index++) begin
-        int unsigned lower;
-        int unsigned upper;
-        fold_t fold_difference;
-        logic lower_wins;
-        lower = 2 * pair_index;
-        upper = lower + 1;
-        fold_difference = fold_t'({
-          s1_snapshot[input_index][lower], s1_priority[input_index][lower]
-        }) + fold_t'({
-          s1_price[input_index][upper], 1'b0
-        }) - fold_t'({
-          s1_snapshot[input_index][upper], s1_priority[input_index][upper]
-        }) - fold_t'({
-          s1_price[input_index][lower], 1'b0
-        });
-        lower_wins = !s1_scheduled[input_index][upper]
-            || (s1_scheduled[input_index][lower] && !fold_difference[FOLD_W-1]);
-        if (lower_wins) begin
-          pair_top_two[input_index][pair_index].best   = value_key[input_index][lower];
-          pair_top_two[input_index][pair_index].choice = port_t'(lower);
-          pair_top_two[input_index][pair_index].weight = s1_snapshot[input_index][lower];
-          pair_top_two[input_index][pair_index].second = value_key[input_index][upper];
-        end else begin
-          pair_top_two[input_index][pair_index].best   = value_key[input_index][upper];
-          pair_top_two[input_index][pair_index].choice = port_t'(upper);
-          pair_top_two[input_index][pair_index].weight = s1_snapshot[input_index][upper];
-          pair_top_two[input_index][pair_index].second = value_key[input_index][lower];
+      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
+        for (int unsigned member = 0; member < GROUP_SIZE; member++) begin
+          winner[input_index][group_index][member] = &(beats[input_index][group_index][member]
+              | member_mask_t'(member_mask_t'(1) << member));
+        end
+        for (int unsigned member = 0; member < GROUP_SIZE; member++) begin
+          runner_up[input_index][group_index][member] = !winner[input_index][group_index][member]
+              && &(beats[input_index][group_index][member] | winner[input_index][group_index]
+              | member_mask_t'(member_mask_t'(1) << member));
         end
       end
     end
   end
 
-  // Merge pairs into groups
+  // Select the group fields
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      top_two_t [PAIRS-1:0] level;
-      level = pair_top_two[input_index];
-      for (int unsigned width = PAIRS; width > NGROUPS; width = width / 2) begin
-        for (int unsigned node = 0; node < width / 2; node++) begin
-          level[node] = top_two_merge(level[2*node], level[2*node+1]);
+      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
+        top_two_t selected;
+        selected = '0;
+        for (int unsigned member = 0; member < GROUP_SIZE; member++) begin
+          int unsigned port_index;
+          port_index = group_index * GROUP_SIZE + member;
+          if (winner[input_index][group_index][member]) begin
+            selected.best   = selected.best | value_key[input_index][port_index];
+            selected.choice = selected.choice | port_t'(port_index);
+            selected.weight = selected.weight | s1_snapshot[input_index][port_index];
+          end
+          if (runner_up[input_index][group_index][member]) begin
+            selected.second = selected.second | value_key[input_index][port_index];
+          end
         end
+        group_top_two[input_index][group_index] = selected;
       end
-      group_top_two[input_index] = level[NGROUPS-1:0];
     end
   end
 

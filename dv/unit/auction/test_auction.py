@@ -216,13 +216,14 @@ class AuctionBench:
             preloaded = self.preload(self, context)
             if preloaded is not None:
                 # Deposit before the first iteration reads the prices in this cycle. Stage 1 reads
-                # its own registered copies of the starting context's prices, so they take the
-                # preload as well.
+                # its own registered copies of the starting context's prices, with unscheduled
+                # outputs at 2^18, so they take the preload as well.
                 prices = [list(row) for row in hook["prices"]]
                 prices[context] = list(preloaded)
+                stage1 = [p if (scheduled >> j) & 1 else 1 << PRICE_W for j, p in enumerate(preloaded)]
                 self.deposit = (
                     pack([p for row in prices for p in row], PRICE_W),
-                    pack(list(preloaded) * (n // S1_COPY_ROWS), PRICE_W),
+                    pack(stage1 * (n // S1_COPY_ROWS), PRICE_W + 1),
                 )
                 self.prices[context] = list(preloaded)
         matching = Matching(
