@@ -38,11 +38,14 @@ class LoopTiming:
     """Cycle offsets of the scheduler path, from the contract's timeline.
 
     A slot s's tracker events (answer, reports, and the grant for tx slot s+1) reach the
-    snapshot from cycle 4s + snapshot_visible and commit's live estimate from 4s + commit_visible."""
+    snapshot of a context that starts from cycle 4s + snapshot_visible, and commit's live estimate
+    from 4s + commit_visible. The events are applied in cycles 4s + 2 to 4s + 5 and are live three
+    cycles later, so the last of them is in a latch of cycle 4s + 8. Commit captures both reports of
+    slot s in 4s + 7 and makes up for its own grants itself."""
 
     loop_latency: int = 3
-    snapshot_visible: int = 10
-    commit_visible: int = 9
+    snapshot_visible: int = 9
+    commit_visible: int = 7
 
 
 @dataclass

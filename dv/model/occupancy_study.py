@@ -110,7 +110,7 @@ def forecast_cases(args):
     config = dict(eps_shift=int(value)) if mode == "fraction" else dict(eps_constant_mode=True, eps_const=int(value))
     timing = dict(snapshot_visible=args.snapshot_visible, commit_visible=args.commit_visible)
     variants = {"no forecast": dict(config=config)}
-    variants.update({f"forecast {h} slots": dict(config=dict(config, forecast_slots=h)) for h in (6, 10, 16)})
+    variants.update({f"forecast {h} slots": dict(config=dict(config, forecast_slots=h)) for h in (10, 16)})
     variants["max-weight matcher"] = dict(config=config, matcher="max-weight")
     cases = [("mwm", load, args, None) for load in LOADS]
     cases += [

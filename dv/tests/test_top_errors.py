@@ -366,8 +366,8 @@ def test_report_coverage_model():
         ],
         ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset")),
         {
-            "start_of_cell_inside_cell": "link_rx counts one framing error where the fragment that a stray "
-            "start-of-cell opens, cut by the next start-of-cell, should count a second",
+            "start_of_cell_inside_cell": "link_rx counts two framing errors as it should, but also a header "
+            "error for the fragment that a stray start-of-cell opens (port 2 of the 8-port build)",
         },
     ),
 )

@@ -23,7 +23,7 @@ import numpy as np
 import pytest
 from scipy.optimize import linear_sum_assignment
 
-from model import mwm_model, weight_model
+from model import loop_model, mwm_model, weight_model
 from model.auction_model import run_matching, scheduled_ports
 from model.credit_model import CreditModel
 from model.params import (
@@ -584,7 +584,10 @@ async def sustained_scheduling(dut):
     converged slot, grants within occupancy and credit; every accepted cell delivered once or counted."""
     load = float(os.environ.get("CHX_LOAD", "0.95"))
     total = WARMUP_SLOTS + LOAD_SLOTS
-    env, monitor = await start_sched(dut, total + 6000)
+
+    # Take EPSILON from the environment only where a study sets it
+    registers = {"EPSILON": int(os.environ["CHX_EPSILON"], 0)} if os.environ.get("CHX_EPSILON") else None
+    env, monitor = await start_sched(dut, total + 6000, registers=registers)
     first = env.slot + 1
     env.set_load(diagonal_rates(env.nports, load), first, first + total)
     await env.wait_slot(first + WARMUP_SLOTS)
@@ -610,16 +613,36 @@ async def sustained_scheduling(dut):
         f"{occupancy:.1f} cells, max-weight {reference['mean_occupancy']:.1f} cells, ratio {ratio:.2f}, "
         f"converged {converged:.3f} of {monitor.counts['matchings']} matchings, smallest Lemma 2 margin {margin}"
     )
+
     extra = []
     if carried < THROUGHPUT_FLOOR * offered:
         extra.append(f"throughput: carried {carried} of offered {offered} ({carried / offered:.4f}), floor {THROUGHPUT_FLOOR}")
-    # The occupancy figure is judged by its own pytest case from this record, so a miss there does not hide
-    # the run's other checks
+
+    # Record the figures; the occupancy and throughput cases judge them apart from the run's other checks
+    record = Path(os.environ.get("CHX_SUSTAINED_RECORD", "sustained.json"))
     figures = dict(
         run=os.environ.get("CHX_TESTRUN_UID", ""), load=load, offered=offered, carried=carried,
         occupancy=occupancy, reference=reference["mean_occupancy"], ratio=ratio, converged=converged,
+        matchings=monitor.counts["matchings"], converged_matchings=monitor.counts["converged"],
+        lemma2=monitor.counts["lemma2"], lemma2_margin=margin, epsilon=registers["EPSILON"] if registers else None,
+        weight_checks=monitor.weight_checks,
     )
-    Path(os.environ.get("CHX_SUSTAINED_RECORD", "sustained.json")).write_text(json.dumps(figures))
+    record.write_text(json.dumps(figures))
+
+    # Diagnostic only: an exact max-weight matcher in every context of the loop model, on the same arrivals,
+    # shows how much of the ratio the loop's delays cost apart from the auction
+    env.log.info("running the loop model with a max-weight matcher on the same arrivals (diagnostic)")
+    loop = loop_model.LoopModel(
+        env.nports, timing=loop_model.LoopTiming(loop_latency=env.latency), contexts=loop_model.MaxWeightContexts(env.nports)
+    )
+    loop_stats = loop.run(arrivals[:total], WARMUP_SLOTS)
+    figures["loop_reference"] = float(np.mean(loop_stats.occupancy))
+    figures["loop_ratio"] = occupancy / figures["loop_reference"]
+    record.write_text(json.dumps(figures))
+    env.log.info(
+        f"load {load}: diagnostic, not the target: max-weight matcher with the loop's delays "
+        f"{figures['loop_reference']:.1f} cells, ratio {figures['loop_ratio']:.2f}"
+    )
     finish(env, monitor, extra)
 
 
@@ -902,7 +925,7 @@ LOADS = [pytest.param(0.9, marks=pytest.mark.long), 0.95, pytest.param(0.98, mar
 def sustained_record(load):
     """Run sustained_scheduling at `load` once per pytest run and return its figures.
 
-    Both pytest cases of a load call this; a file lock makes the second wait for the first run's record."""
+    Every pytest case of a load calls this; a file lock makes the later ones wait for the first run's record."""
     name = f"sched_sustained_{load}"
     folder = BUILD / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -942,6 +965,17 @@ def test_top_sched_sustained(load):
     """Use case 1: throughput, matchings against the model, Lemma 2, invariants and accounting."""
     figures = sustained_record(load)
     assert "failed" not in figures, figures.get("failed")
+
+
+@pytest.mark.parametrize("load", LOADS)
+def test_top_sched_sustained_throughput(load):
+    """Use case 1: carried throughput at least 99% of offered at the load."""
+    figures = sustained_record(load)
+    assert "carried" in figures, f"load {load}: no throughput figure recorded: {figures}"
+    assert figures["carried"] >= THROUGHPUT_FLOOR * figures["offered"], (
+        f"load {load}: carried {figures['carried']} of {figures['offered']} "
+        f"({figures['carried'] / figures['offered']:.4f}), floor {THROUGHPUT_FLOOR}"
+    )
 
 
 @pytest.mark.parametrize("load", LOADS)
