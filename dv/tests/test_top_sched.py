@@ -2,7 +2,8 @@
 design-review findings DR-1, DR-4, DR-6, DR-11 and DR-12.
 
 Every test runs a SchedMonitor. At each context start it checks the carried prices and the snapshot
-discount wherever the tracker model held a pair's cells steady, runs auction_model.run_matching on
+discount wherever the tracker model held a pair's cells steady, checks every snapshot weight against
+the tracker, credit and weight models once the latch slot has been replayed, runs auction_model.run_matching on
 the latched snapshot with the prices and pointer it carries per context from reset, and at the trace
 compares the pre-fill matching, its weight, converged flag and epsilon, and the Lemma 2 bound
 W* - n*eps on converged matchings. It replays each slot's answers,
