@@ -250,6 +250,9 @@ begin
     fabric_in_flight := fabric_in_flight + 1;
     fabric_expect[LATENCY - 1] := true;
     if !downlink_lost then
+      if card_grant[LATENCY - 1] then
+        error "grant for an answer slot the card already holds";
+      end;
       card_grant[LATENCY - 1] := true;
     end;
   end;

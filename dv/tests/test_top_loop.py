@@ -118,6 +118,39 @@ async def report_b_then_grant(dut):
 
 
 @cocotb.test()
+async def late_answer_reconciled_once(dut):
+    """Input 2 holds 3 cells for output 5 and answers its first grant one slot late. The late cell is
+    dropped as a mismatch or as unexpected, and the report in its header carries a grant count one ahead
+    of the fabric's charged count less the grants in flight. That report must reconcile exactly once, so
+    the other two cells are granted and delivered and no grant finds the VOQ empty."""
+    env = await start_loop(dut, 1000)
+    card = env.cards[2]
+    card.late_next.append((1, None))
+    card.add_cells(5, 0, 3, env.slot)
+    await env.wait_slots(SETTLE_SLOTS)
+    await env.drain()
+    counters = await env.check_accounting(allow_fabric_drops=True)
+    counts = counters[2]
+    late = [answer for answer in card.answers if answer.late_by]
+    empty = sum(1 for answer in card.answers if answer.empty)
+    delivered = sum(1 for key in env.received_cells() if key[0] == 2)
+    env.log.info(f"slot {env.slot}: port 2 counters {counts}, {len(late)} late answers, {delivered} cells delivered")
+    wrong = []
+    if len(late) != 1 or card.late_next or card.late_pending:
+        wrong.append(f"{len(late)} late answers sent, expected 1")
+    if counts["MISMATCHES"] + counts["UNEXPECTED"] != 1:
+        wrong.append(f"MISMATCHES {counts['MISMATCHES']} + UNEXPECTED {counts['UNEXPECTED']}, expected 1")
+    if counts["RECONCILES"] != 1:
+        wrong.append(f"RECONCILES {counts['RECONCILES']}, expected 1")
+    if counts["EMPTY_SLOTS"] != empty or empty != 1:
+        wrong.append(f"EMPTY_SLOTS {counts['EMPTY_SLOTS']}, card answered {empty} grants idle, expected 1 (the late slot)")
+    if delivered != 2:
+        wrong.append(f"{delivered} cells of port 2 delivered, expected 2")
+    if wrong:
+        env.fail(f"slot {env.slot} port 2: " + "; ".join(wrong))
+
+
+@cocotb.test()
 async def reports_withheld_across_count_wrap(dut):
     """Input 0 holds 4,400 cells for output 1 and reports the VOQ at 4,095 cells. Its reports of that VOQ
     are then withheld for 4,200 slots, as if every one were lost, while its 12-bit grant counts wrap.
@@ -185,6 +218,7 @@ async def reports_withheld_across_count_wrap(dut):
         "answer_then_report_a",
         "report_a_then_report_b",
         "report_b_then_grant",
+        "late_answer_reconciled_once",
         "reports_withheld_across_count_wrap",
     ],
 )
