@@ -2,7 +2,7 @@
 
 const
   LATENCY: 2;
-  COUNT_MOD: 8;
+  COUNT_MOD: 4;
   VOQ_LIMIT: 3;
   STAMP_MOD: 4;
   REPORT_GAP: 2;

@@ -61,7 +61,7 @@ check track_pipeline_depth2 "$here/track_pipeline.m" pass -e 's/PIPE_DEPTH: 3;/P
 # Show that each finding needs its rule
 echo "murphi: counterexamples"
 check loop_messages_limit_at_modulus "$here/loop_messages.m" "charged grants stay within one count modulus" \
-  -e 's/^  COUNT_MOD: 8;/  COUNT_MOD: 4;/' -e 's/^  VOQ_LIMIT: 3;/  VOQ_LIMIT: 4;/' || failed=1
+  -e 's/^  VOQ_LIMIT: 3;/  VOQ_LIMIT: 4;/' || failed=1
 check track_pipeline_no_bypass "$here/track_pipeline.m" "pipelined record differs" \
   -e 's/BYPASS_NEAR: true;/BYPASS_NEAR: false;/' -e 's/BYPASS_FAR: true;/BYPASS_FAR: false;/' || failed=1
 check track_pipeline_near_bypass_only "$here/track_pipeline.m" "pipelined record differs" \
