@@ -7,7 +7,7 @@ const
   AGE_THRESHOLD: 2;
   VOQ_LIMIT: 1;
   VOQS: 2;
-  -- Cycles from the read of a record to its write into the table
+  -- Cycles from an event until a read of the table sees its result
   PIPE_DEPTH: 3;
   -- Forward in-flight results at distance 1 and at distance 2
   BYPASS_NEAR: true;
