@@ -9,7 +9,7 @@ from tb import crc
 from tb.env import Env
 from tb.linecard import GRANT_COUNT_MOD
 from tb.pcs import HEADER_BIT
-from tb.top_run import run_top
+from tb.top_run import cases, run_top
 
 LOOP_LATENCY = 3
 BACKLOG_CELLS = 400
@@ -19,6 +19,8 @@ SETTLE_SLOTS = 64
 REPORTED_OCCUPANCY_MAX = 4095
 WRAP_CELLS = 4400
 WRAP_WINDOW_SLOTS = 4200
+# Commit grants tx slot m + 2 in slot m from estimates that do not yet hold the reports of slot m
+REPORT_TO_GRANT_SLOTS = 2
 
 
 async def start_loop(dut, watchdog_slots):
@@ -120,30 +122,52 @@ async def report_b_then_grant(dut):
 @cocotb.test()
 async def late_answer_reconciled_once(dut):
     """Input 2 holds 3 cells for output 5 and answers its first grant one slot late. The late cell is
-    dropped as a mismatch or as unexpected, and the report in its header carries a grant count one ahead
-    of the fabric's charged count less the grants in flight. That report must reconcile exactly once, so
-    the other two cells are granted and delivered and no grant finds the VOQ empty."""
+    dropped as a mismatch or as unexpected, and the VOQ's next report carries a grant count one ahead of
+    the fabric's charged count less the grants in flight. That report must reconcile exactly once and the
+    other two cells must be delivered. Until the report arrives the estimate holds the dropped cell, and
+    every write-off of a grant on it restores it, so it can be granted again. Every grant answered idle,
+    other than the late slot, must have been decided before commit could see that report."""
     env = await start_loop(dut, 1000)
     card = env.cards[2]
+    voq = 2 * 5
+    reported = []
+    own_report = card._report
+
+    def report(index, slot):
+        reported.append((slot, index))
+        return own_report(index, slot)
+
+    # Log every report and defer the first answer by one slot
+    card._report = report
     card.late_next.append((1, None))
     card.add_cells(5, 0, 3, env.slot)
     await env.wait_slots(SETTLE_SLOTS)
     await env.drain()
     counters = await env.check_accounting(allow_fabric_drops=True)
     counts = counters[2]
+
+    # Find the late cell, the first report of the VOQ from its slot on, and the idle answers
     late = [answer for answer in card.answers if answer.late_by]
-    empty = sum(1 for answer in card.answers if answer.empty)
+    empty = [answer for answer in card.answers if answer.empty]
     delivered = sum(1 for key in env.received_cells() if key[0] == 2)
-    env.log.info(f"slot {env.slot}: port 2 counters {counts}, {len(late)} late answers, {delivered} cells delivered")
     wrong = []
     if len(late) != 1 or card.late_next or card.late_pending:
-        wrong.append(f"{len(late)} late answers sent, expected 1")
+        env.fail(f"slot {env.slot} port 2: {len(late)} late answers sent, expected 1")
+    late_slot = late[0].grant.answer_slot + late[0].late_by
+    first_report = min((slot for slot, index in reported if index == voq and slot >= late_slot), default=None)
+    excess = [answer.grant.tx_slot for answer in empty if answer.deferred_to is None]
+    env.log.info(
+        f"slot {env.slot}: port 2 counters {counts}, late cell in slot {late_slot}, next report of the VOQ in slot "
+        f"{first_report}, idle answers to grants of tx slots {excess} besides the late slot, {delivered} cells delivered"
+    )
     if counts["MISMATCHES"] + counts["UNEXPECTED"] != 1:
         wrong.append(f"MISMATCHES {counts['MISMATCHES']} + UNEXPECTED {counts['UNEXPECTED']}, expected 1")
     if counts["RECONCILES"] != 1:
         wrong.append(f"RECONCILES {counts['RECONCILES']}, expected 1")
-    if counts["EMPTY_SLOTS"] != empty or empty != 1:
-        wrong.append(f"EMPTY_SLOTS {counts['EMPTY_SLOTS']}, card answered {empty} grants idle, expected 1 (the late slot)")
+    if counts["EMPTY_SLOTS"] != len(empty):
+        wrong.append(f"EMPTY_SLOTS {counts['EMPTY_SLOTS']}, card answered {len(empty)} grants idle")
+    if first_report is None or any(tx_slot > first_report + REPORT_TO_GRANT_SLOTS for tx_slot in excess):
+        wrong.append(f"grants of tx slots {excess} answered idle, after the report of slot {first_report}")
     if delivered != 2:
         wrong.append(f"{delivered} cells of port 2 delivered, expected 2")
     if wrong:
@@ -212,15 +236,15 @@ async def reports_withheld_across_count_wrap(dut):
         env.fail(f"slot {env.slot}: " + "; ".join(wrong))
 
 
-@pytest.mark.parametrize(
-    "testcase",
-    [
-        "answer_then_report_a",
-        "report_a_then_report_b",
-        "report_b_then_grant",
-        "late_answer_reconciled_once",
-        "reports_withheld_across_count_wrap",
-    ],
+TESTCASES = (
+    "answer_then_report_a",
+    "report_a_then_report_b",
+    "report_b_then_grant",
+    "late_answer_reconciled_once",
+    "reports_withheld_across_count_wrap",
 )
-def test_top_loop(testcase):
-    run_top(__file__, 8, testcase)
+
+
+@pytest.mark.parametrize("nports, testcase", cases(TESTCASES))
+def test_top_loop(nports, testcase):
+    run_top(__file__, nports, testcase)
