@@ -2,7 +2,7 @@
 
 const
   LATENCY: 2;
-  COUNT_MOD: 8;
+  COUNT_MOD: 4;
   VOQ_LIMIT: 3;
   STAMP_MOD: 4;
   REPORT_GAP: 2;
@@ -250,6 +250,9 @@ begin
     fabric_in_flight := fabric_in_flight + 1;
     fabric_expect[LATENCY - 1] := true;
     if !downlink_lost then
+      if card_grant[LATENCY - 1] then
+        error "grant for an answer slot the card already holds";
+      end;
       card_grant[LATENCY - 1] := true;
     end;
   end;
