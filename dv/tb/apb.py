@@ -84,6 +84,11 @@ class ApbMaster:
         self.regs = regs
         self.timeout_cycles = timeout_cycles
         self.log = []
+        self.nports = len(dut.pcs_rx_valid)
+        self.shadow = {}
+        self.live = {}
+        self._limits = None
+        self.reset_configuration()
         dut.apb_psel.value = 0
         dut.apb_penable.value = 0
         dut.apb_pwrite.value = 0
@@ -121,7 +126,43 @@ class ApbMaster:
         dut.apb_psel.value = 0
         dut.apb_penable.value = 0
         self.log.append((addr, write, data, read_data, slverr, access_cycle))
+        if write and not slverr:
+            self._track_write(addr, data, strb)
         return read_data, slverr
+
+    # Live configuration, as far as the cover points need it
+
+    def reset_configuration(self):
+        """Return the tracked shadows and live values of EPSILON and CREDIT_LIMIT to their reset values."""
+        regs = self.regs
+        self.shadow = {regs.addr("EPSILON"): regs["EPSILON_RESET"]}
+        for port in range(self.nports):
+            self.shadow[regs.port_addr("CREDIT_LIMIT", port)] = regs["CREDIT_LIMIT_RESET"]
+        self.live = dict(self.shadow)
+        self._limits = None
+
+    def _track_write(self, addr, data, strb):
+        if addr in self.shadow:
+            mask = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+            self.shadow[addr] = (self.shadow[addr] & ~mask | data & mask) & 0xFFFFFFFF
+        elif addr == self.regs.addr("APPLY") and data & self.regs["APPLY_GO_MASK"] and strb & 1:
+            self.live = dict(self.shadow)
+            self._limits = None
+
+    def epsilon_constant_mode(self):
+        """True when the live EPSILON selects constant mode."""
+        return bool(self.live[self.regs.addr("EPSILON")] & self.regs["EPSILON_CONSTANT_MODE_MASK"])
+
+    def credit_limits(self):
+        """Live credit limits {output: (class 0, class 1)}."""
+        if self._limits is None:
+            regs = self.regs
+            self._limits = {}
+            for port in range(self.nports):
+                value = self.live[regs.port_addr("CREDIT_LIMIT", port)]
+                class1 = value >> regs["CREDIT_LIMIT_CLASS1_SHIFT"] & 0xFFFF
+                self._limits[port] = (value & regs["CREDIT_LIMIT_CLASS0_MASK"], class1)
+        return self._limits
 
     async def read(self, addr, expect_error=False, aligned=False):
         """Read `addr`; fail on an unexpected PSLVERR (or a missing expected one)."""

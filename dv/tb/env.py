@@ -29,6 +29,7 @@ from cocotb.triggers import ClockCycles, Event, FallingEdge, Timer
 
 from tb import crc
 from tb.apb import COUNTER_NAMES, ApbMaster, RegisterMap
+from tb.funcov import FunctionalCoverage
 from tb.linecard import LineCard
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, PCS_HEADER, PcsPort
 
@@ -36,6 +37,8 @@ CLOCK_PS = 2084
 RESET_CYCLES = 8
 UP_TIMEOUT_SLOTS = 200
 PORT_FIELD_W = 5
+# Cells that entered this recently, or still queued, make a reset one in mid-traffic
+RESET_TRAFFIC_SLOTS = 8
 
 
 @dataclass
@@ -118,6 +121,7 @@ class Env:
         self._rx_last = None
         self._rst_n = 0
         self._tx_words = [[None] * crc.CELL_WORDS for _ in range(self.nports)]
+        self.coverage = FunctionalCoverage(self.nports)
 
     # Failures and time
 
@@ -158,6 +162,7 @@ class Env:
         self._clock = Clock(self.dut.clk, CLOCK_PS, unit="ps")
         self._clock.start(start_high=False)
         self._driver = cocotb.start_soon(self._drive())
+        self.coverage.reset("power-on")
         await self.reset(reset_cycles, assert_now=False)
 
     def stop(self):
@@ -176,6 +181,7 @@ class Env:
         if assert_now:
             await FallingEdge(self.dut.clk)
             await Timer(offset_ps, unit="ps")
+            self.coverage.reset("mid-traffic" if self._traffic_before_reset() else "alone")
             self._check_before_reset()
         self.out_of_reset.clear()
         self.dut.rst_n.value = 0
@@ -189,6 +195,12 @@ class Env:
         self._rst_n = 1
         self._edges_since_release = 0
         await self.out_of_reset.wait()
+
+    def _traffic_before_reset(self):
+        if self.cycle is None:
+            return False
+        recent = self.slot - RESET_TRAFFIC_SLOTS
+        return not self.idle() or any(sent.slot >= recent for sent in self.sent_cells().values())
 
     def _check_before_reset(self):
         """Every data cell that entered the crossbar three or more slots ago was delivered (its last
@@ -230,6 +242,8 @@ class Env:
                 words[:] = [None] * crc.CELL_WORDS
             for pcs in self.pcs:
                 pcs.stop()
+            self.coverage.fabric_reset()
+            self.apb.reset_configuration()
         self.cycle = None
 
     # Per-cycle driver
@@ -267,6 +281,9 @@ class Env:
                 self.log.info(f"cycle 0: pcs_tx_valid rose {self.first_valid_edge} rising edges after rst_n rose")
                 self.out_of_reset.set()
                 await Timer(1, unit="ps")
+                # A caller woken at cycle 0 has started its APB setup phase by now
+                if int(dut.apb_psel.value):
+                    self.coverage.reset("access in cycle 0")
             else:
                 self.cycle += 1
             cycle = self.cycle
@@ -308,7 +325,10 @@ class Env:
             self._tx_words[port][word_index] = word
             if word_index == 0:
                 header = self.pcs[port].downlink_header(tx_slot, word[: crc.HDR_BYTES])
-                self.cards[port].downlink_header(tx_slot, header)
+                card = self.cards[port]
+                fence_before = card.fence_state
+                card.downlink_header(tx_slot, header)
+                self.coverage.fence_change(tx_slot, fence_before, card.fence_state)
             elif word_index == crc.CELL_WORDS - 1:
                 words = self._tx_words[port]
                 if None in words:
@@ -332,6 +352,7 @@ class Env:
     def _check_grants(self, tx_slot):
         grants = {}
         outputs = {}
+        answers = {}
         for card in self.cards:
             grant = card.grants.get(tx_slot + card.latency)
             if grant is None or grant.tx_slot != tx_slot:
@@ -342,9 +363,18 @@ class Env:
                 )
             outputs[grant.port] = card.port
             grants[card.port] = (grant.port, grant.cls)
+            answers[card.port] = (grant.port, grant.cls, grant.answer_slot)
         self.grants_by_slot[tx_slot] = grants
-        if all(card.pending_header[2] for card in self.cards):
+        readable = all(card.pending_header[2] for card in self.cards)
+        if readable:
             self.readable_slots.add(tx_slot)
+
+        # Sample credit from the headers just read
+        headers = {
+            card.port: crc.DownHeader.unpack(card.pending_header[1]) if card.pending_header[2] else None
+            for card in self.cards
+        }
+        self.coverage.downlink_slot(tx_slot, answers, headers, self.apb.credit_limits(), readable)
 
     def check_trace(self, first_slot, last_slot):
         """Check that the trace names, for every tx slot in first .. last-1 whose downlink headers were all
@@ -394,6 +424,7 @@ class Env:
         )
         self.trace.append(record)
         self.trace_by_slot[record.slot] = record
+        self.coverage.matching(record, self.apb.epsilon_constant_mode())
 
     def _drive_rx(self, cycle):
         dut = self.dut
@@ -406,6 +437,7 @@ class Env:
         error = 0
         link_up = 0
         words = []
+        cell_now = False
         for port in range(self.nports):
             pcs = self.pcs[port]
             card = self.cards[port]
@@ -422,6 +454,9 @@ class Env:
                     card.build_cell(slot)
                     pcs.stop()
             word = pcs.uplink_word(word_index)
+            if word_index == 0 and word.valid and word.sop:
+                self.coverage.uplink_word0(port, slot, word.data, word.error)
+                cell_now = True
             bit = 1 << port
             if word.valid:
                 valid |= bit
@@ -432,6 +467,8 @@ class Env:
             if pcs.link_up:
                 link_up |= bit
             words.append(word.data)
+        if cycle == 0 and cell_now:
+            self.coverage.reset("cell in cycle 0")
         data = int.from_bytes(b"".join(words), "little")
         state = (valid, sop, error, link_up, data)
         last = self._rx_last
@@ -535,6 +572,7 @@ class Env:
         result = {}
         for port in ports:
             result[port] = {name: await self.apb.read_reg(name, port=port) for name in names}
+            self.coverage.counters(port, result[port])
         return result
 
     # Draining and accounting

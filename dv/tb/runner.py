@@ -11,7 +11,7 @@ from cocotb_tools.runner import get_runner
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("CHX_BUILD", REPO / "build"))
 # A mutant run points this at a patched copy of the tree
-RTL_ROOT = Path(os.environ.get("CHX_RTL_ROOT", REPO))
+RTL_ROOT = Path(os.environ.get("CHX_RTL_ROOT", REPO)).resolve()
 
 VERILATOR_ARGS = [
     "--assert",
@@ -35,6 +35,8 @@ VERILATOR_ARGS = [
 COVERAGE = os.environ.get("CHX_COVERAGE") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILELIST = "rtl/coverage/cover.f"
+FUNCOV_FILE = "functional_coverage.yml"
+TOP_PREFIX = "chx_top"
 # CHX_BUILD_JOBS caps the C++ build threads on a loaded machine
 BUILD_JOBS = int(os.environ.get("CHX_BUILD_JOBS", os.cpu_count() or 2))
 
@@ -44,6 +46,8 @@ def read_filelist(path):
     path = Path(path)
     if not path.is_absolute():
         path = RTL_ROOT / path
+    elif RTL_ROOT != REPO and path.is_relative_to(REPO) and not path.is_relative_to(RTL_ROOT):
+        path = RTL_ROOT / path.relative_to(REPO)
     sources = []
     for line in path.read_text().splitlines():
         line = line.split("//")[0].strip()
@@ -125,6 +129,11 @@ def run(name, toplevel, filelists, test_module, module_dir, parameters=None, tes
             print("runner: build {} for {}".format("failed", name), flush=True)
             raise
     env = {"PYTHONPATH": os.pathsep.join([str(module_dir), str(REPO / "dv"), os.environ.get("PYTHONPATH", "")])}
+    # A top-level test writes its functional cover points beside its line coverage
+    funcov_file = test_dir / FUNCOV_FILE
+    funcov_file.unlink(missing_ok=True)
+    if COVERAGE:
+        env["CHX_FUNCOV_FILE"] = str(funcov_file)
     # The cocotb runner replaces PYTHONPATH with sys.path, so the test's folders go there too
     for folder in (str(REPO / "dv"), str(module_dir)):
         if folder not in sys.path:
@@ -150,6 +159,8 @@ def run(name, toplevel, filelists, test_module, module_dir, parameters=None, tes
     total, failed = get_results(results)
     if total == 0:
         raise AssertionError(f"{name}: no cocotb test ran")
+    if COVERAGE and toplevel.startswith(TOP_PREFIX) and not funcov_file.exists():
+        raise AssertionError(f"{name}: the top-level test wrote no functional coverage to {funcov_file}")
     if failed:
         raise AssertionError(f"{name}: {failed} of {total} cocotb tests failed")
     return total
