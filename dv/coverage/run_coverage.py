@@ -1,21 +1,28 @@
 #!/usr/bin/env python3
-"""Coverage run: unit tests and the 8-port top-level tests built with line, branch and cover-point coverage.
-
-Every test writes coverage.dat into its own folder. The script merges them with verilator_coverage,
-annotates the sources and reports line and branch coverage per unit against the target, and every cover
-point of rtl/coverage with its hits summed over the unit and top-level builds. It fails when a test fails,
-a unit is under the target, a cover point is not hit, or no coverage file is found."""
+"""Line, branch and functional coverage of the unit and 8-port top-level tests"""
 
 import argparse
 import fnmatch
+import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
+import yaml
+
 REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv"))
+
+from cocotb_coverage.coverage import merge_coverage  # noqa: E402
+
+from tb.funcov import POINTS  # noqa: E402
+from tb.runner import FUNCOV_FILE  # noqa: E402
+
 TARGET_PERCENT = 90.0
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
 COVER_POINTS = "rtl/coverage/chx_*_cover.sv"
@@ -25,6 +32,12 @@ TOP_TESTS = ["dv/tests"]
 TOP_SELECT = "not 32 and not model"
 # One quick top-level test builds the shared 8-port simulator alone, at full build parallelism
 TOP_BUILD_TEST = "dv/tests/test_top_reset.py::test_top_reset[8-reset_alone]"
+# The run deletes its build folder first, so it only deletes a folder that carries this marker
+BUILD_MARKER = ".coverage_build"
+SNAPSHOT = "tree"
+# The run builds and tests a copy of these, so edits to the work tree during the run change nothing
+SNAPSHOT_PARTS = ("rtl", "dv", "sw", "pytest.ini")
+RESULTS_GLOB = "*_results.xml"
 
 
 def parse_args():
@@ -35,9 +48,9 @@ def parse_args():
     return parser.parse_args()
 
 
-def function_span(path, name):
+def function_span(root, path, name):
     """First and last line of function `name` in a source file, or None."""
-    lines = (REPO / path).read_text().splitlines()
+    lines = (root / path).read_text().splitlines()
     for first, text in enumerate(lines, 1):
         if re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", text):
             for last in range(first, len(lines) + 1):
@@ -46,8 +59,8 @@ def function_span(path, name):
     return None
 
 
-def read_exclusions():
-    """Return (pattern, line span or None, reason) per exclusion; one without a reason or a target is an error."""
+def read_exclusions(root):
+    """Return (entry, pattern, line span or None, reason) per exclusion; one without a reason or a target is an error."""
     exclusions = []
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
@@ -58,10 +71,10 @@ def read_exclusions():
         pattern, span = fields[0], None
         if "@" in pattern:
             pattern, function = pattern.split("@")
-            span = function_span(pattern, function)
+            span = function_span(root, pattern, function)
             if span is None:
                 sys.exit(f"coverage: {EXCLUSIONS.name}:{number}: no function {function} in {pattern}")
-        elif not list(REPO.glob(pattern)):
+        elif not list(root.glob(pattern)):
             sys.exit(f"coverage: {EXCLUSIONS.name}:{number}: {pattern} matches no file")
         exclusions.append((fields[0], pattern, span, fields[1].strip()))
     return exclusions
@@ -74,25 +87,26 @@ def excluded(path, line, exclusions):
     )
 
 
-def run_pytest(args, env, jobs):
+def run_pytest(args, env, jobs, root):
     command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-m", "not long"] + args
     if jobs > 1:
         command += ["-n", str(jobs)]
     print("coverage: running", " ".join(command), flush=True)
-    return subprocess.run(command, cwd=REPO, env=env).returncode
+    return subprocess.run(command, cwd=root, env=env).returncode
 
 
-def run_tests(build, jobs):
+def run_tests(build, root, jobs):
     """Build the top simulator first, then every selected test; returns the failing steps."""
     env = dict(os.environ, CHX_COVERAGE="1", CHX_BUILD=str(build), CHX_BUILD_JOBS=str(jobs))
+    env.pop("CHX_RTL_ROOT", None)
     failures = []
-    if run_pytest([TOP_BUILD_TEST], env, 1):
+    if run_pytest([TOP_BUILD_TEST], env, 1, root):
         failures.append(TOP_BUILD_TEST)
     # Parallel tests share the cores, so each later build takes one thread
     env["CHX_BUILD_JOBS"] = "1"
-    if run_pytest(UNIT_TESTS, env, jobs):
+    if run_pytest(UNIT_TESTS, env, jobs, root):
         failures.append("unit tests")
-    if run_pytest(TOP_TESTS + ["-k", TOP_SELECT, "--deselect", TOP_BUILD_TEST], env, jobs):
+    if run_pytest(TOP_TESTS + ["-k", TOP_SELECT, "--deselect", TOP_BUILD_TEST], env, jobs, root):
         failures.append("8-port top-level tests")
     return failures
 
@@ -116,11 +130,99 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def report(build, failures):
-    exclusions = read_exclusions()
+def rtl_digest(root):
+    """SHA-256 over every RTL file's path and contents."""
+    digest = hashlib.sha256()
+    for path in sorted((root / "rtl").rglob("*")):
+        if path.is_file():
+            digest.update(str(path.relative_to(root)).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
+
+
+def rtl_version():
+    """The commit of the tree and whether the copied parts differ from it."""
+    def git(*args):
+        result = subprocess.run(["git", *args], cwd=REPO, capture_output=True, text=True)
+        return result.stdout.strip() if result.returncode == 0 else "unknown"
+
+    dirty = git("status", "--porcelain", "--", *SNAPSHOT_PARTS)
+    return f"{git('rev-parse', 'HEAD')}{' with uncommitted changes' if dirty else ''}"
+
+
+def fresh_build(build):
+    """Empty the build folder, so no simulator or coverage file of an older run is reused."""
+    if build.exists() and any(build.iterdir()) and not (build / BUILD_MARKER).exists():
+        sys.exit(f"coverage: {build} is not empty and was not made by this script; choose another --build")
+    shutil.rmtree(build, ignore_errors=True)
+    build.mkdir(parents=True)
+    (build / BUILD_MARKER).write_text("coverage build folder, emptied at every run\n")
+
+
+def snapshot_tree(build):
+    """Copy the RTL, the testbench and the register header into the build folder; the run uses this copy."""
+    root = build / SNAPSHOT
+    for part in SNAPSHOT_PARTS:
+        source = REPO / part
+        if source.is_dir():
+            shutil.copytree(source, root / part, ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+        else:
+            root.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, root / part)
+    digest = rtl_digest(root)
+    (build / "rtl_version.txt").write_text(f"{rtl_version()}\n{digest}\n")
+    return root
+
+
+def missing_reports(build):
+    """Test folders that ran a simulation but lack a coverage file."""
+    missing = []
+    for results in sorted(build.rglob(RESULTS_GLOB)):
+        folder = results.parent
+        name = os.path.relpath(folder, build)
+        if not (folder / "coverage.dat").exists():
+            missing.append(f"no coverage.dat in {name}")
+    return missing
+
+
+def functional_report(build):
+    """Merge every test's functional cover points; return the report lines and the problems."""
+    files = sorted(build.rglob(FUNCOV_FILE))
+    if not files:
+        return ["functional cover points: no file"], [f"no {FUNCOV_FILE} under {build}"]
+    merged_file = build / f"merged_{FUNCOV_FILE}"
+    merge_coverage(lambda text: None, str(merged_file), *[str(path) for path in files])
+    merged = yaml.safe_load(merged_file.read_text())
+    # Per bin, the tests that hit it
+    hit_by = defaultdict(list)
+    for path in files:
+        for name, item in (yaml.safe_load(path.read_text()) or {}).items():
+            for bin_name, hits in item.get("bins:_hits", {}).items():
+                if hits:
+                    hit_by[(name, bin_name)].append(path.parent.name)
+    lines = [f"functional cover point ({len(files)} test files)    hits   tests", ""]
+    problems = []
+    for name, bins in POINTS.items():
+        recorded = merged.get(name, {}).get("bins:_hits")
+        if recorded is None:
+            problems.append(f"functional cover point {name} missing from the merged file")
+            continue
+        lines.append(name)
+        for bin_name in bins:
+            hits = recorded.get(bin_name)
+            tests = hit_by.get((name, bin_name), [])
+            shown = ", ".join(tests[:3]) + (f" and {len(tests) - 3} more" if len(tests) > 3 else "")
+            lines.append(f"  {bin_name:<32} {hits if hits is not None else 'missing':>7}   {shown}")
+            if not hits:
+                problems.append(f"functional cover point {name} bin '{bin_name}' not hit")
+    return lines, problems
+
+
+def report(build, root, failures):
+    exclusions = read_exclusions(root)
     data_files = sorted(build.rglob("coverage.dat"))
     if not data_files:
-        sys.exit(f"coverage: FAIL, no coverage.dat under {build}")
+        print(f"coverage: FAIL, no coverage.dat under {build}", flush=True)
+        return 1
     print(f"coverage: merging {len(data_files)} coverage files", flush=True)
     merged = build / "merged_coverage.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in data_files], check=True)
@@ -134,16 +236,25 @@ def report(build, failures):
     # Per unit and kind: point keys with their largest count, so one source line counts once
     points = defaultdict(dict)
     cover_points = {}
+    used_exclusions = set()
+    foreign = set()
     for fields, count in read_points(merged):
-        source = os.path.relpath(fields.get("f", ""), REPO)
+        source = os.path.relpath(fields.get("f", ""), root)
         line = int(fields.get("l", "0"))
         kind = fields.get("t", "")
         if fnmatch.fnmatch(source, COVER_POINTS) and kind == "user":
             name = fields.get("o", f"line {line}")
             cover_points[name] = cover_points.get(name, 0) + count
             continue
+        # Design RTL from outside the copy would mean a second RTL version in the merge
+        if "/rtl/" in fields.get("f", "") and source.startswith(".."):
+            foreign.add(fields.get("f"))
         # Only design RTL counts; testbench harnesses live under dv
-        if kind not in ("line", "branch") or not source.startswith("rtl/") or excluded(source, line, exclusions):
+        if kind not in ("line", "branch") or not source.startswith("rtl/"):
+            continue
+        rule = next((entry for entry in exclusions if excluded(source, line, [entry])), None)
+        if rule is not None:
+            used_exclusions.add(rule[0])
             continue
         key = (source, line, fields.get("n", ""), fields.get("o", ""))
         points[(unit_of(source), kind)][key] = max(count, points[(unit_of(source), kind)].get(key, 0))
@@ -152,16 +263,19 @@ def report(build, failures):
     source = None
     for text in (build / "merged_coverage.info").read_text().splitlines():
         if text.startswith("SF:"):
-            source = os.path.relpath(text[3:], REPO)
+            source = os.path.relpath(text[3:], root)
         elif text.startswith("DA:") and source.startswith("rtl/"):
             line, count = (int(value) for value in text[3:].split(",")[:2])
             if not excluded(source, line, exclusions):
                 points[(unit_of(source), "source line")][(source, line)] = count
 
     units = sorted({unit for unit, _ in points})
-    short = []
+    short = [f"RTL outside the tested copy in the merge: {path}" for path in sorted(foreign)]
+    short += missing_reports(build)
     kinds = ("source line", "line", "branch")
-    lines = [f"{'unit':<10} {'source lines':>19} {'line points':>19} {'branch points':>19}"]
+    version = (build / "rtl_version.txt").read_text().split()
+    lines = [f"RTL: commit {' '.join(version[:-1])}, rtl/ digest {version[-1][:16]}", ""]
+    lines.append(f"{'unit':<10} {'source lines':>19} {'line points':>19} {'branch points':>19}")
     totals = {kind: [0, 0] for kind in kinds}
     for unit in units:
         cells = []
@@ -180,47 +294,58 @@ def report(build, failures):
         + " ".join(f"{totals[kind][0]:>6}/{totals[kind][1]:<6} {percent(*totals[kind]):5.1f}%" for kind in kinds)
     )
     lines.append("")
-    lines.append("cover point                              hits")
+    lines.append("cover property                           hits")
     if not cover_points:
-        short.append("no cover point data")
+        short.append("no cover property data")
     for name, count in sorted(cover_points.items()):
         lines.append(f"{name:<40} {count:>5}")
         if not count:
-            short.append(f"cover point {name} not hit")
+            short.append(f"cover property {name} not hit")
+    lines.append("")
+    functional_lines, functional_problems = functional_report(build)
+    lines += functional_lines
+    short += functional_problems
     lines.append("")
     lines.append("exclusions:")
-    lines += [f"  {entry}  {reason}" for entry, _, _, reason in exclusions]
+    lines += [
+        f"  {entry}  {reason}{'' if entry in used_exclusions else '  (matched no coverage point in this run)'}"
+        for entry, _, _, reason in exclusions
+    ]
     text = "\n".join(lines)
     (build / "coverage_report.txt").write_text(text + "\n")
     print(text, flush=True)
 
-    problems = [step if step.startswith("source") else f"failed: {step}" for step in failures] + short
+    problems = [f"failed: {step}" for step in failures] + short
     if problems:
         print("coverage: FAIL\n  " + "\n  ".join(problems), flush=True)
         return 1
-    print(f"coverage: PASS, every unit at or above {TARGET_PERCENT:.0f}% and every cover point hit", flush=True)
+    print(
+        f"coverage: PASS, every unit at or above {TARGET_PERCENT:.0f}% and every cover property and functional bin hit",
+        flush=True,
+    )
     return 0
-
-
-def source_times():
-    return {path: path.stat().st_mtime for path in sorted((REPO / "rtl").rglob("*.sv"))}
 
 
 def main():
     args = parse_args()
     build = Path(args.build).resolve()
-    build.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
     failures = []
+    if args.report_only:
+        root = build / SNAPSHOT
+        if not root.is_dir():
+            sys.exit(f"coverage: no copy of the tree in {build}; run without --report-only first")
+    else:
+        fresh_build(build)
+        root = snapshot_tree(build)
+        print(f"coverage: testing a copy of the tree in {root}, commit {(build / 'rtl_version.txt').read_text().split()[0]}", flush=True)
+        failures = run_tests(build, root, args.jobs)
+        if rtl_digest(root) != (build / "rtl_version.txt").read_text().split()[-1]:
+            failures.append("the RTL copy changed during the run")
+    status = report(build, root, failures)
     if not args.report_only:
-        # Stale files from an earlier run would mix into the merge
-        for stale in build.rglob("coverage.dat"):
-            stale.unlink()
-        started = source_times()
-        failures = run_tests(build, args.jobs)
-        # An edit during the run rebuilds some simulators, so the merge would mix two versions of a file
-        changed = [path for path, time in source_times().items() if started.get(path) != time]
-        failures += [f"source changed during the run: {os.path.relpath(path, REPO)}" for path in changed]
-    return report(build, failures)
+        print(f"coverage: run took {time.monotonic() - started:.0f} s with {args.jobs} jobs", flush=True)
+    return status
 
 
 if __name__ == "__main__":
