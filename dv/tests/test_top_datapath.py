@@ -1,4 +1,4 @@
-"""Top-level datapath tests: bring-up, idle cells, no data without a grant, forwarding and accounting."""
+"""Top-level datapath tests: bring-up, idle cells, no data without a grant, forwarding and accounting, credit"""
 
 import os
 
@@ -15,6 +15,9 @@ IDLE_SLOTS = 300
 LOAD_SLOTS = {8: 2000, 32: 400}
 LIGHT_LOAD = 0.3
 RESYNC_SLACK_SLOTS = 8
+CREDIT_LIMITS = (5, 3)
+CREDIT_CELLS = {8: 2, 32: 1}
+CREDIT_HOLD_SLOTS = 200
 
 
 def report_round(nports):
@@ -128,6 +131,44 @@ async def forwarding_and_accounting(dut):
     await env.check_accounting()
 
 
+@cocotb.test()
+async def credit_with_egress_held(dut):
+    """Every output has credit limits of 5 (class 0) and 3 (class 1), and every egress holds the cells it
+    receives, so its freed counts stand still. Every input offers cells of both classes to every output;
+    each output must take exactly its limit per class. Once the egress drains, the freed counts return the
+    credit and every cell is delivered once."""
+    env = await start_env(dut, 3000)
+    await env.bring_up()
+    await env.configure(credit_limits={port: CREDIT_LIMITS for port in range(env.nports)})
+    for card in env.cards:
+        card.drain_rate = 0.0
+
+    # Offer more cells than the limits allow
+    start = env.slot
+    cells = CREDIT_CELLS[env.nports]
+    for card in env.cards:
+        for output in range(env.nports):
+            for cls in (0, 1):
+                card.add_cells(output, cls, cells, start)
+    await env.wait_slots(CREDIT_HOLD_SLOTS)
+
+    # Check each output took its limit per class
+    for card in env.cards:
+        taken = [0, 0]
+        for cell in card.received.values():
+            if cell.tx_slot > start:
+                taken[cell.cls] += 1
+        if tuple(taken) != CREDIT_LIMITS:
+            env.fail(f"slot {env.slot} output {card.port}: took {tuple(taken)} cells per class with egress held, limits {CREDIT_LIMITS}")
+    env.log.info(f"slot {env.slot}: every output took {CREDIT_LIMITS} cells per class with egress held")
+
+    # Release the egress and drain
+    for card in env.cards:
+        card.drain_rate = float("inf")
+    await env.drain()
+    await env.check_accounting()
+
+
 def test_cell_format_model():
     """CRC-16/CCITT-FALSE and CRC-32 give their catalogue check values; uplink and downlink headers
     round-trip through pack and unpack; a field lands on the bit the specification's table names."""
@@ -188,6 +229,6 @@ def test_linecard_answers_model():
     assert failures == [], failures
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(["ports_come_up", "no_data_without_admin_enable", "forwarding_and_accounting"], ()))
+@pytest.mark.parametrize(("nports", "testcase"), cases(["ports_come_up", "no_data_without_admin_enable", "forwarding_and_accounting", "credit_with_egress_held"], ((32, "credit_with_egress_held"),)))
 def test_top_datapath(nports, testcase):
     run_top(__file__, nports, testcase)

@@ -1,5 +1,6 @@
 """Top-level fence tests: a port failing under traffic (use case 3), failure by corrupted headers, a fence
-while every auction context holds the port, and readmission only with no grant in flight (DR-7)."""
+while every auction context holds the port, readmission only with no grant in flight (DR-7), and the
+degraded, fence-on-degrade and lost-resync transitions."""
 
 import os
 
@@ -8,6 +9,7 @@ import pytest
 
 from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
+from tb.pcs import HEADER_BIT
 from tb.top_run import cases, run_top
 
 LOAD = 0.8
@@ -22,6 +24,18 @@ OTHER_PORTS_LOSS = 0.01
 RESYNC_SLACK_SLOTS = 8
 DR7_LATENCY = 40
 CREDIT_PROBE_LIMIT = 12
+DEGRADE_LOAD = 0.3
+DEGRADE_THRESHOLD = 2
+CLEAR_THRESHOLD = 1
+WINDOW_CELLS = 1024
+ERROR_SPACING_SLOTS = 100
+LINK_LOSS_SLOTS = 20
+WINDOW_SLACK_SLOTS = 8
+STAY_UP_SLOTS = 200
+KNOWN_ISSUES = {
+    "degrade_fence_and_resync_loss": "fence-on-degrade sends a DEGRADED port DOWN as soon as it is applied, not at the "
+    "end of the next bad window, and a port readmitted to UP goes DEGRADED again in the next slot",
+}
 
 
 def report_round(nports):
@@ -272,6 +286,88 @@ async def readmission_waits_for_grants(dut):
     await env.check_accounting(allow_fabric_drops=True)
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(["port_failure_link_down", "port_failure_bad_headers", "fence_with_all_contexts", "readmission_waits_for_grants"], ((8, "port_failure_link_down"), (8, "port_failure_bad_headers"), (32, "port_failure_link_down"), (32, "port_failure_bad_headers"), (32, "fence_with_all_contexts"), (32, "readmission_waits_for_grants"))))
+async def wait_for_state(env, port, state, slots, action=None):
+    """Wait until `port`'s downlink header shows `state`, calling `action` with the slot number each slot.
+    Returns the tx slot of the first header that showed it."""
+    for _ in range(slots):
+        history = env.cards[port].fence_history
+        if history and history[-1][1] == state:
+            return history[-1][0]
+        if action is not None:
+            action(env.slot)
+        await env.wait_slots(1)
+    env.fail(f"slot {env.slot} port {port}: not {crc.FENCE_NAMES[state]} within {slots} slots, fence history {env.cards[port].fence_history}")
+
+
+@cocotb.test()
+async def degrade_fence_and_resync_loss(dut):
+    """Fence transitions under uniform load 0.3. With degrade threshold 2 and clear threshold 1, header
+    errors on port 2 every 100 slots make it DEGRADED at the end of a window. Fence-on-degrade is then
+    applied with the errors going on, so the port goes DOWN at the end of the next window, no sooner. It
+    passes to RESYNC by itself, its link drops while it is in RESYNC, which sends it DOWN again, and when the
+    link returns it is readmitted to UP and, with no more errors, stays UP. The port's fence history shows
+    exactly UP, DEGRADED, DOWN, RESYNC, DOWN, RESYNC, UP, it leaves the matchings while DOWN, and every cell is
+    delivered once or counted. Every discrepancy is listed at the end, so the whole sequence always runs."""
+    env = await start_env(dut, 12000)
+    nports = env.nports
+    port = 2
+    problems = []
+    await env.bring_up(registers={"WINDOW": DEGRADE_THRESHOLD | CLEAR_THRESHOLD << 16})
+    first = env.slot + 2
+    env.set_load(uniform_rates(nports, DEGRADE_LOAD), first, first + 20 * WINDOW_CELLS)
+    history_start = len(env.cards[port].fence_history) - 1
+
+    # Inject spaced header errors until the port is DEGRADED
+    def spaced_errors(slot):
+        if slot % ERROR_SPACING_SLOTS == 0:
+            env.pcs[port].schedule(slot + 4, HEADER_BIT)
+
+    degraded_slot = await wait_for_state(env, port, crc.FENCE_DEGRADED, 3 * WINDOW_CELLS, spaced_errors)
+    env.log.info(f"port {port} DEGRADED at tx slot {degraded_slot}")
+
+    # Apply fence-on-degrade and keep the errors coming
+    await env.configure(registers={"FENCE_CTRL": 1})
+    down_slot = await wait_for_state(env, port, crc.FENCE_DOWN, 2 * WINDOW_CELLS, spaced_errors)
+    env.log.info(f"port {port} DOWN at tx slot {down_slot} with fence-on-degrade")
+    if down_slot < degraded_slot + WINDOW_CELLS - WINDOW_SLACK_SLOTS:
+        problems.append(
+            f"port {port}: DOWN at tx slot {down_slot}, {down_slot - degraded_slot} slots after DEGRADED; "
+            f"fence-on-degrade must wait for the window that ends near tx slot {degraded_slot + WINDOW_CELLS}"
+        )
+
+    # Drop the link while the port is in RESYNC
+    resync_slot = await wait_for_state(env, port, crc.FENCE_RESYNC, 16)
+    env.pcs[port].link_up = 0
+    lost_slot = await wait_for_state(env, port, crc.FENCE_DOWN, 8)
+    env.log.info(f"port {port} RESYNC at tx slot {resync_slot}, DOWN again at {lost_slot} after link loss")
+    await env.wait_slots(LINK_LOSS_SLOTS)
+    restore_slot = env.slot
+    env.pcs[port].link_up = 1
+    up_slot = await wait_for_state(env, port, crc.FENCE_UP, 4 * report_round(nports))
+    await env.wait_slots(STAY_UP_SLOTS)
+
+    # Check the path through the states and the isolation while DOWN
+    history = [(slot, state) for slot, state in env.cards[port].fence_history[history_start:]]
+    states = [state for slot, state in history if slot <= up_slot]
+    expected = [crc.FENCE_UP, crc.FENCE_DEGRADED, crc.FENCE_DOWN, crc.FENCE_RESYNC, crc.FENCE_DOWN, crc.FENCE_RESYNC, crc.FENCE_UP]
+    if states != expected:
+        names = [crc.FENCE_NAMES[state] for state in states]
+        problems.append(f"port {port}: fence history {names}, expected {[crc.FENCE_NAMES[state] for state in expected]}")
+    later = [(slot, crc.FENCE_NAMES[state]) for slot, state in history if slot > up_slot]
+    if later:
+        problems.append(f"port {port}: readmitted at tx slot {up_slot} with no errors, then left UP: {later[:6]}")
+    check_port_isolated(env, port, down_slot, "link", restore_slot)
+    check_readmission(env, port, restore_slot)
+
+    # Drain with fence-on-degrade cleared
+    await env.configure(registers={"FENCE_CTRL": 0})
+    env.stop_load(env.slot)
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    if problems:
+        env.fail("; ".join(problems))
+
+
+@pytest.mark.parametrize(("nports", "testcase"), cases(["port_failure_link_down", "port_failure_bad_headers", "fence_with_all_contexts", "readmission_waits_for_grants", "degrade_fence_and_resync_loss"], ((8, "port_failure_link_down"), (8, "port_failure_bad_headers"), (32, "port_failure_link_down"), (32, "port_failure_bad_headers"), (32, "fence_with_all_contexts"), (32, "readmission_waits_for_grants"), (32, "degrade_fence_and_resync_loss")), KNOWN_ISSUES))
 def test_top_fence(nports, testcase):
     run_top(__file__, nports, testcase)
