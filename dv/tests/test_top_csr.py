@@ -28,6 +28,7 @@ GLOBAL_RESET = {
     "APPLY": 0x00000000,
     "PORT_STATE_0": 0x00000000,
     "PORT_STATE_1": 0x00000000,
+    "VERSION": 0x00000100,
 }
 CREDIT_LIMIT_RESET = 0x00400040
 IRQ_STATE_CHANGE = 1 << 0
@@ -88,7 +89,8 @@ async def check_reset_values(env):
 @cocotb.test()
 async def reset_values_and_decode(dut):
     """After reset every register holds its documented reset value. Unmapped addresses answer PSLVERR
-    with read data 0; writes to ID and PORT_STATE answer PSLVERR and change nothing; bits 1:0 of the
+    with read data 0; writes to ID, VERSION and PORT_STATE answer PSLVERR and change nothing (VERSION reads
+    release 1.0, 0x00000100); bits 1:0 of the
     address are ignored."""
     env = await start_env(dut, 4000)
     apb = env.apb
@@ -100,7 +102,7 @@ async def reset_values_and_decode(dut):
         _, slverr = await apb.transfer(addr, True, 0xFFFFFFFF)
         if slverr != 1:
             env.fail(f"slot {env.slot}: write to unmapped {addr:#06x} gave pslverr {slverr}, expected 1")
-    for name in ("ID", "PORT_STATE_0", "PORT_STATE_1"):
+    for name in ("ID", "VERSION", "PORT_STATE_0", "PORT_STATE_1"):
         before = await apb.read_reg(name)
         await apb.write_reg(name, 0xFFFFFFFF, expect_error=True)
         after = await apb.read_reg(name)
