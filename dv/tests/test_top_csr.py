@@ -37,6 +37,8 @@ IRQ_PROTOCOL_ERROR = 1 << 2
 EPSILON_CONSTANT = 5
 EPSILON_CONST_SHIFT = 16
 MATCHING_SETTLE_SLOTS = 8
+CONSTANT_MODE_LOAD = 0.5
+CONSTANT_MODE_SLOTS = 100
 DEGRADE_THRESHOLD = 2
 WINDOW_CELLS = 1024
 
@@ -122,8 +124,9 @@ async def reset_values_and_decode(dut):
 async def shadow_and_apply(dut):
     """A shadow write has no effect until APPLY: the ports stay DOWN with ADMIN_ENABLE written but not
     applied, and reading the shadow returns the written value. APPLY brings them up. Constant-mode epsilon
-    applied with traffic running reaches the trace exactly: epsilon 1 before the apply (no traffic, Q* 0)
-    and 5 in every matching that started after it. Byte strobes write only their bytes."""
+    applied reaches the trace exactly: epsilon 1 before the apply (no traffic, Q* 0) and 5 in every matching
+    that started after it, and 5 in every weighted matching under uniform load 0.5, whose accounting holds.
+    Byte strobes write only their bytes."""
     env = await start_env(dut, 4000)
     apb = env.apb
     everyone = (1 << env.nports) - 1
@@ -149,6 +152,19 @@ async def shadow_and_apply(dut):
     for record in env.trace:
         if record.cycle >= applied_cycle + 4 * MATCHING_SETTLE_SLOTS and record.epsilon != EPSILON_CONSTANT:
             env.fail(f"tx slot {record.slot}: epsilon {record.epsilon} after APPLY, expected {EPSILON_CONSTANT}")
+
+    # Offer traffic in constant mode
+    first = env.slot + 2
+    env.set_load(uniform_rates(env.nports, CONSTANT_MODE_LOAD), first, first + CONSTANT_MODE_SLOTS)
+    await env.wait_slot(first + CONSTANT_MODE_SLOTS)
+    weighted = [record for record in env.trace if record.cycle >= 4 * first and record.match_weight]
+    if not weighted:
+        env.fail(f"slot {env.slot}: no matching with a nonzero weight under load {CONSTANT_MODE_LOAD}")
+    wrong = [(record.slot, record.epsilon) for record in weighted if record.epsilon != EPSILON_CONSTANT]
+    if wrong:
+        env.fail(f"epsilon under traffic in constant mode {wrong[:4]} (tx slot, epsilon), expected {EPSILON_CONSTANT}")
+    await env.drain()
+    await env.check_accounting()
     await apb.write_reg("WEIGHT", 0xFFFFFFFF, strb=0b0001)
     value = await apb.read_reg("WEIGHT")
     expected = (GLOBAL_RESET["WEIGHT"] & ~0xFF | 0xFF) & 0x1FFF000F
