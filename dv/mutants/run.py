@@ -1,6 +1,6 @@
 """Run each mutant of the table against its test on a patched copy of the RTL.
 
-Usage: python3 dv/mutants/run.py [--jobs N] [ID ...]
+Usage: python3 dv/mutants/run.py [--jobs N] [--baseline-only] [ID ...]
 A mutant is killed when its test fails, the testbench's cycle watchdog included. A build error is no kill,
 and no row counts as killed when its test already fails on the unmodified RTL.
 Exits 1 when a mutant survives that the table does not waive, or when a row cannot be applied."""
@@ -71,6 +71,7 @@ def run_one(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--baseline-only", action="store_true", help="only run the tests on the unmodified RTL")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
@@ -88,6 +89,8 @@ def main():
         for test, passed in pool.map(run_baseline, tests):
             clean[test] = passed
             print(f"baseline {test}: {'passes' if passed else 'FAILS on the unmodified RTL'}", flush=True)
+        if args.baseline_only:
+            sys.exit(0 if all(clean.values()) else 1)
         for row, verdict, _ in pool.map(run_one, rows):
             if verdict == "killed" and not clean[row["test"]]:
                 verdict = "unknown, test fails without the fault"
