@@ -70,16 +70,28 @@ def read_drc(route_log, drc_report):
     return counts[-1]
 
 
-def read_stats(path):
-    """Parse the run time and peak memory written by run.sh."""
+def read_status(path):
+    """Parse the exit status written by run.sh."""
     if not path.is_file():
         raise ReportError(f"missing {path}")
     fields = path.read_text().split()
     try:
-        stats = dict(zip(fields[0::2], fields[1::2]))
-        return int(stats["seconds"]), int(stats["peak_kb"]), int(stats["status"])
+        return int(dict(zip(fields[0::2], fields[1::2]))["status"])
     except (KeyError, ValueError) as error:
         raise ReportError(f"cannot parse {path}") from error
+
+
+def read_flow_totals(flow_log):
+    """Take the flow's own run time and peak memory over every stage, resumed runs included."""
+    if not flow_log.is_file():
+        raise ReportError(f"missing {flow_log}")
+    totals = [line.split() for line in flow_log.read_text().splitlines() if line.startswith("Total ")]
+    if not totals:
+        raise ReportError(f"no stage totals in {flow_log}")
+    try:
+        return int(totals[-1][1]), int(totals[-1][2])
+    except (IndexError, ValueError) as error:
+        raise ReportError(f"cannot parse '{' '.join(totals[-1])}' in {flow_log}") from error
 
 
 def check_unit(runs, unit):
@@ -87,13 +99,14 @@ def check_unit(runs, unit):
     base = runs / unit
     logs = base / "logs" / "asap7" / unit / "base"
     reports = base / "reports" / "asap7" / unit / "base"
-    seconds, peak_kb, status = read_stats(base / "run_stats.txt")
+    status = read_status(base / "run_stats.txt")
     if status != 0:
         raise ReportError(f"the flow stopped with status {status}, see {base / 'flow.log'}")
     figures = read_signoff(logs / "chx_signoff.log")
     figures["drc"] = read_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
+    seconds, peak_mb = read_flow_totals(base / "flow.log")
     figures["minutes"] = seconds / 60
-    figures["peak_gb"] = peak_kb / 1048576
+    figures["peak_gb"] = peak_mb / 1024
 
     misses = []
     if figures["unrouted"]:
@@ -115,7 +128,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ("unit", "cells", "area um2", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted", "min", "peak GB")
+    header = ("unit", "cells", "area um2", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted", "flow min", "peak GB")
     print("pnr: reading reports in", args.runs)
     print("| " + " | ".join(header) + " |")
     failed = []
