@@ -123,3 +123,75 @@ Second review
      - High
      - The grant history holds 128 answer slots.
      - ``dv/unit/slot_ctl`` (history wrap at L = 64 with a grant on every slot); passes
+
+Protocol models
+---------------
+
+The report, grant and answer loop is checked by two Murphi models, which ``make model`` runs with rumur outside CI. Each model is cut to the smallest size at which its events collide. Each run also checks a set of cover points, and it fails on a point that is never reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - Checks
+   * - ``dv/murphi/loop_messages.m``
+     - One card and one VOQ of one class, ``L = 2``, grant count modulus 4 (the smallest above the VOQ limit 3 and the L + 1 grants in flight), VOQ limit 3, stamps mod 4, a report of the VOQ at least every 2 slots
+     - Every uplink case is matched to a fate of the fate table and an unmatched one is an error. No cell is granted twice beyond the cells lost since the last accepted report. A late answer is never forwarded. The estimate equals the occupancy less the grants in flight after every accepted report. ``(G - C)`` stays within one count modulus, and every state can drain.
+   * - ``dv/murphi/track_pipeline.m``
+     - One port with two VOQs of one class, ``L = 2``, grant count modulus 4, age modulus 4 with threshold 2, VOQ limit 1, record pipeline of depth 3 and of depth 2
+     - Every event of the pipeline, read from the table or forwarded from a stage, gives the same record and the same reconcile as the events applied in order. ``F`` matches the grants awaiting answers. An answer with no grant in flight is an error. Every state can drain its grants.
+
+The message model leaves out credit and the freed and delivered counts, fences and the reclaim of grants, the sharing of the report fields among VOQs, the auction and commit (a grant is issued whenever the estimate is nonzero, or not), commit's scoreboard, the age stamp and boost, the occupancy clamp, payload and framing errors, changes of ``L``, and reset. Losses of grants, answers and reports are unbounded in number. The one card fault in the model is an answer one slot late, so stamp aliasing (an answer 256 slots late) is not covered.
+
+The tracker model leaves out the readers of the record table (weight and commit) and the cycle in which they see a result, the checks and counts of bad report ports and clamps, the report-round flags, fences, reset, and the other ports. Reports carry any occupancy and any grant count, which covers lost, repeated and stale reports. ``G`` and ``C`` are kept as their difference, the only form the rules read. The specification does not give the depth of the record pipeline, so the model is run at depth 3 (the table holds an event's result in time for the event three cycles later) and at depth 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Time, 2 threads on a shared machine
+     - Result
+   * - ``loop_messages``
+     - 69,056
+     - 36 to 40 s
+     - no error, every cover point reached
+   * - ``track_pipeline``, depth 3, every stage forwarded
+     - 447,552
+     - 48 to 79 s
+     - no error, every cover point reached
+   * - ``track_pipeline``, depth 2, forwarded
+     - 122,368
+     - 13 to 26 s
+     - no error, every cover point reached
+   * - ``loop_messages`` with VOQ limit 4 and count modulus 4
+     - 11,322 to 13,788 before the error
+     - 1 to 2 s
+     - counterexample: after a report of 4 cells, 4 grants bring ``(G - C) mod 4`` back to 0, so the estimate is 4 again and a fifth grant follows
+   * - ``track_pipeline`` with no forwarding
+     - 15
+     - under 1 s
+     - counterexample: report A and report B of one VOQ in consecutive cycles, B reads the record as it was before A and restarts the age stamp
+   * - ``track_pipeline`` forwarding from distance 1 only
+     - 27
+     - under 1 s
+     - counterexample: report A, then the grant of the same VOQ two cycles later, which reads the record without A's update
+
+The counterexamples are run at the top level on both builds by ``dv/tests/test_top_loop.py``. Report A followed two cycles later by the grant occurs in ``answer_then_report_a`` and ``report_a_then_report_b``, where the VOQ is granted in every slot. ``VOQ_LIMIT`` cannot be set to the count modulus, so the wrap case is run at its boundary instead. All five tests pass on both builds of the present design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``answer_then_report_a``
+     - Report A names the answered VOQ in every slot, with one data answer in 40 lost to a header error. Each port counts exactly one reconcile per lost answer, no empty slot and no protocol error, and every cell is accounted for.
+   * - ``report_a_then_report_b``
+     - As above, with reports A and B both naming the VOQ, so B follows A in the next cycle and must not reconcile again.
+   * - ``report_b_then_grant``
+     - As above, with report B naming the VOQ, so B and the VOQ's grant fall in consecutive cycles.
+   * - ``late_answer_reconciled_once``
+     - A card with 3 cells answers its first grant one slot late. The late cell is dropped as a mismatch or as unexpected, the VOQ's next report reconciles exactly once, and the other two cells are delivered. Every grant answered idle besides the late slot was decided before commit could see that report. This case pins the reading of ``C'`` in the report rule.
+   * - ``reports_withheld_across_count_wrap``
+     - A VOQ of 4,400 cells is reported at 4,095 and its reports are withheld for 4,200 slots while its grant counts wrap. The fabric grants exactly 4,095 less the grants in flight at the last report, then stops.
