@@ -56,7 +56,7 @@ Global registers
    * - 0x000C
      - ``EPSILON``
      - RW shadow
-     - 0x00010030
+     - 0x00010080
      - Auction epsilon mode and values
    * - 0x0010
      - ``WEIGHT``
@@ -262,7 +262,7 @@ Fields
    * - ``EPSILON``
      - 7:4
      - eps_shift
-     - 3
+     - 8
      - Fraction mode: epsilon is ``max(1, Q* >> eps_shift)``
    * - ``EPSILON``
      - 28:16
