@@ -32,7 +32,7 @@ TOP_TESTS = ["dv/tests"]
 TOP_SELECT = "not 32 and not model"
 # One quick top-level test builds the shared 8-port simulator alone, at full build parallelism
 TOP_BUILD_TEST = "dv/tests/test_top_reset.py::test_top_reset[8-reset_alone]"
-# The run deletes its build folder first, so it only deletes a folder that carries this marker
+# The run deletes its build folder first, so it only deletes a folder that carries this marker or an earlier report
 BUILD_MARKER = ".coverage_build"
 SNAPSHOT = "tree"
 # The run builds and tests a copy of these, so edits to the work tree during the run change nothing
@@ -151,7 +151,8 @@ def rtl_version():
 
 def fresh_build(build):
     """Empty the build folder, so no simulator or coverage file of an older run is reused."""
-    if build.exists() and any(build.iterdir()) and not (build / BUILD_MARKER).exists():
+    made_here = any((build / name).exists() for name in (BUILD_MARKER, "coverage_report.txt", "merged_coverage.dat"))
+    if build.exists() and any(build.iterdir()) and not made_here:
         sys.exit(f"coverage: {build} is not empty and was not made by this script; choose another --build")
     shutil.rmtree(build, ignore_errors=True)
     build.mkdir(parents=True)
