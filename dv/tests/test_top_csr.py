@@ -16,7 +16,7 @@ ID_MAGIC = 0x434858
 # Reset values from the register description
 GLOBAL_RESET = {
     "LOOP_LATENCY": 0x00000008,
-    "EPSILON": 0x00010030,
+    "EPSILON": 0x00010080,
     "WEIGHT": 0x04000001,
     "AGE_THRESHOLD": 0x00000100,
     "VOQ_LIMIT": 0x00000FFF,

@@ -32,10 +32,6 @@ ERROR_SPACING_SLOTS = 100
 LINK_LOSS_SLOTS = 20
 WINDOW_SLACK_SLOTS = 8
 STAY_UP_SLOTS = 200
-KNOWN_ISSUES = {
-    "degrade_fence_and_resync_loss": "fence-on-degrade sends a DEGRADED port DOWN as soon as it is applied, not at the "
-    "end of the next bad window, and a port readmitted to UP goes DEGRADED again in the next slot",
-}
 
 
 def report_round(nports):
@@ -368,6 +364,6 @@ async def degrade_fence_and_resync_loss(dut):
         env.fail("; ".join(problems))
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(["port_failure_link_down", "port_failure_bad_headers", "fence_with_all_contexts", "readmission_waits_for_grants", "degrade_fence_and_resync_loss"], ((8, "port_failure_link_down"), (8, "port_failure_bad_headers"), (32, "port_failure_link_down"), (32, "port_failure_bad_headers"), (32, "fence_with_all_contexts"), (32, "readmission_waits_for_grants"), (32, "degrade_fence_and_resync_loss")), KNOWN_ISSUES))
+@pytest.mark.parametrize(("nports", "testcase"), cases(["port_failure_link_down", "port_failure_bad_headers", "fence_with_all_contexts", "readmission_waits_for_grants", "degrade_fence_and_resync_loss"], ((8, "port_failure_link_down"), (8, "port_failure_bad_headers"), (32, "port_failure_link_down"), (32, "port_failure_bad_headers"), (32, "fence_with_all_contexts"), (32, "readmission_waits_for_grants"), (32, "degrade_fence_and_resync_loss"))))
 def test_top_fence(nports, testcase):
     run_top(__file__, nports, testcase)
