@@ -25,7 +25,6 @@ module chx_weight
 );
 
   localparam int unsigned PAIRS = NPORTS * NPORTS;
-  localparam int unsigned COLUMN_W = (NPORTS > 1) ? $clog2(NPORTS) : 1;
   localparam int unsigned PAIR_CELLS_W = 2;
   localparam int unsigned PAIR_CELLS_MAX = 3;
   localparam int unsigned SHIFT_SPAN_W = OCC_W + (1 << SHIFT_W) - 1;
@@ -33,7 +32,6 @@ module chx_weight
   localparam int unsigned TREE_STAGES = ($clog2(PAIRS) + TREE_RADIX_W - 1) / TREE_RADIX_W;
   localparam weight_t EPSILON_MIN = WEIGHT_W'(1);
 
-  typedef logic [COLUMN_W-1:0] column_t;
   typedef logic [PAIR_CELLS_W-1:0] pair_cells_t;
   // Wide enough for the high term, the low term and boost_add together
   typedef logic [WEIGHT_W+1:0] weight_sum_t;
@@ -69,20 +67,6 @@ module chx_weight
     return shifted[WEIGHT_W-1:0];
   endfunction
 
-  // The sweep visits one output column per cycle in every row so that a new hi_shift reaches every held
-  // high term within NPORTS cycles. Column c is visited in every cycle that is c modulo NPORTS.
-  column_t sweep_column_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_column_q <= '0;
-    end else if (sweep_column_q == column_t'(NPORTS - 1)) begin
-      sweep_column_q <= '0;
-    end else begin
-      sweep_column_q <= sweep_column_q + 1'b1;
-    end
-  end
-
   for (genvar row = 0; row < NPORTS; row++) begin : g_row
 
     occ_t        [ NPORTS-1:0][NCLASSES-1:0] estimate_q;
@@ -93,6 +77,8 @@ module chx_weight
     logic        [ NPORTS-1:0]               high_term_write;
     weight_t                                 update_high_term;
     weight_t                                 sweep_high_term;
+    occ_t                                    sweep_estimate;
+    logic        [ NPORTS-1:0]               sweep_onehot_q;
     weight_t     [ NPORTS-1:0]               weight_next;
     pair_cells_t [ NPORTS-1:0]               pair_cells_next;
     logic        [SHIFT_W-1:0]               hi_shift_q;
@@ -134,17 +120,36 @@ module chx_weight
     assign weight_estimate[row] = estimate_q;
     assign weight_boost[row] = boost_q;
 
+    // Each row sweeps its own columns, starting at its own index, so that no sweep select crosses the
+    // array. In cycle c row i visits output (c + i) mod NPORTS.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_onehot_q <= NPORTS'(1) << row;
+      end else begin
+        sweep_onehot_q <= {sweep_onehot_q[NPORTS-2:0], sweep_onehot_q[NPORTS-1]};
+      end
+    end
+
+    // Select the swept estimate
+    always_comb begin
+      sweep_estimate = '0;
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        sweep_estimate = sweep_estimate |
+            (sweep_onehot_q[output_port] ? estimate_q[output_port][CLASS_HI] : '0);
+      end
+    end
+
     // Shift the updated and the swept high-class estimates
     always_comb begin
       update_high_term = high_term(track_weight_update[row].estimate, hi_shift_q);
-      sweep_high_term  = high_term(estimate_q[sweep_column_q][CLASS_HI], hi_shift_q);
+      sweep_high_term  = high_term(sweep_estimate, hi_shift_q);
     end
 
     // An update of the same pair wins over the sweep, which still reads the old estimate.
     always_comb begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
         high_term_write[output_port] = estimate_write[output_port][CLASS_HI] ||
-            sweep_column_q == column_t'(output_port);
+            sweep_onehot_q[output_port];
         high_term_next[output_port] = estimate_write[output_port][CLASS_HI] ?
             update_high_term : sweep_high_term;
       end

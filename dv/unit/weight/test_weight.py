@@ -205,7 +205,7 @@ async def epsilon_modes_and_latency(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def hi_shift_sweep_timing(dut):
     """A new hi_shift written in cycle c reaches pair (i, o) in cycle t + 2, where t is the first cycle
-    after c that is o modulo NPORTS; an update of a pair in between uses the new shift at once."""
+    after c with (t + i) mod NPORTS = o; an update of a pair in between uses the new shift at once."""
     bench = await started(dut)
     n = bench.nports
     entries = [(row, output, 0, 1 + (row + output) % 3, 0) for row in range(n) for output in range(n)]
@@ -235,7 +235,7 @@ async def hi_shift_sweep_timing(dut):
                 want = change_cycle + 2 + 2
             else:
                 sweep = change_cycle + 1
-                while sweep % n != output:
+                while (sweep + row) % n != output:
                     sweep += 1
                 want = sweep + 2
             got = seen.get((row, output))

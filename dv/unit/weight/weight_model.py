@@ -7,8 +7,8 @@ tree_stages(nports) + 1 cycles earlier and the epsilon fields of one cycle earli
 
 A pair's high term is its high-class estimate shifted by hi_shift and saturated. It is computed with
 the hi_shift of the previous cycle when the estimate is written, and again by a sweep that visits
-output column c of every row in each cycle that is c modulo NPORTS; an update of the pair in the
-same cycle takes precedence over the sweep."""
+output (c + i) mod NPORTS of row i in cycle c; an update of the pair in the same cycle takes
+precedence over the sweep."""
 
 WEIGHT_MAX = 8191
 PAIR_CELLS_MAX = 3
@@ -81,8 +81,8 @@ class WeightModel:
         """updates: {input: (output, class, estimate, boost)}, at most one per input; hi_shift is the
         value the unit holds in this cycle (the configuration of the previous cycle)."""
         n = self.nports
-        sweep = cycle % n
         for row in range(n):
+            sweep = (cycle + row) % n
             self.high[row * n + sweep] = high_term(self.estimate[self.index(row, sweep, CLASS_HI)], hi_shift)
         for row, (output, cls, estimate, boost) in updates.items():
             self.estimate[self.index(row, output, cls)] = estimate
