@@ -91,12 +91,12 @@ module chx_auction_iter_wrap
     end
   end
 
-  // Fold every stage output bit into a few pins
-  function automatic logic [FOLD_W-1:0] fold(input logic [FOLD_W-1:0] folded,
-                                             input logic [RESULT_MAX_W-1:0] bits,
-                                             input int unsigned width);
-    for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
-      folded[bit_index%FOLD_W] = folded[bit_index%FOLD_W] ^ bits[bit_index];
+  // Fold every stage output bit into a few pins, a word at a time
+  function automatic logic [FOLD_W-1:0] fold(input logic [RESULT_MAX_W-1:0] bits);
+    logic [FOLD_W-1:0] folded;
+    folded = '0;
+    for (int unsigned word_index = 0; word_index < RESULT_MAX_W / FOLD_W; word_index++) begin
+      folded = folded ^ bits[word_index*FOLD_W+:FOLD_W];
     end
     return folded;
   endfunction
@@ -139,8 +139,7 @@ module chx_auction_iter_wrap
     );
 
     always_comb begin
-      result_fold = fold('0, {s2_group, s2_bidder, s3_renorm_price},
-                         $bits({s2_group, s2_bidder, s3_renorm_price}));
+      result_fold = fold(RESULT_MAX_W'({s2_group, s2_bidder, s3_renorm_price}));
     end
   end else if (STAGE == 2) begin : g_reduce
     reduce_operands_t operands;
@@ -171,13 +170,7 @@ module chx_auction_iter_wrap
 
     always_comb begin
       result_fold = fold(
-        '0,
-        {
-          s3_choice, s3_best_weight, s3_best_value, s3_second_value, s3_bidder
-        },
-        $bits(
-            {s3_choice, s3_best_weight, s3_best_value, s3_second_value, s3_bidder})
-      );
+          RESULT_MAX_W'({s3_choice, s3_best_weight, s3_best_value, s3_second_value, s3_bidder}));
     end
   end else if (STAGE == 3) begin : g_increment
     increment_operands_t operands;
@@ -227,8 +220,7 @@ module chx_auction_iter_wrap
 
     always_comb begin
       result_fold = fold(
-        '0,
-        {
+        RESULT_MAX_W'({
           s4_won,
           s4_choice,
           s4_choice_onehot,
@@ -239,20 +231,7 @@ module chx_auction_iter_wrap
           s4_output,
           s4_weight_choice,
           s4_weight_kept
-        },
-        $bits(
-            {
-              s4_won,
-              s4_choice,
-              s4_choice_onehot,
-              s4_bid_price,
-              s4_saturated,
-              s4_kept_price,
-              s4_keep,
-              s4_output,
-              s4_weight_choice,
-              s4_weight_kept
-            })
+        })
       );
     end
   end else begin : g_assign
@@ -307,7 +286,7 @@ module chx_auction_iter_wrap
     end
 
     always_comb begin
-      result_fold = fold('0, result_q, RESULT_W);
+      result_fold = fold(RESULT_MAX_W'(result_q));
     end
   end
 
