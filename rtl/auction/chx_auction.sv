@@ -83,7 +83,7 @@ module chx_auction
   logic [NPORTS-1:0] s2_bidder;
   port_t [NPORTS-1:0] s3_choice;
   weight_t [NPORTS-1:0] s3_best_weight;
-  value_t [NPORTS-1:0] s3_best_value;
+  increment_t [NPORTS-1:0] s3_increment;
   value_t [NPORTS-1:0] s3_second_value;
   logic [NPORTS-1:0] s3_bidder;
   price_t s3_renorm_price;
@@ -472,7 +472,7 @@ module chx_auction
       .s2_lone(ctx_lone_q[s2_ctl_q.context_id]),
       .s3_choice(s3_choice),
       .s3_best_weight(s3_best_weight),
-      .s3_best_value(s3_best_value),
+      .s3_increment(s3_increment),
       .s3_second_value(s3_second_value),
       .s3_bidder(s3_bidder)
   );
@@ -524,7 +524,7 @@ module chx_auction
       .clk(clk),
       .s3_choice(s3_choice),
       .s3_best_weight(s3_best_weight),
-      .s3_best_value(s3_best_value),
+      .s3_increment(s3_increment),
       .s3_second_value(s3_second_value),
       .s3_bidder(s3_bidder),
       .s3_price(s3_price_q),

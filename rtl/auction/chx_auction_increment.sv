@@ -9,7 +9,7 @@ module chx_auction_increment
     input logic clk,
     input port_t [NPORTS-1:0] s3_choice,
     input weight_t [NPORTS-1:0] s3_best_weight,
-    input value_t [NPORTS-1:0] s3_best_value,
+    input increment_t [NPORTS-1:0] s3_increment,
     input value_t [NPORTS-1:0] s3_second_value,
     input logic [NPORTS-1:0] s3_bidder,
     input price_t [NPORTS-1:0] s3_price,
@@ -34,13 +34,14 @@ module chx_auction_increment
 
   localparam int unsigned INDEX_W = $clog2(NPORTS);
   localparam int unsigned SUM_W = BID_W + 1;
-  localparam int unsigned RANK_W = KEY_W + 2;
+  localparam int unsigned RANK_W = INC_W + 1;
 
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [RANK_W-1:0] rank_t;
+  typedef logic [RANK_W-1:0] rank_t;
 
   logic [NPORTS-1:0][NPORTS-1:0] choice_onehot;
   logic [NPORTS-1:0][NPORTS-1:0] loses;
+  rank_t [NPORTS-1:0] rank_key;
   logic [NPORTS-1:0] won;
   logic [NPORTS-1:0] got_bid;
   logic [NPORTS-1:0] keep;
@@ -103,22 +104,23 @@ module chx_auction_increment
 
   // Pairwise increment comparison
   // One comparison per input pair serves every output, because only inputs that chose the
-  // same output compete. Epsilon is common to both increments and drops out, so the sign of
-  // (2v_lo + pri_lo - 2u_lo) - (2v_hi + pri_hi - 2u_hi) ranks the pair in one sum. The lower
-  // input wins equal keys.
+  // same output compete. Epsilon is common to both increments and drops out, so the
+  // increments v - u from stage 2, with the input's priority bit below, rank the pair. The
+  // lower input wins equal keys.
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      rank_key[input_index] = {s3_increment[input_index], s3_priority[input_index]};
+    end
+  end
+
   always_comb begin
     loses = '0;
     for (int unsigned lower = 0; lower < NPORTS; lower++) begin
       for (int unsigned upper = lower + 1; upper < NPORTS; upper++) begin
-        logic  same_choice;
-        rank_t rank_difference;
-        logic  lower_wins;
+        logic same_choice;
+        logic lower_wins;
         same_choice = s3_bidder[lower] && s3_bidder[upper] && s3_choice[lower] == s3_choice[upper];
-        rank_difference = rank_t'($signed({s3_best_value[lower], s3_priority[lower]})) -
-            rank_t'($signed({s3_second_value[lower], 1'b0})) -
-            rank_t'($signed({s3_best_value[upper], s3_priority[upper]})) +
-            rank_t'($signed({s3_second_value[upper], 1'b0}));
-        lower_wins = !rank_difference[RANK_W-1];
+        lower_wins = rank_key[lower] >= rank_key[upper];
         loses[lower][upper] = same_choice && !lower_wins;
         loses[upper][lower] = same_choice && lower_wins;
       end

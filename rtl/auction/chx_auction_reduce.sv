@@ -13,12 +13,13 @@ module chx_auction_reduce
     input logic s2_lone,
     output port_t [NPORTS-1:0] s3_choice,
     output weight_t [NPORTS-1:0] s3_best_weight,
-    output value_t [NPORTS-1:0] s3_best_value,
+    output increment_t [NPORTS-1:0] s3_increment,
     output value_t [NPORTS-1:0] s3_second_value,
     output logic [NPORTS-1:0] s3_bidder
 );
 
   typedef logic [NGROUPS-1:0] group_mask_t;
+  typedef logic signed [VALUE_W:0] difference_t;
 
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] beats;
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] second_holds;
@@ -33,6 +34,9 @@ module chx_auction_reduce
   key_t [NPORTS-1:0] second_key;
   value_t [NPORTS-1:0] best_value;
   value_t [NPORTS-1:0] second_value;
+  increment_t [NPORTS-1:0][NGROUPS-1:0] own_increment;
+  increment_t [NPORTS-1:0][NGROUPS-1:0][NGROUPS-1:0] cross_increment;
+  increment_t [NPORTS-1:0] increment;
 
   // Compare every pair of groups at once
   // One level of comparators replaces a tree of merges, so the path crosses one compare and one
@@ -57,6 +61,24 @@ module chx_auction_reduce
         for (int unsigned other = 0; other < NGROUPS; other++) begin
           second_holds[input_index][holder][other] = holder != other
               && s2_group[input_index][holder].second >= s2_group[input_index][other].best;
+        end
+      end
+    end
+  end
+
+  // Every increment v - u the selection can produce
+  // Each candidate difference is formed beside the compares, so stage 3 ranks increments
+  // without a subtraction in front of its comparators. Only non-negative ones are selected.
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+        own_increment[input_index][holder] = increment_t'(
+            difference_t'(s2_group[input_index][holder].best >>> 1)
+            - difference_t'(s2_group[input_index][holder].second >>> 1));
+        for (int unsigned other = 0; other < NGROUPS; other++) begin
+          cross_increment[input_index][holder][other] = increment_t'(
+              difference_t'(s2_group[input_index][holder].best >>> 1)
+              - difference_t'(s2_group[input_index][other].best >>> 1));
         end
       end
     end
@@ -116,6 +138,18 @@ module chx_auction_reduce
               | s2_group[input_index][group_index].best;
         end
       end
+      increment[input_index] = '0;
+      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+        if (take_second[input_index][holder]) begin
+          increment[input_index] = increment[input_index] | own_increment[input_index][holder];
+        end
+        for (int unsigned other = 0; other < NGROUPS; other++) begin
+          if (winner[input_index][holder] && take_best[input_index][other]) begin
+            increment[input_index] = increment[input_index]
+                | cross_increment[input_index][holder][other];
+          end
+        end
+      end
       best_value[input_index]   = value_t'(best_key[input_index] >>> 1);
       second_value[input_index] = value_t'(second_key[input_index] >>> 1);
     end
@@ -126,14 +160,16 @@ module chx_auction_reduce
   always_ff @(posedge clk) begin
     s3_choice <= choice;
     s3_best_weight <= best_weight;
-    s3_best_value <= best_value;
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       if (!s2_lone) begin
         s3_second_value[input_index] <= second_value[input_index];
+        s3_increment[input_index] <= increment[input_index];
       end else if (best_value[input_index][VALUE_W-1]) begin
         s3_second_value[input_index] <= best_value[input_index];
+        s3_increment[input_index] <= '0;
       end else begin
         s3_second_value[input_index] <= '0;
+        s3_increment[input_index] <= increment_t'(best_value[input_index]);
       end
     end
     s3_bidder <= s2_bidder;
