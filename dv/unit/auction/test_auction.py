@@ -423,10 +423,8 @@ async def random_weights(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def equal_weights(dut):
-    """All weights equal: ties go by rotating priority and every matching equals the model's.
-
-    Identical rows make every bidder choose the same output, so one input is assigned per iteration
-    and an 8-port matching does not converge within four iterations; the model agrees."""
+    """All weights equal: each input starts its tie order at its own offset from the pointer, and
+    every matching equals the model's."""
 
     def stimulus(bench, cycle):
         n = bench.nports
