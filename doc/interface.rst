@@ -329,16 +329,26 @@ For every VOQ ``(input i, output o, class c)`` the fabric keeps ``Q`` (the last 
 
 * A grant increments ``G`` and ``F``.
 * At the answer slot ``F`` decrements. If the slot was not forwarded, ``G`` decrements (write-off).
-* A report first clamps the occupancy. Then, if ``(G - C) mod 4096`` differs from ``F``, ``G`` becomes ``C + F`` and a reconcile is counted.
-* In one slot, a port's events are applied in the order: the answer of that slot, report A, report B, then the grant that commit issues in that slot.
+* A report first clamps the occupancy. Then, if ``(G - C') mod 4096`` differs from ``F``, where ``C'`` is the grant count carried by the report, ``G`` becomes ``C' + F`` and a reconcile is counted. ``Q`` and ``C`` then take the report's values.
+* In one slot, a port's events are applied in the order: the answer of that slot, report A, report B, then the grant that commit issues in that slot. For slot ``s`` they are applied in cycles ``4s + 2`` (answer), ``4s + 3`` (report A), ``4s + 4`` (report B) and ``4s + 5`` (grant).
+* Reports A and B may name the same VOQ. B is then applied to the record that A left, so the pair reconciles at most once.
+* A port's events fall in consecutive cycles, and the grant of slot ``s`` is followed in the next cycle by the answer of slot ``s + 1``, so one VOQ can see an event in every cycle. Every event reads the record as all earlier events left it.
 * ``T`` is set to the current slot when the estimate rises from zero and when the VOQ is granted. The current slot is the slot of the cycle in which the event is applied, so report B and the grant of slot ``s`` use slot ``s + 1``. At every event on the VOQ, the boost flag is set if the estimate is nonzero and ``(now - T) mod 4096`` is at least the age threshold, and it is cleared when ``T`` is set.
+
+The estimate and boost flag that an event leaves are the live values from three cycles after the cycle in which the event is applied. For example, report A of slot ``s`` is live from cycle ``4s + 6`` and the grant that commit issues in slot ``s`` from cycle ``4s + 8``. The boost flag changes only at events on the VOQ.
 
 Weights and epsilon
 ~~~~~~~~~~~~~~~~~~~
 
 A class counts toward a pair's weight only while the output has credit for it. The weight of pair ``(i, o)`` is ``min(8191, (q_hi << hi_shift) + q_lo)`` over the counted classes, plus ``boost_add`` (saturating at 8191) if a counted class is boosted and has a nonzero estimate. Rows and columns of ports that are not scheduled weigh zero.
 
+The weight matrix shown in cycle ``x`` is computed from the live estimates and boost flags of cycle ``x - 1``, the credit and the scheduled mask of cycle ``x - 1``, and ``boost_add`` of cycle ``x - 2``. The capped pair cell counts shown in cycle ``x`` use the same live estimates and the same credit. An event therefore reaches the weight matrix four cycles after it is applied, one cycle after it reaches the live estimate. For example, the grant that commit issues in slot ``s`` is in the weight matrix from cycle ``4s + 9``.
+
+The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. It is recomputed in the cycle before a new high-class estimate of the pair becomes live, and in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c - 1`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 2`` cycles, and every weight uses the new shift after that.
+
 ``Q*`` is the maximum of the weight matrix. In fraction mode epsilon is ``max(1, Q* >> eps_shift)``; in constant mode it is ``max(1, eps_const)``.
+
+Epsilon in cycle ``x`` is computed from ``Q*`` of the weight matrix of cycle ``x - 4`` on the 8-port build and ``x - 6`` on the 32-port build, and from the epsilon fields of cycle ``x - 1``.
 
 Auction
 ~~~~~~~
@@ -374,6 +384,61 @@ Credit
 ~~~~~~
 
 Per output and class the fabric keeps 16-bit wrapping counts ``granted``, ``delivered`` and ``freed``, and a configured limit. Available credit is ``limit - ((granted - freed) mod 65536)``; a class has credit while it is positive. ``granted`` rises at every grant and falls when a granted cell is not forwarded. ``delivered`` rises at every forwarded cell. ``freed`` takes the count from every good uplink header of the egress card unless that would put it ahead of ``granted``. ``granted`` is never restarted.
+
+Path of a cell
+~~~~~~~~~~~~~~
+
+This section follows one cell from its arrival at the ingress card to its departure from the crossbar, with every other VOQ empty. Cycles are counted from the start of slot ``s``, the slot in which the uplink cell that carries the cell's report enters the crossbar. The card's phase is ``p``. The answer slot is ``a``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+     - Rule
+   * - Arrival at the card
+     - before ``4s - 2 - p``
+     - The card names the VOQ in a report of the next uplink cell whose header it has not yet built (report B on the 8-port build, which takes the oldest unreported change).
+   * - Uplink
+     - ``4s - 2 - p``
+     - Word 0 of the uplink cell is on the receive pins.
+   * - link_rx
+     - ``4s`` to ``4s + 3``
+     - The cell enters the crossbar in slot ``s`` and its reports are held for the slot.
+   * - Tracker event
+     - ``4s + 3`` (A), ``4s + 4`` (B)
+     - The answer of slot ``s`` is applied first, in ``4s + 2``.
+   * - Live estimate
+     - ``4s + 6`` (A), ``4s + 7`` (B)
+     - Three cycles after the event.
+   * - Weight matrix
+     - ``4s + 7`` (A), ``4s + 8`` (B)
+     - One cycle after the live estimate.
+   * - Latch
+     - next latch cycle
+     - Contexts 0, 1, 2 and 3 latch in frame cycles 15, 4, 9 and 14 and start one cycle later. The wait is 0 to 4 cycles.
+   * - Four iterations
+     - start + 16
+     - One iteration every four cycles.
+   * - Holding register
+     - first phase-3 cycle at or after start + 16
+     - The wait is 3, 2, 1 or 0 cycles for contexts 0, 1, 2 and 3. The matching is delivered to commit in slot ``m``.
+   * - Commit
+     - ``4m + 3`` to ``4m + 7``
+     - Capture in ``4m + 3``, edge check and fill in ``4m + 4`` to ``4m + 6``, grant strobe in ``4m + 7``.
+   * - link_tx
+     - ``4(m + 2) + 3``
+     - Word 0 of the downlink cell of tx slot ``t = m + 2`` carries the grant with answer slot ``a = t + L``.
+   * - Answer
+     - ``4t + 4L - 2 - p``
+     - Word 0 of the answer cell is on the receive pins. The cell enters the crossbar in slot ``a``.
+   * - Departure
+     - ``4(a + 1) + 3``
+     - The cell leaves on its output in tx slot ``a + 1``.
+
+Report to grant-out through the auction therefore takes ``37 + p`` cycles from the uplink start-of-cell, or ``41 + p`` for report B when ``s mod 4`` is 2, and the cell leaves the crossbar ``L + 9`` or ``L + 10`` slots after slot ``s``.
+
+At zero load the pair is idle in every matching, so the grant usually comes from commit's fill before any matching that holds the cell is delivered. Commit captures the live estimates at phase 3 (cycle ``4s + 7`` holds both reports of slot ``s``), fills in slot ``s + 2`` and the grant leaves in tx slot ``s + 3``, 17 + ``p`` cycles after the uplink start-of-cell.
 
 Fence
 -----
