@@ -124,6 +124,39 @@ Second review
      - The grant history holds 128 answer slots.
      - ``dv/unit/slot_ctl`` (history wrap at L = 64 with a grant on every slot); passes
 
+Closure review
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by, result
+   * - CR-1
+     - 8 ports, every weight equal and every queue deep. Every input of a context shares one tie pointer, so every input bids for the same output, one input is assigned per iteration and no matching converges in four iterations (0 of 10,000), so the Lemma 2 check never applies.
+     - Medium
+     - Each input starts its tie order at ``(r + i) mod NPORTS``. With equal prices the first iteration gives a perfect matching, and each pair is granted exactly four times in any ``4 NPORTS`` tx slots. Prices left apart by earlier unequal weights can still keep equal-weight matchings from converging (known issue).
+     - ``dv/tests/test_top_sched.py::all_weights_equal`` (10,000 of 10,000 converged and checked against Lemma 2, exactly 4 grants a pair in every 32-slot window), ``dv/unit/auction``; passes at 8 ports. The 32-port ``dominant_row`` unit case finds no converged matching in 60 slots (known issue).
+   * - CR-2
+     - The top-level scheduling monitor takes each snapshot from the RTL and checks only whether a pair's weight is zero, so a wrong class shift, boost, credit mask or saturation passes both the Lemma 2 check and the auction comparison.
+     - High
+     - Every snapshot weight whose pair held still over the latch slot and the four slots before it is compared with the tracker and weight models. Elsewhere the check accepts any value the models gave the pair in that window.
+     - ``dv/tests/test_top_sched.py`` (sustained runs, ``all_weights_equal``) and ``dv/tests/test_top_errors.py::bad_links``; about 1,280,000 weights a sustained run and 640,000 in ``all_weights_equal`` with no mismatch. ``bad_links`` fails on one grant that takes the tracker model's estimate below zero (known issue).
+   * - CR-3
+     - 32 ports: weight evaluates 2,048 class terms and 1,024 variable shifts and sums in every cycle although at most one VOQ per input changes in a cycle. The unit is 492,604 cells and misses 2,083 ps.
+     - High
+     - The shifted high-class term is held per pair, recomputed when its estimate changes and refreshed by a sweep of one output per row each cycle. The per-cycle logic is the masking, the sum and the Q* tree. The age test was already done once per event in the tracker, so no age sweep was needed.
+     - ``dv/unit/weight`` (sweep timing checked exactly); passes. ``make timing``: 8 ports +669.5 ps. 32 ports: the first form missed by 1,015.2 ps at 443,051 cells on a sweep select shared by all rows; the per-row sweep rings that replace it are listed in the README's timing table.
+   * - CR-4
+     - The requirements name cocotb-coverage, which the testbench never imported. The test plan's cover points existed only as cover properties inside units, so nothing showed which protocol cases crossed the ports.
+     - Medium
+     - The top-level environment samples the test plan's points at the ports with cocotb-coverage (``dv/tb/funcov.py``): cell fate by reason, a report and a grant as the count wraps, every fence transition under traffic, credit at zero and at its limit per class, both epsilon modes, converged and unconverged matchings and each reset case.
+     - ``make coverage`` (fails on a point never hit), in CI
+
 Protocol models
 ---------------
 
