@@ -79,7 +79,7 @@ First review
      - 32 ports need about 12 compare levels an iteration against about 8 that fit in 2.083 ns.
      - High
      - Folded subtraction in stage 1, outputs compare increments from stage 3, renormalization at write-back. One 32-port iteration was synthesized alone first.
-     - ``make timing``; the 8-port auction misses 2,083 ps by 407.7 ps after three attempts and the 32-port auction is not yet timed (known issue)
+     - ``make timing``: the 8-port auction meets 2,083 ps with +294.4 ps. ``make timing-auction-stages``: at 32 ports stage 3 alone meets with +168.3 ps and stage 4 alone misses by 423.2 ps; stages 1 and 2 and the whole 32-port unit have no figure (known issue)
    * - DR-14
      - Snapshots, estimates, weights and counters read in parallel would infer memories of 13 to 53 kbit on the 32-port build.
      - Medium
@@ -101,7 +101,7 @@ Second review
    * - SR-1
      - 8 ports, diagonal pattern, load 0.95. The loop delay alone, report to grant to answer, takes more than the 1.5x occupancy allowance over the max-weight model.
      - High
-     - Not fixed. The slot-accurate loop model shows the miss even with an exact max-weight matcher in every context (154 cells against an allowance of 104 at 0.95). A forecast of arrivals in the effective occupancy cut the model's figure from 196 to 157 cells and is not built. The occupancy test stays in the suite as a known failure.
+     - Not fixed. Weight now follows an event four cycles after it is applied instead of five. The slot-accurate loop model with the stated cycles still misses with an exact max-weight matcher in every context (109.0, 153.6 and 244.2 cells at 0.90, 0.95 and 0.98, against 69.7 at 0.95 for max-weight every slot). A forecast of arrivals raised occupancy at every load in the loop model and is not built. The occupancy test stays in the suite as a known failure.
      - ``dv/tests/test_top_sched.py::sustained_scheduling``, ``dv/model/occupancy_study.py``; fails (known issue)
    * - SR-2
      - A low-class cell passes the age threshold and its pair wins the auction on the boost, but commit grants the steady high-class flow, so the boosted cell never leaves and the pair stays boosted.
