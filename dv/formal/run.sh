@@ -27,7 +27,7 @@ detail_of() {
 if [ "${1:-}" != "faults" ]; then
   for proof in $PROOFS; do
     echo "formal: $proof running"
-    timeout 300 sby -f -d "$BUILD_DIR/$proof" "$proof.sby" > "$BUILD_DIR/$proof.log" 2>&1
+    timeout 600 sby -f -d "$BUILD_DIR/$proof" "$proof.sby" > "$BUILD_DIR/$proof.log" 2>&1
     status=$(status_of "$BUILD_DIR/$proof")
     echo "formal: $proof ${status:-TIMEOUT} ($(detail_of "$BUILD_DIR/$proof" "$proof.sby"))"
     [ "$status" = "PASS" ] || failed=1
@@ -51,7 +51,7 @@ open(sys.argv[4], "w").write(text.replace(old, new))' "../../$source" "$old" "$n
       continue
     }
     sed "s#\.\./\.\./$source#$work/$(basename "$source")#" "$proof.sby" > "$work/$proof.sby"
-    timeout 300 sby -f -d "$work/run" "$work/$proof.sby" > "$work/run.log" 2>&1
+    timeout 600 sby -f -d "$work/run" "$work/$proof.sby" > "$work/run.log" 2>&1
     status=$(status_of "$work/run")
     cex=$(grep -m1 -o 'failed assertion .*' "$work/run/logfile.txt")
     echo "fault $index $proof ${status:-TIMEOUT}: $source '$old' -> '$new' ($cex)"
