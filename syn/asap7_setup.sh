@@ -1,7 +1,7 @@
 # ASAP7 slow-corner libraries
 # Needs $out; sets platform, lef_dir, libs, seq_lib and liberty_args.
 
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+platform=${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}/platforms/asap7
 lef_dir=$platform/lef
 [ -d "$platform/lib/NLDM" ] || { echo "asap7_setup: FAIL, no ASAP7 platform under $platform (set FLOW_HOME)"; exit 1; }
 
