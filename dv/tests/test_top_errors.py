@@ -366,8 +366,6 @@ def test_report_coverage_model():
         ],
         ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset")),
         {
-            "start_of_cell_inside_cell": "link_rx counts two framing errors as it should, but also a header "
-            "error for the fragment that a stray start-of-cell opens (port 2 of the 8-port build)",
             (8, "bad_links"): "under errors the fabric granted VOQ (1, 2, 0) in tx slot 4218 where the tracker "
             "model's estimate was zero (Q 1, G - C 1); not yet known whether the tracker or the monitor's replay "
             "is wrong",
