@@ -20,94 +20,149 @@ Churu-XBAR is an input-queued cell crossbar with a pipelined auction scheduler, 
 
 - Cut-through delineation and alignment of every port to the fabric slot, CRC-16 on every header and CRC-32 on data payloads, 1,024-cell error windows.
 - VOQ tracking from absolute occupancy reports with cumulative grant counts, so a lost report, a lost grant or a misread slot is repaired at the VOQ's next report.
-- An epsilon-auction scheduler after the reference paper on iterative scheduling algorithms (Sections II-B, II-D and II-E): four interleaved contexts share one four-stage bid/assign datapath and deliver one matching a slot, with prices carried between matchings and renormalized.
+- An epsilon-auction scheduler after the reference paper on iterative scheduling algorithms (Sections II-B, II-D and II-E): four interleaved contexts share one four-stage bid/assign datapath and deliver one matching a slot, with prices carried between matchings and renormalized. Each input starts its tie order at its own offset, so equal weights give a perfect matching.
+- Weights from held high-class terms, refreshed when the tracker changes a VOQ and by a sweep of one output per row each cycle.
 - Commit with per-edge occupancy and credit checks and a two-iteration round-robin fill of idle pairs.
 - Credit per output and class on wrapping counts, repaired by the cumulative delivered counts in every downlink header.
-- Per-port fencing (DOWN, RESYNC, UP, DEGRADED) with reclaim of in-flight grants.
-- APB4 registers with shadowed configuration, 32-bit saturating counters and interrupts. The C register header is `sw/chx_regs.h`.
+- Per-port fencing (DOWN, RESYNC, UP, DEGRADED) on error-window ends, with reclaim of in-flight grants.
+- APB4 registers with shadowed configuration, 32-bit saturating counters and interrupts. The read-only `VERSION` register (0x004C) reads 1.0, the version of this register map and RTL. The C register header is `sw/chx_regs.h`.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/chx.f` is the design, `rtl/chx_checkers.f` the bound assertions) |
-| `dv/` | cocotb testbench (`dv/tb`), reference models (`dv/model`), unit tests (`dv/unit`), top-level tests (`dv/tests`), mutant table (`dv/mutants`) |
+| `dv/` | cocotb testbench and functional coverage (`dv/tb`), reference models (`dv/model`), unit tests (`dv/unit`), top-level tests (`dv/tests`), proofs (`dv/formal`), Murphi models (`dv/murphi`), planted-fault table (`dv/mutants`), coverage flow (`dv/coverage`), gate-level runs (`dv/gate`) |
 | `doc/` | `interface.rst` (ports, cell format, timing, scheduling rules), `registers.rst`, `design_review.rst` |
-| `syn/` | elaboration and unit timing scripts |
+| `syn/` | elaboration, unit timing and full-build synthesis scripts, and the unit layout flow (`syn/pnr`: config template, SDC, run script, corner checks, report reader, ASAP7 register-file wrapper and macro models) |
 | `sw/` | C register header |
 
 ## Test command
 
 ```
-make lint elab test formal mutants
+make lint elab test formal mutants coverage
 ```
 
-`bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. cocotb-coverage is installed as the requirements name it; the functional cover points are written as SystemVerilog `cover property` instead.
+`bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
+
+On 8 cores `.ci/run` takes about 48 minutes on a clean clone, of which `make test` takes 20 and `make coverage` 11. That is past the half hour that CI aims at.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible lint and format on every RTL file |
 | `make elab` | Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory over 4,096 bits outside the register-file wrapper |
 | `make test` | unit tests and top-level tests on both builds, assertions on, random initial state, fixed seeds |
-| `make formal` | SymbiYosys proofs of commit, slot_ctl, credit and fence, and a counterexample for each planted fault of `dv/formal/faults.txt` |
-| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test |
-| `make coverage` | line and branch coverage per unit against 90%, and the cover points |
+| `make formal` | SymbiYosys proofs of commit, slot_ctl, credit, fence and auction, and a counterexample for each planted fault of `dv/formal/faults.txt` |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its unit test, after that test passes on the unmodified RTL |
+| `make coverage` | unit and 8-port top-level tests on a fresh copy of the tree: line and branch coverage per unit against 90% with the exclusions of `dv/coverage/exclusions.txt`, the cover properties and the functional cover points; fails on any short figure, unhit point or missing report |
 | `make test-full` | every test, the long acceptance runs included |
-| `make test-sched-long` | use case 1 at loads 0.90, 0.95 and 0.98 |
-| `make occupancy` | the max-weight reference and loop-model study |
-| `make timing` | auction, weight and commit at 32 ports and link_rx, each alone at the slow ASAP7 corner |
+| `make test-sched-long` | use case 1 at loads 0.90, 0.95 and 0.98; fails when a load carries under 99% |
+| `make occupancy` | the max-weight reference and loop-model study (`dv/model/BUDGET.txt` holds its figures) |
+| `make model` | the two Murphi models of the loop protocol and their counterexample runs, with rumur (installed with apt if missing), outside CI |
+| `make timing` | auction and link_rx at 8 ports, weight, req_track, commit, slot_ctl, credit and csr at 32 ports and one output slice of the 32-port crossbar, each alone at the slow ASAP7 corner |
+| `make timing-auction-stages` | each auction stage alone at 32 ports in a stage wrapper that gives every stage input its own flop |
+| `make synth` | both builds synthesized by Yosys unit by unit with the hierarchy kept, each unit netlist and the assembled netlist timed by OpenSTA at the slow ASAP7 corner, unplaced, data pins only |
+| `make pnr` | each unit through the OpenROAD flow on ASAP7 at the WC and BC corners, then `syn/pnr/report.py`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing or unreadable report (not in CI) |
+| `make gate-reset` | the synthesized 8-port netlist in Icarus with the ASAP7 cell models, from unknown state: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid must be known in the last 8 of 16 reset cycles and in each of 400 cycles after release, and a run without reset must show unknown outputs first (not in CI) |
+| `make gate-test` | `test_top_datapath` bring-up and traffic on every port on the synthesized 8-port netlist in Verilator with the ASAP7 cell models (not in CI, needs more than 8 GB) |
+| `make gate-test-port` | every link_rx and link_tx unit test on that unit's synthesized netlist in Verilator (not in CI) |
 
 ## Measured results
 
+Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value.
+
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| Report to grant-out at zero load, 8 ports | at most 40 cycles | 17 to 20 cycles | `make test` (`test_top_latency`) |
-| Report to grant-out at zero load, 32 ports | at most 40 cycles | 17 to 20 cycles | `make test` (`test_top_latency`) |
-| Carried throughput, 8 ports, load 0.95 | at least 99% of offered | 99.97% (151,973 of 152,017) | `make test` (`test_top_sched_sustained[0.95]`) |
-| Mean VOQ occupancy against max-weight, load 0.95 | at most 1.5 times | 3.05 times (211.5 against 69.3 cells), missed | `make test` (`test_top_sched_occupancy[0.95]`) |
-| Mean VOQ occupancy against max-weight, load 0.90 | at most 1.5 times | 3.26 times (108.0 against 33.2 cells), missed | `make test-sched-long` |
-| Load 0.98 | 99% carried, 1.5 times occupancy | 95.07% carried, queues growing, missed | `make test-sched-long` |
-| Lemma 2 bound on converged slots | W* - n epsilon | held on every converged slot of the runs above | `make test` |
-| Bad links, load 0.8, 8 ports | within 2% of error-free | 25,367 against 25,421 cells carried (0.2% less) | `make test-full` (`test_top_errors[8-bad_links]`) |
+| Report to grant-out at zero load, 8 ports | at most 40 cycles | 17 to 20 cycles over 128 cells | `make test` (`test_top_latency`) |
+| Report to grant-out at zero load, 32 ports | at most 40 cycles | 17 to 20 cycles over 512 cells | `make test` (`test_top_latency`) |
+| Carried throughput at loads 0.90, 0.95 and 0.98 | at least 99% of offered | 99.99% (143,916 of 143,924), 99.99% (152,007 of 152,017) and 99.27% (155,589 of 156,731) | `make test-sched-long` |
+| Mean VOQ occupancy against max-weight every slot, loads 0.90, 0.95 and 0.98 | at most 1.5 times | 3.25, 2.77 and 5.30 times (108.0, 192.3 and 908.2 cells against 33.2, 69.3 and 171.5), missed | `make test-sched-long` |
+| Diagnostic, not the target: occupancy against a max-weight matcher that sees the same loop delays | none | 0.99, 1.26 and 3.59 times (109.3, 152.7 and 252.8 cells) | `make test-sched-long` |
+| Lemma 2 bound on converged slots | W* - n epsilon | held on every converged matching (14,072, 14,462 and 14,684 of 20,000 a run, smallest margin 6) | `make test-sched-long` |
+| Snapshot weights against the tracker and weight models | equal | about 1,280,000 pair weights a sustained run and 640,000 in `all_weights_equal`, no mismatch | `make test-sched-long`, `make test` |
+| All weights equal for 10,000 slots | converged matchings, Lemma 2 on each, even service | 10,000 of 10,000 converged and checked, each pair granted exactly 4 times in every 32-slot window | `make test` (`test_top_sched[all_weights_equal]`) |
+| Bad links, load 0.8 | within 2% of error-free | 25,370 against 25,415 cells carried (0.2% less) | `make test-full` (`test_top_errors[8-bad_links]`) |
+| Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sends 67,000 cells to its output through the 16-bit wrap with returns lost, and credit recovered | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
 | Port failure, other ports' throughput | under 1% loss | 7,985 against 7,978 cells (no loss) | `make test-full` (`test_top_fence[8-port_failure_link_down]`) |
-| Auction against the bit-exact model | equal | every matching of every scheduling run, about 170,000 over the runs of `make test-full`, no mismatch | `make test-full` |
-| Planted faults | 30 caught | 30 of 30 caught | `make mutants` |
-| Line and branch coverage | 90% per unit | 99.2% of lines and 98.2% of branches in total, every unit at 90% or more but the package (77.8%, an unused function since removed), 25 of 25 cover points; the run mixed two RTL versions of csr and auction | `make coverage` |
+| Auction against the bit-exact model | equal | every matching of every top-level scheduling run and of the 8-port auction unit test | `make test` |
+| Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 40 s | `make model` |
+| Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 37 of 37 caught, 19 in control logic and 18 in data | `make mutants` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs | `make coverage` |
 
-Timing, each unit alone, synthesized by Yosys, placed globally and buffered by OpenROAD, slow ASAP7 corner, ideal clock, 2,083 ps (`syn/unit_timing.sh`, the command `make timing` runs):
+Proofs (`make formal`, SymbiYosys with smtbmc and Yices). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 12 planted faults of `dv/formal/faults.txt` give a counterexample.
+
+| proof | property | size | method |
+|---|---|---|---|
+| commit | every grant set is a partial permutation, no grant goes to or from an unscheduled port, and a VOQ holding one cell is granted once | NPORTS = 4 | k-induction, depth 24 |
+| slot_ctl | each slot's answer carries exactly the grant strobed L + 1 slots before it, and the in-flight counters equal the grants in flight, never underflow and are zero 4L + 3 cycles after the last grant | NPORTS = 2, L = 2 to 8 fixed from reset | k-induction, depth 52 |
+| credit | outstanding cells stay below the limit at every grant, and a refused freed count never moves freed | NPORTS = 2, constant limits | k-induction, depth 16 |
+| fence | only the fence table's transitions, scheduled exactly in UP and DEGRADED, and out of the scheduled set one slot after link_up falls | NPORTS = 2 | k-induction, depth 8 |
+| auction | in every context no output is held by two inputs and an assigned input holds exactly one port of the build, and every delivered matching is a partial permutation | NPORTS = 4, free weights, pair counts, epsilon and fence mask | k-induction, depth 20 |
+
+Timing, each unit alone, synthesized by Yosys, placed globally and buffered by OpenROAD, slow ASAP7 corner, ideal clock, 2,083 ps (`syn/unit_timing.sh`, which `make timing` and `make timing-auction-stages` run):
 
 | unit | build | worst slack | cells | note |
 |---|---|---|---|---|
-| link_rx | per port | +612.3 ps | 18,062 | |
+| link_rx | per port | +612.3 ps | 18,062 | measured before the framing-count and window-end changes |
 | link_tx | per port | +1,332.7 ps | 10,492 | |
 | xbar | 8 ports | +1,103.2 ps | 27,330 | placed at 10% utilization so that its 8,364 pins fit |
-| xbar | 32 ports | not measured | 445,834 | global placement did not converge |
+| xbar | 32 ports, one output slice | +931.3 ps | 13,551 | the 32:1 mux, select registers and restamp of one output (`syn/chx_xbar_slice_timing.sv`); the whole 32-port crossbar did not place |
 | slot_ctl | 32 ports | +57.1 ps | 133,863 | grant history built as flops |
-| csr | 32 ports | +313.1 ps | 92,483 | |
-| fence | 32 ports | met | 1,515 | synthesized with ABC buffering |
+| csr | 32 ports | +420.1 ps | 92,225 | |
+| fence | 32 ports | met | 1,515 | synthesized with ABC buffering, before the window-end change |
 | credit | 32 ports | +1,048 ps | 50,786 | synthesized with ABC buffering |
 | commit | 32 ports | +230 ps | 102,947 | synthesized with ABC buffering |
-| req_track | 8 ports | +59.2 ps | 38,911 | register file built as flops; 32 ports not measured |
-| weight | 8 ports | +791.4 ps | 31,159 | |
-| weight | 32 ports | -63.6 ps, missed | 492,604 | measured before the per-row configuration copies; not re-timed |
-| auction | 8 ports | -407.7 ps, missed | 57,049 | third attempt; from -2,072 ps and -1,235 ps |
-| auction | 32 ports | not measured | | |
+| req_track | 8 ports | +59.2 ps | 38,911 | register file built as flops |
+| req_track | 32 ports | -442.7 ps, missed | 467,738 | a control register fans out through about 1.2 ns of wire buffers before the 12-bit estimate arithmetic |
+| weight | 8 ports | +669.5 ps | 29,423 | held high-class terms, per-row sweep rings |
+| weight | 32 ports | -534.7 ps, missed | 443,212 | per-row sweep rings; from -1,015.2 ps with one sweep select shared by every row and -63.6 ps (492,604 cells) before the held terms |
+| auction | 8 ports | +294.4 ps | 55,761 | from -407.7 ps before the stage redesign |
+| auction | 32 ports, stage 3 alone | +168.3 ps | 52,190 | stage wrapper |
+| auction | 32 ports, stage 4 alone | -423.2 ps, missed | 30,583 | stage wrapper, 32-term matching-weight sum |
+| auction | 32 ports, stages 1 and 2, whole unit | not measured | 766,495 before the redesign | runs of this size did not finish |
 
-"Synthesized with ABC buffering" marks figures taken with a variant of the script that lets ABC buffer and size before placement; the other figures come from the script as committed or an earlier form of it with pin placement. No figure includes clock skew or routed wires.
+"Synthesized with ABC buffering" marks figures taken with a variant of the script that lets ABC buffer and size before placement. No figure includes clock skew or routed wires.
+
+`make synth` at 8 ports, unit by unit with the hierarchy kept and the assembled netlist timed unplaced without wires: 490,356 cells, worst slack +222.7 ps, on the RTL before this round's link_rx, fence, weight and auction changes. The 32-port run has not completed.
+
+Layout, each unit alone through the OpenROAD flow on ASAP7, WC and BC corners, 2,083 ps, after routing and RC extraction with a propagated clock (`make pnr`; slack in ps):
+
+| unit | build | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|
+| fence | 8 ports | 622 | 71.6 | +1,223.0 | +40.3 | +1,385.0 | +35.0 | 0 | 0 |
+| slot_ctl | 8 ports | 5,080 | 896.1 | +930.2 | +16.7 | +1,223.0 | -0.5, missed | 0 | 0 |
+
+Gate-level checks:
+
+| check | result | target |
+|---|---|---|
+| 8-port netlist (453,288 cells) leaves reset with every control output known, Icarus | passed, no unknown sample; the run without reset showed 408 | `make gate-reset` |
+| link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
+| link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
+| bring-up and traffic on the 8-port netlist, Verilator | not run (see known issues) | `make gate-test` |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a feature not yet built or a weakness found by review.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Version 1.0 of the register map and RTL is not yet released: the layout and gate-level checks below are open.
 
-- Occupancy misses the 1.5x target at every load (3.05 times at 0.95). The loop from a report to the answer takes about 11 slots and every slot costs 7.6 cells at 0.95; the loop model (`make occupancy`) shows the miss with an exact max-weight matcher in every context too. A forecast of arrivals in the effective occupancy cut the loop model's occupancy from 196 to 157 cells at 0.95, which is still short of 104, and is not built. `test_top_sched_occupancy` is marked as a known failure.
-- At load 0.98 the scheduler does not carry the load with the reset epsilon (fraction mode, shift 3): 95.07% carried. The loop model carries 99.5% with constant epsilon 1.
-- With all weights equal no matching converges in four iterations (0 of 10,000), so the Lemma 2 check never applies there; commit's fill carries the load.
-- link_rx counts one framing error where a stray start-of-cell opens a fragment that the next start-of-cell cuts, which should count a second. `test_top_errors[*-start_of_cell_inside_cell]` is marked as a known failure.
-- A framing error found after the cell's slot has begun cannot stop a cut-through cell; the cell is forwarded with zeroed words and both marks, as the interface specification states.
-- The auction misses 2,083 ps at 8 ports by 407.7 ps after three attempts, and the 32-port weight unit missed by 63.6 ps before a fix that has not been re-timed (see the timing table). The 32-port auction, crossbar and req_track have no timing figure.
-- The slot_ctl proof covers L = 2 to 8, not 2 to 64.
-- The coverage target is not in CI: its last run mixed two RTL versions of csr and auction, so its figures are not yet a measurement of one design.
-- The loop protocol between the fabric and the line cards (grants, answers, reports) has no Murphi model yet.
-- `make synth` of the full 32-port design, `make pnr` and the gate-level check are not built.
+- Occupancy misses the 1.5x target at every load: 3.25, 2.77 and 5.30 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. Removing a weight cycle shortened the loop by one cycle; a forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
+- Load 0.98 is marginal: the 8-port top carries 99.27% and its queues still rise at the end of the 20,000-slot run.
+- Tracker events still wait for their phase. Moving every event one cycle earlier needs commit's scoreboard depth (GRANT_EST_MAX) cut from 6 to 4 in the same change and was not made.
+- The staggered tie order converges on equal weights only when a context's prices are equal. Prices left apart by earlier unequal weights stay apart (loop model, constant epsilon 1: 651 of 1,302 equal-weight matchings converged). `all_weights_equal` loads its cells before the ports come up.
+- The 32-port auction unit case `dominant_row` (`make test-full`) finds no converged matching in 60 slots under the staggered tie order, so its floor of one converged matching fails. Every matching still equals the model.
+- `test_top_errors[8-bad_links]` fails on one grant (tx slot 4218, VOQ (1, 2, 0)) that takes the tracker model's estimate below zero under header errors. Every matching, snapshot weight and cell count agreed. It is marked as a known failure until the tracker or the monitor's replay is found wrong.
+- A data cell lost after the card served it stays in the estimate until the VOQ's next report, and each write-off of a grant on it restores it, so it is granted again once a loop. On the 32-port build one late cell at L = 3 cost five extra empty slots (`test_top_loop[32-late_answer_reconciled_once]`). The specification allows this.
+- The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it.
+- The 32-port auction misses 2,083 ps: stage 4 alone misses by 423.2 ps in its 32-term matching-weight sum (`make timing-auction-stages`), and stages 1 and 2 and the whole 32-port unit have no figure.
+- The 32-port weight unit misses 2,083 ps by 534.7 ps (`make timing`, 443,212 cells) after two attempts at the held-term design (the first missed by 1,015.2 ps on a sweep select shared by every row). The worst path now starts at a register of very high fanout, crosses about 1 ns of buffer tree and 0.6 ns of wire buffers across the array, then the per-pair logic and another wire chain into a reset flop.
+- req_track misses 2,083 ps at 32 ports by 442.7 ps (`make timing`, 467,738 cells). A control register drives the per-port record arithmetic through about 1.2 ns of wire buffers before the 12-bit compare and subtract chain. It was measured once, at the end of this round, and no RTL fix has been tried; duplicating the register per port group is the expected fix.
+- `make synth` at 32 ports has not completed: the flat 32-port crossbar (445,834 cells) outgrew a 5 GB budget in Yosys. Its figures are unplaced and optimistic next to `make timing` (the 8-port auction showed +222.7 ps there against -407.7 ps placed before its redesign).
+- `make pnr` has finished fence only (on the fence RTL before the window-end change). slot_ctl misses hold at BC by 0.5 ps on the grant-history register file's write data, which comes straight from the commit input. link_tx and link_rx did not finish routing, and xbar, commit, credit, csr, req_track, weight and auction were not started.
+- The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
+- OpenSTA warns (STA-1111) that the platform's fast-corner SIMPLE library has XOR, XNOR and half-adder arcs with no match in the slow-corner cells. These arcs have not been checked against the library tables.
+- `make gate-test` has not run: Verilator was still elaborating the 453,288-cell netlist after 16 minutes at 5.8 GB. The `make gate-reset` pass was taken on a netlist synthesized before this round's RTL changes.
+- The slot_ctl proof covers L = 2 to 8, not 2 to 64. The auction ownership proof covers NPORTS = 4 only; the 8-port and 32-port builds are checked for it in simulation by `chx_auction_formal_checker`.
+- The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
 - The counter-saturation interrupt is tested at the unit level only; the top-level tests cannot reach 2^32 events.
-- The top-level run of credit counters wrapping with lost returns (`test_top_sched[credit_wrap_lost_returns]`, long) failed its own check that the counts had wrapped at its earlier length; its length was raised and it has not been rerun. The unit test covers the wrap over 68,000 slots.
+- `test_top_datapath[32-credit_with_egress_held]` is a long run that has not been run.
