@@ -150,7 +150,7 @@ Closure review
      - 32 ports: weight evaluates 2,048 class terms and 1,024 variable shifts and sums in every cycle although at most one VOQ per input changes in a cycle. The unit is 492,604 cells and misses 2,083 ps.
      - High
      - The shifted high-class term is held per pair, recomputed when its estimate changes and refreshed by a sweep of one output per row each cycle. The per-cycle logic is the masking, the sum and the Q* tree. The age test was already done once per event in the tracker, so no age sweep was needed.
-     - ``dv/unit/weight`` (sweep timing checked exactly); passes. ``make timing``: 8 ports +669.5 ps. 32 ports: the first form missed by 1,015.2 ps at 443,051 cells on a sweep select shared by all rows; the per-row sweep rings that replace it are listed in the README's timing table.
+     - ``dv/unit/weight`` (sweep timing checked exactly); passes. ``make timing``: 8 ports +669.5 ps. 32 ports: the first form missed by 1,015.2 ps at 443,051 cells on a sweep select shared by all rows, and the per-row sweep rings that replace it miss by 534.7 ps at 443,212 cells (known issue).
    * - CR-4
      - The requirements name cocotb-coverage, which the testbench never imported. The test plan's cover points existed only as cover properties inside units, so nothing showed which protocol cases crossed the ports.
      - Medium
