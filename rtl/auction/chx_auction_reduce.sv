@@ -40,7 +40,7 @@ module chx_auction_reduce
 
   // Compare every pair of groups at once
   // One level of comparators replaces a tree of merges, so the path crosses one compare and one
-  // one-hot select. The lower group wins equal keys, as in top_two_merge.
+  // one-hot select. The lower group wins equal keys.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned lower = 0; lower < NGROUPS; lower++) begin
