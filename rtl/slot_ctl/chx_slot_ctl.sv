@@ -62,10 +62,9 @@ module chx_slot_ctl
   end
 
   // History write: the strobe in the last phase of slot t-1 grants tx slot t,
-  // answered in slot t + L; the address is registered a cycle ahead so that
-  // the register file sees no adder in front of it
+  // answered in slot t + L. The address is registered a cycle ahead so that
+  // the register file sees no adder in front of it.
   hist_addr_t hist_write_addr;
-  logic       hist_write_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,8 +75,24 @@ module chx_slot_ctl
     end
   end
 
-  always_comb begin
-    hist_write_enable = commit_grant_strobe;
+  // The row is written in the first phase of slot t, a cycle after the strobe, so
+  // that no register file pin is driven straight from an input port (hold at the
+  // fast corner). At L = 2 the row is read two cycles after its write.
+  logic                hist_write_enable;
+  grant_t [NPORTS-1:0] hist_write_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_write_enable <= 1'b0;
+    end else begin
+      hist_write_enable <= commit_grant_strobe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_grant_strobe) begin
+      hist_write_row <= commit_slot_grant;
+    end
   end
 
   // History read, two slots ahead of the answer slot, its address registered
@@ -105,7 +120,7 @@ module chx_slot_ctl
       .clk         (clk),
       .write_enable(hist_write_enable),
       .write_addr  (hist_write_addr),
-      .write_data  (commit_slot_grant),
+      .write_data  (hist_write_row),
       .read_enable (hist_read_enable),
       .read_addr   (hist_read_addr),
       .read_data   (hist_read_row)

@@ -35,14 +35,22 @@ module chx_slot_ctl_checker
   localparam int unsigned GRANT_TX_AHEAD = 1;
 
   // Scoreboard of the answer slot written into each history row
-  slot_t                  tag_slot_q        [HIST_DEPTH];
+  slot_t                  tag_slot_q          [HIST_DEPTH];
   logic  [HIST_DEPTH-1:0] tag_valid_q;
-  slot_t                  write_answer_slot;
+  slot_t                  strobe_answer_slot;
+  slot_t                  write_answer_slot_q;
   slot_t                  read_answer_slot;
 
   always_comb begin
-    write_answer_slot = slot_count + slot_t'(GRANT_TX_AHEAD) + slot_t'(loop_latency);
-    read_answer_slot  = slot_count + slot_t'(HIST_READ_AHEAD);
+    strobe_answer_slot = slot_count + slot_t'(GRANT_TX_AHEAD) + slot_t'(loop_latency);
+    read_answer_slot   = slot_count + slot_t'(HIST_READ_AHEAD);
+  end
+
+  // Hold the answer slot of the strobe for the row write a cycle later
+  always_ff @(posedge clk) begin
+    if (commit_grant_strobe) begin
+      write_answer_slot_q <= strobe_answer_slot;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -57,18 +65,26 @@ module chx_slot_ctl_checker
 
   always_ff @(posedge clk) begin
     if (hist_write_enable) begin
-      tag_slot_q[hist_write_addr] <= write_answer_slot;
+      tag_slot_q[hist_write_addr] <= write_answer_slot_q;
     end
   end
 
   // History rows
+  assert property (@(posedge clk) disable iff (!rst_n) commit_grant_strobe |=> hist_write_enable)
+  else $error("slot_ctl: grant strobe not followed by a history write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hist_write_enable |-> $past(
+      commit_grant_strobe
+  ))
+  else $error("slot_ctl: history write without a grant strobe");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      hist_write_enable |-> hist_write_addr == write_answer_slot[HIST_ADDR_W-1:0])
+      hist_write_enable |-> hist_write_addr == write_answer_slot_q[HIST_ADDR_W-1:0])
   else
     $error(
         "slot_ctl: history write address %0d for answer slot %0d",
         hist_write_addr,
-        write_answer_slot
+        write_answer_slot_q
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
