@@ -314,7 +314,7 @@ The fabric looks at the cell that enters the crossbar in each slot on each input
      - Discarded
      - framing error
    * - Data cell from, or granted to, a port that is not scheduled
-     - Dropped; a grant is written off and its credit returned
+     - Dropped; credit returned. The grant is written off unless the header is good and its destination, class and stamp match the grant, because the card then served it
      - fenced
 
 Reports whose port is at or above ``NPORTS``, reports with an occupancy above the VOQ limit, and freed counts that would put freed ahead of granted are protocol errors. An occupancy above the limit is clamped to the limit and used; the other two are refused.
@@ -328,7 +328,7 @@ VOQ tracking
 For every VOQ ``(input i, output o, class c)`` the fabric keeps ``Q`` (the last reported occupancy, clamped to the VOQ limit), ``C`` (the last reported grant count), ``G`` (grants charged, mod 4096), ``F`` (grants whose answer slot has not passed), the age stamp ``T`` and a boost flag. The estimate is ``max(0, Q - ((G - C) mod 4096))``.
 
 * A grant increments ``G`` and ``F``.
-* At the answer slot ``F`` decrements. If the slot was not forwarded, ``G`` decrements (write-off).
+* At the answer slot ``F`` decrements. If the slot was neither forwarded nor served by a matching data cell that the fence dropped, ``G`` decrements (write-off).
 * A report first clamps the occupancy. Then, if ``(G - C') mod 4096`` differs from ``F``, where ``C'`` is the grant count carried by the report, ``G`` becomes ``C' + F`` and a reconcile is counted. ``Q`` and ``C`` then take the report's values.
 * In one slot, a port's events are applied in the order: the answer of that slot, report A, report B, then the grant that commit issues in that slot. For slot ``s`` they are applied in cycles ``4s + 2`` (answer), ``4s + 3`` (report A), ``4s + 4`` (report B) and ``4s + 5`` (grant).
 * Reports A and B may name the same VOQ. B is then applied to the record that A left, so the pair reconciles at most once.
@@ -470,7 +470,7 @@ Every port has a state: DOWN, RESYNC, UP or DEGRADED. Reset puts every port in D
      - DOWN
      - Admin enable cleared, ``pcs_rx_link_up`` low, no start-of-cell where one is due for two slots, or three consecutive cells with header errors
 
-An errored cell is one with a header error, a payload error or a framing error. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced, credits are returned and the grants written off.
+An errored cell is one with a header error, a payload error or a framing error. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
 
 Registers
 ---------
