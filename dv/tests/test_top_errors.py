@@ -365,11 +365,6 @@ def test_report_coverage_model():
             "bad_links",
         ],
         ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset")),
-        {
-            (8, "bad_links"): "under errors the fabric granted VOQ (1, 2, 0) in tx slot 4218 where the tracker "
-            "model's estimate was zero (Q 1, G - C 1); not yet known whether the tracker or the monitor's replay "
-            "is wrong",
-        },
     ),
 )
 def test_top_errors(nports, testcase):

@@ -8,9 +8,9 @@ the latched snapshot with the prices and pointer it carries per context from res
 compares the pre-fill matching, its weight, converged flag and epsilon, and the Lemma 2 bound
 W* - n*eps on converged matchings. It replays each slot's answers,
 reports and grants through the tracker and credit models and checks that every grant set is a
-partial permutation, leaves the VOQ's estimate at or above zero, has credit at its output, and finds
-a cell in the card's true VOQ. Violations are collected per kind with the slot, port and values,
-so a run reports all its figures, and the test fails on any.
+partial permutation, and that each grant found a nonzero estimate as commit saw it three slots
+earlier, had credit at its output and found a cell in the card's true VOQ. Violations are collected
+per kind with the slot, port and values, so a run reports all its figures, and the test fails on any.
 """
 
 import fcntl
@@ -55,6 +55,9 @@ UNKNOWN = -1
 # A matching's trace follows its start by 16 cycles of iterations, up to 3 in the holding register, and
 # the commit pipeline; a start older than this window has lost its trace
 TRACE_WINDOW_CYCLES = 48
+# Commit decides the grants of tx slot t on the live estimates that hold the reports of slot t - 3, less
+# its own grants of tx slots t - 2 and t - 1 that those estimates do not yet include
+COMMIT_VIEW_SLOTS = 3
 
 
 def unpack(value, count, width):
@@ -116,9 +119,13 @@ class SchedMonitor:
         self.injections_seen = [0] * self.n
         self.last_built = [None] * self.n
         self.traced = {}
+        self.commit_view = {}
+        self.granted = {}
         self.outstanding = [dict() for _ in range(self.n)]
         self.violations = {}
-        self.counts = dict(matchings=0, converged=0, lemma2=0, grants=0, starts=0, snapshots_weight=0)
+        self.counts = dict(
+            matchings=0, converged=0, lemma2=0, grants=0, starts=0, snapshots_weight=0, charged_below_zero=0
+        )
         self.lemma2_margin = []
         self.trace_delay = []
         self.check_occupancy = True
@@ -275,27 +282,42 @@ class SchedMonitor:
 
     def _apply_tracker(self, slot, answers, reports, grants):
         """Apply the slot's events in the specified order and keep, per pair, every pair-cell value the
-        weight unit can show during the slot (after each event), for the last DISCOUNT_STABLE_SLOTS slots."""
+        weight unit can show during the slot (after each event), for the last DISCOUNT_STABLE_SLOTS slots.
+        The estimates after the slot's reports and before its grant are kept as commit's view."""
         n = self.n
         seen = [[{self._pair_cells(i, o)} for o in range(n)] for i in range(n)]
         weights = [[{self._pair_weight(i, o, slot)} for o in range(n)] for i in range(n)]
+        view = [None] * n
         for i in range(n):
             steps = []
             if answers[i] is not None:
                 steps.append(lambda i=i: self.tracker.answer(i, *answers[i], slot))
             for field in reports[i]:
                 steps.append(lambda i=i, field=field: self.tracker.report(i, *field, slot))
-            if grants[i] is not None:
-                steps.append(lambda i=i: self.tracker.grant(i, *grants[i], slot))
             for step in steps:
                 step()
                 for o in range(n):
                     seen[i][o].add(self._pair_cells(i, o))
                     weights[i][o].add(self._pair_weight(i, o, slot))
+
+            # Keep the estimates after the reports for the commit check, then charge the grant
+            view[i] = [[self._raw_estimate(i, o, c) for c in range(NCLASSES)] for o in range(n)]
+            if grants[i] is not None:
+                self.tracker.grant(i, *grants[i], slot)
+                for o in range(n):
+                    seen[i][o].add(self._pair_cells(i, o))
+                    weights[i][o].add(self._pair_weight(i, o, slot))
+        self.commit_view[slot] = view
+        self.commit_view.pop(slot - COMMIT_VIEW_SLOTS, None)
         self.pair_cells[slot] = seen
         self.pair_weights[slot] = weights
         self.pair_cells.pop(slot - max(DISCOUNT_STABLE_SLOTS, WEIGHT_STABLE_SLOTS) - 1, None)
         self.pair_weights.pop(slot - WEIGHT_STABLE_SLOTS - 1, None)
+
+    def _raw_estimate(self, i, o, c):
+        """Q - ((G - C) mod 4096) of VOQ (i, o, c) in the tracker model, before the floor at zero."""
+        record = self.tracker.record(i, o, c)
+        return record.occupancy - (record.charged - record.report_count) % OCC_MOD
 
     def claims(self, context, latch_cycle):
         """Claims per pair by the other contexts in `latch_cycle`. An iteration's assignment counts from the
@@ -484,16 +506,35 @@ class SchedMonitor:
         # Check the weights of starts whose latch slot has been replayed
         while self.weight_pending and (self.weight_pending[0].cycle - 1) // CYCLES_PER_SLOT <= done:
             self._check_weights(self.weight_pending.popleft())
-        for i, grant in enumerate(grants):
-            if grant is None:
-                continue
-            record = self.tracker.record(i, *grant)
-            raw = record.occupancy - (record.charged - record.report_count) % OCC_MOD
-            if raw < 0:
+        self._check_commit_estimates(slot)
+
+    def _check_commit_estimates(self, tx_slot):
+        """Every grant of `tx_slot` must find a nonzero estimate as commit saw it: the estimate after the
+        reports of slot tx_slot - 3, less the grants of tx slots tx_slot - 2 and tx_slot - 1 on the VOQ.
+
+        Reports of the two slots after that view can lower the estimate before the grant is charged (the
+        report that follows a served cell the fabric dropped does), so the tracker's estimate at the grant
+        itself can go below zero without any fault."""
+        grants = self.traced.get(tx_slot, {})
+        self.granted[tx_slot] = dict(grants)
+        self.granted.pop(tx_slot - COMMIT_VIEW_SLOTS, None)
+        view = self.commit_view.get(tx_slot - COMMIT_VIEW_SLOTS)
+        if view is None:
+            return
+        for i, (o, c) in grants.items():
+            earlier = [self.granted.get(tx_slot - back, {}).get(i) for back in (2, 1)]
+            pending = earlier.count((o, c))
+
+            # Count the grants that a later report pushed below zero, which the rule allows
+            if self.enabled and self._raw_estimate(i, o, c) < 0:
+                self.counts["charged_below_zero"] += 1
+            if view[i][o][c] - pending < 1:
+                record = self.tracker.record(i, o, c)
                 self.violation(
-                    "tracker estimate",
-                    f"tx slot {slot} input {i}: grant to {grant} leaves Q {record.occupancy} - (G {record.charged}"
-                    f" - C {record.report_count}) = {raw}",
+                    "commit estimate",
+                    f"tx slot {tx_slot} input {i}: grant to ({o}, {c}) where commit's view was "
+                    f"{view[i][o][c]} less {pending} grants not yet charged (now Q {record.occupancy}, "
+                    f"G {record.charged}, C {record.report_count}, F {record.in_flight})",
                 )
 
 
@@ -808,8 +849,8 @@ async def dr12_two_cells_several_contexts(dut):
 async def grant_count_wrap(dut):
     """Corner case: each input p holds 4,400 cells for output p, so the VOQ is granted and reported (report B,
     oldest change) in every slot while its 12-bit grant count wraps from 4095 to 0. Every slot after the
-    first grants carries all eight grants across the wrap, the tracker model's estimate never goes below
-    zero, and RECONCILES and PROTOCOL_ERRORS equal the tracker model's counts."""
+    first grants carries all eight grants across the wrap, every grant finds a nonzero estimate in commit's
+    view, and RECONCILES and PROTOCOL_ERRORS equal the tracker model's counts."""
     cells = 4400
     env, monitor = await start_sched(dut, cells + 1500)
     n = env.nports
