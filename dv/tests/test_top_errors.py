@@ -1,6 +1,7 @@
 """Top-level error tests: injected faults counted per reason and port, unexpected and late cells,
-idle cells after reset (DR-3), late answers with a bad header (DR-10), report coverage of the card
-model (DR-9) and the bad-links use case, whose runs carry the scheduling monitor."""
+idle cells after reset (DR-3), late answers with a bad header (DR-10), a served cell lost to a header
+error, report coverage of the card model (DR-9) and the bad-links use case. The last two top-level
+cases carry the scheduling monitor."""
 
 import os
 
@@ -10,10 +11,11 @@ import pytest
 
 from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
-from tb.linecard import Grant, LineCard
+from tb.linecard import GRANT_COUNT_MOD, Grant, LineCard
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
 from tb.top_run import cases, run_top
-from test_top_sched import SchedEnv, SchedMonitor, finish
+from test_top_sched import SchedEnv, SchedMonitor, finish, start_sched
+from test_top_wrap import log_reports
 
 LIGHT_LOAD = 0.3
 FAULT_SPACING_SLOTS = 7
@@ -31,6 +33,13 @@ THROUGHPUT_TOLERANCE = 0.02
 TRACKER_SETTLE_SLOTS = 40
 QUIET_SLOTS_AFTER_DRAIN = 100
 COUNTERS_CHECKED = ("EMPTY_SLOTS", "HEADER_ERRORS", "PCS_ERRORS", "PAYLOAD_ERRORS", "FRAMING_ERRORS")
+# One port of each word phase loses the one cell of a VOQ to a header error
+LOST_CELL_PORTS = (1, 2, 3, 4)
+LOST_CELL_LATENCY = 8
+LOST_CELL_SLOTS = 200
+# Ports 3 and 4 report the emptied VOQ one and two slots after the drop, before the grant on the excess
+# is charged, so that grant takes the estimate below zero
+EARLY_REPORT_DELAY = {3: 1, 4: 2}
 
 
 async def start_env(dut, watchdog_slots, env_class=Env, **kwargs):
@@ -325,6 +334,92 @@ async def bad_links(dut):
     finish(env, monitor)
 
 
+@cocotb.test()
+async def served_cell_header_lost(dut):
+    """Ports 1 to 4 each get one cell for their own VOQ, and the answer that carries it has a header bit
+    error, so the card serves the cell and the fabric drops it. The estimate then stays one cell high until
+    the VOQ's next good report in slot r, which ports 3 and 4 send one and two slots after the drop. Every
+    later grant of the VOQ is answered idle and counted as an empty slot, none is in a tx slot after r + 2,
+    every grant found a nonzero estimate in commit's view, at least one grant fell on an excess and at
+    least one was charged after the report had taken the excess off, and the lost cell is counted as a
+    header error."""
+    env, monitor = await start_sched(dut, 3000, latency=LOST_CELL_LATENCY)
+
+    # Leave the effective occupancy to this test, since the excess grants find the VOQ empty by design
+    monitor.check_occupancy = False
+    monitor.enabled = True
+    n = env.nports
+    targets = {port: ((port + 1) % n, 0) for port in LOST_CELL_PORTS}
+    reports = {port: [] for port in targets}
+    for port, (output, cls) in targets.items():
+        log_reports(env.cards[port], reports[port])
+        env.cards[port].add_cells(output, cls, 1, env.slot)
+
+    # Corrupt the header of the answer that carries each cell
+    dropped = {}
+    deadline = env.slot + LOST_CELL_SLOTS
+    while len(dropped) < len(targets) and env.slot < deadline:
+        await env.wait_slots(1)
+        for port, voq in targets.items():
+            grants = [grant for grant in env.cards[port].grants.values() if (grant.port, grant.cls) == voq]
+            if port not in dropped and grants:
+                dropped[port] = grants[0].answer_slot
+                env.pcs[port].schedule(dropped[port], HEADER_BIT)
+                if port in EARLY_REPORT_DELAY:
+                    card = env.cards[port]
+                    voq_index = 2 * voq[0] + voq[1]
+                    slot = dropped[port] + EARLY_REPORT_DELAY[port]
+                    count = (card.grant_count[voq_index] + 1) % GRANT_COUNT_MOD
+                    card.report_override[slot] = (crc.Report(1, voq[0], voq[1], 0, count), crc.Report())
+                    reports[port].append((slot, voq_index, count))
+    if len(dropped) != len(targets):
+        env.fail(f"slot {env.slot}: only ports {sorted(dropped)} of {sorted(targets)} were granted their cell")
+    await env.wait_slots(LOST_CELL_SLOTS)
+    monitor.enabled = False
+
+    # Check every grant of each VOQ against the drop and the next good report
+    excess_total = 0
+    extra = []
+    for port, (output, cls) in targets.items():
+        card = env.cards[port]
+        voq = 2 * output + cls
+        answers = [answer for answer in card.answers if (answer.grant.port, answer.grant.cls) == (output, cls)]
+        served = [answer for answer in answers if not answer.empty]
+        if len(served) != 1 or served[0].grant.answer_slot != dropped[port]:
+            extra.append(f"port {port}: served answers {[(a.grant.tx_slot, a.seq) for a in served]}, expected one in slot {dropped[port]}")
+        excess = [answer.grant.tx_slot for answer in answers if answer.empty]
+        excess_total += len(excess)
+        injected = {injection.slot for injection in env.pcs[port].injections}
+        good = sorted(
+            slot for slot, reported, _ in reports[port] if reported == voq and slot > dropped[port] and slot not in injected
+        )
+        if not good:
+            extra.append(f"port {port}: VOQ ({output}, {cls}) not reported after slot {dropped[port]}")
+            continue
+        last = max(answer.grant.tx_slot for answer in answers)
+        env.log.info(
+            f"port {port}: cell dropped in slot {dropped[port]}, next good report in slot {good[0]}, "
+            f"grants answered idle in tx slots {excess}"
+        )
+        if last > good[0] + 2:
+            extra.append(f"port {port}: VOQ ({output}, {cls}) granted in tx slot {last}, after slot {good[0]} + 2 of its report")
+    if not excess_total:
+        extra.append("no grant fell on the excess of a dropped cell: the case was not exercised")
+    if not monitor.counts["charged_below_zero"]:
+        extra.append("no grant was charged after a report took its excess off: the case was not exercised")
+
+    # Check the counters and the accounting
+    await env.drain()
+    counters = await env.check_accounting()
+    for port in targets:
+        empty = sum(1 for answer in env.cards[port].answers if answer.empty)
+        expected = {"HEADER_ERRORS": 1, "EMPTY_SLOTS": empty}
+        for name, value in expected.items():
+            if counters[port][name] != value:
+                extra.append(f"port {port}: {name} {counters[port][name]}, expected {value}")
+    finish(env, monitor, extra)
+
+
 def test_report_coverage_model():
     """DR-9: the line-card model reports every VOQ at least once every 32 slots on both builds (every 16
     slots by report A alone on the 8-port build), and every report carries the VOQ's occupancy and grant
@@ -362,6 +457,7 @@ def test_report_coverage_model():
             "unexpected_data_cell",
             "idle_cells_after_reset",
             "late_answer_bad_header",
+            "served_cell_header_lost",
             "bad_links",
         ],
         ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset")),
