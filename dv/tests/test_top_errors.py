@@ -386,7 +386,8 @@ async def served_cell_header_lost(dut):
         answers = [answer for answer in card.answers if (answer.grant.port, answer.grant.cls) == (output, cls)]
         served = [answer for answer in answers if not answer.empty]
         if len(served) != 1 or served[0].grant.answer_slot != dropped[port]:
-            extra.append(f"port {port}: served answers {[(a.grant.tx_slot, a.seq) for a in served]}, expected one in slot {dropped[port]}")
+            seen = [(answer.grant.tx_slot, answer.seq) for answer in served]
+            extra.append(f"port {port}: served answers (tx slot, seq) {seen}, expected one answered in slot {dropped[port]}")
         excess = [answer.grant.tx_slot for answer in answers if answer.empty]
         excess_total += len(excess)
         injected = {injection.slot for injection in env.pcs[port].injections}
@@ -402,7 +403,7 @@ async def served_cell_header_lost(dut):
             f"grants answered idle in tx slots {excess}"
         )
         if last > good[0] + 2:
-            extra.append(f"port {port}: VOQ ({output}, {cls}) granted in tx slot {last}, after slot {good[0]} + 2 of its report")
+            extra.append(f"port {port}: VOQ ({output}, {cls}) granted in tx slot {last}, after report slot {good[0]} + 2")
     if not excess_total:
         extra.append("no grant fell on the excess of a dropped cell: the case was not exercised")
     if not monitor.counts["charged_below_zero"]:

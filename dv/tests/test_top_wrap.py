@@ -43,10 +43,10 @@ def wrap_slots(reports, voq):
 async def grant_count_carried_wrap(dut):
     """Input p holds 256 high-class cells for output p, and its card's grant count for that VOQ starts at
     4,000, as after a fabric reset that the card did not see. The VOQ is granted in every slot, so its
-    count wraps from 4095 to 0 about 96 slots into the service while the VOQ is still reported (every 16
-    slots on the 8-port build, every 32 on the 32-port build). Every port sees a report of a wrapped count
-    and a grant of the same VOQ in one slot, and every tx slot of the service window carries a grant on
-    every input. No grant is answered idle, RECONCILES and PROTOCOL_ERRORS equal the tracker model's
+    count wraps from 4095 to 0 about 96 slots into the service while the VOQ is still reported (at least
+    every 16 slots on the 8-port build, every 32 on the 32-port build). Every port sees a report of a
+    wrapped count and a grant of the same VOQ in one slot, and every tx slot of the service window carries
+    a grant on every input. No grant is answered idle, RECONCILES and PROTOCOL_ERRORS equal the tracker model's
     counts, each card's final count is 4,000 plus 256 mod 4096, and every cell is delivered once."""
     reports = {}
 
@@ -78,7 +78,8 @@ async def grant_count_carried_wrap(dut):
     for card in env.cards:
         voq = 2 * card.port
         slots = wrap_slots(reports[card.port], voq)
-        paired[card.port] = [slot for slot in slots if env.grants_by_slot.get(slot + 1, {}).get(card.port) == (card.port, 0)]
+        granted = [slot for slot in slots if env.grants_by_slot.get(slot + 1, {}).get(card.port) == (card.port, 0)]
+        paired[card.port] = granted
         if not paired[card.port]:
             extra.append(
                 f"port {card.port}: no slot with a wrapped report and a grant of VOQ ({card.port}, 0); "
