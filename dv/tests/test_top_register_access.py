@@ -1,0 +1,387 @@
+"""Top-level register field and counter access tests."""
+
+import os
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from tb import crc
+from tb.apb import COUNTER_NAMES, GLOBAL_COUNTERS
+from tb.env import Env, diagonal_rates, uniform_rates
+from tb.pcs import FRAMING_GAP, HEADER_BIT, PCS_HEADER, PCS_PAYLOAD
+from tb.top_run import cases, run_top
+
+# Writable bits of each register, from the field table of the register description
+FIELD_MASKS = {
+    "LOOP_LATENCY": 0x0000007F,
+    "EPSILON": 0x1FFF00F1,
+    "WEIGHT": 0x1FFF000F,
+    "AGE_THRESHOLD": 0x00000FFF,
+    "VOQ_LIMIT": 0x00000FFF,
+    "WINDOW": 0x07FF07FF,
+    "FENCE_CTRL": 0x00000001,
+    "IRQ_ENABLE": 0x0000000F,
+}
+RESET_VALUES = {
+    "LOOP_LATENCY": 0x00000008,
+    "EPSILON": 0x00010080,
+    "WEIGHT": 0x04000001,
+    "AGE_THRESHOLD": 0x00000100,
+    "VOQ_LIMIT": 0x00000FFF,
+    "WINDOW": 0x00080040,
+    "FENCE_CTRL": 0x00000000,
+    "IRQ_ENABLE": 0x00000000,
+    "ADMIN_ENABLE": 0x00000000,
+}
+CREDIT_LIMIT_MASK = 0xFFFFFFFF
+CREDIT_LIMIT_RESET = 0x00400040
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
+PATTERNS = (0xFFFFFFFF, 0x00000000, 0xA5C35A3C, 0x5A3CA5C3)
+IRQ_STATE_CHANGE = 1 << 0
+ACCESS_CYCLES = 2
+APPLY_WAIT_SLOTS = 60
+PPROT_ALL = 0b111
+
+# Counters that move with no traffic: idle cells are delineated, and a matching is committed, every slot
+LIVE_PORT_COUNTERS = ("CELLS_RX", "DROPPED_EDGES")
+LIVE_GLOBAL_COUNTERS = ("MATCHINGS", "CONVERGED")
+FAULT_KINDS = (HEADER_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP)
+FAULT_SPACING_SLOTS = 40
+TRAFFIC_SLOTS = {8: 400, 32: 160}
+UNSOLICITED_SPACING_SLOTS = 13
+# Counters that the traffic and faults below must have moved before the clear, so the clear is seen
+MOVED_BEFORE_CLEAR = ("CELLS_RX", "FORWARDED", "HEADER_ERRORS", "PCS_ERRORS", "FRAMING_ERRORS", "UNEXPECTED")
+
+# The counters are compared with trace records that lie inside the read window by this margin on each
+# side, because the register description does not give the cycle at which a matching is counted
+COUNT_MARGIN_CYCLES = 12
+TRACE_LOAD = 0.95
+DROP_LOAD = 0.5
+TRACE_SLOTS = {8: 600, 32: 200}
+
+
+async def start_env(dut, watchdog_slots, **kwargs):
+    env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")), **kwargs)
+    env.set_watchdog(4 * watchdog_slots)
+    await env.start()
+    return env
+
+
+def check_wait_states(env):
+    """Every transfer so far took exactly one wait state (pready high in the second access cycle)."""
+    slow = [entry for entry in env.apb.log if entry[5] != ACCESS_CYCLES]
+    if slow:
+        addr, write, _, _, _, cycles = slow[0]
+        env.fail(f"APB {'write' if write else 'read'} {addr:#06x} took {cycles} access cycles, expected {ACCESS_CYCLES}")
+
+
+async def check_field(env, name, mask, reset, port=None):
+    """Write patterns and single bytes to a read-write register and read back only its listed bits."""
+    apb = env.apb
+    where = name if port is None else f"{name} of port {port}"
+
+    # Write whole words
+    for pattern in PATTERNS:
+        await apb.write_reg(name, pattern, port=port)
+        value = await apb.read_reg(name, port=port)
+        if value != pattern & mask:
+            env.fail(f"slot {env.slot}: {where} reads {value:#010x} after writing {pattern:#010x}, expected {pattern & mask:#010x}")
+
+    # Write one byte at a time
+    await apb.write_reg(name, 0, port=port)
+    expected = 0
+    for byte in range(4):
+        await apb.write_reg(name, 0xFFFFFFFF, port=port, strb=1 << byte)
+        expected |= 0xFF << (8 * byte) & mask
+        value = await apb.read_reg(name, port=port)
+        if value != expected:
+            env.fail(f"slot {env.slot}: {where} reads {value:#010x} after a write of byte {byte}, expected {expected:#010x}")
+
+    # Restore the reset value
+    await apb.write_reg(name, reset, port=port)
+
+
+async def read_states(env):
+    """Fence state of every port from PORT_STATE_0 and PORT_STATE_1, and the raw words."""
+    words = [await env.apb.read_reg("PORT_STATE_0"), await env.apb.read_reg("PORT_STATE_1")]
+    states = [words[port // 16] >> (2 * (port % 16)) & 3 for port in range(env.nports)]
+    return states, words
+
+
+def check_unused_state_bits(env, words):
+    """Ports at or above NPORTS read as 0 in PORT_STATE_0 and PORT_STATE_1."""
+    used = (1 << (2 * env.nports)) - 1
+    if words[0] & ~used & 0xFFFFFFFF or words[1] & ~(used >> 32):
+        env.fail(f"slot {env.slot}: PORT_STATE words {words[0]:#010x} {words[1]:#010x} set bits above port {env.nports - 1}")
+
+
+async def transfer_with_pprot(env, addr, write, data=0):
+    """One APB transfer with every apb_pprot bit set; returns (read data, pslverr)."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.apb_paddr.value = addr
+    dut.apb_pwrite.value = int(write)
+    dut.apb_pwdata.value = data
+    dut.apb_pstrb.value = 0xF if write else 0
+    dut.apb_pprot.value = PPROT_ALL
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    for _ in range(env.apb.timeout_cycles):
+        await ReadOnly()
+        if int(dut.apb_pready.value):
+            result = int(dut.apb_prdata.value), int(dut.apb_pslverr.value)
+            break
+        await FallingEdge(dut.clk)
+    else:
+        env.fail(f"APB access to {addr:#06x} with apb_pprot {PPROT_ALL:#b} got no pready")
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pprot.value = 0
+    return result
+
+
+@cocotb.test()
+async def register_fields(dut):
+    """Every read-write register, CREDIT_LIMIT of every port included, keeps exactly its listed bits
+    through whole-word and single-byte writes, and VERSION reads release 1.0. Shadow writes of
+    ADMIN_ENABLE and LOOP_LATENCY change no port state. APPLY reads zero and does nothing when bit 0 or
+    apb_pstrb[0] is clear. An APPLY with both set brings the enabled ports up, and PORT_STATE_0 and
+    PORT_STATE_1 then show every port UP and nothing above the last port. IRQ_STATUS clears only the
+    bytes whose strobe is set. apb_pprot is ignored, and every transfer takes exactly one wait state."""
+    env = await start_env(dut, 4000)
+    apb = env.apb
+    everyone = (1 << env.nports) - 1
+
+    # Check the release number
+    version = await apb.read_reg("VERSION")
+    if (version >> 8 & 0xFF, version & 0xFF, version >> 16) != (VERSION_MAJOR, VERSION_MINOR, 0):
+        env.fail(f"slot {env.slot}: VERSION {version:#010x}, expected major {VERSION_MAJOR} minor {VERSION_MINOR}")
+
+    # Walk the global read-write registers
+    for name, mask in FIELD_MASKS.items():
+        env.log.info(f"slot {env.slot}: fields of {name}")
+        await check_field(env, name, mask, RESET_VALUES[name])
+    await check_field(env, "ADMIN_ENABLE", everyone, RESET_VALUES["ADMIN_ENABLE"])
+
+    # Walk the credit limits of every port
+    for port in range(env.nports):
+        await check_field(env, "CREDIT_LIMIT", CREDIT_LIMIT_MASK, CREDIT_LIMIT_RESET, port=port)
+    env.log.info(f"slot {env.slot}: fields of CREDIT_LIMIT on {env.nports} ports")
+
+    # Write shadows for a bring-up, then applies that must not copy them
+    await apb.write_reg("LOOP_LATENCY", env.latency)
+    await apb.write_reg("ADMIN_ENABLE", everyone)
+    await apb.write_reg("APPLY", 0xFFFFFFFE)
+    await apb.write_reg("APPLY", 0xFFFFFFFF, strb=0b1110)
+    value = await apb.read_reg("APPLY")
+    if value:
+        env.fail(f"slot {env.slot}: APPLY reads {value:#010x}, expected 0")
+    await env.wait_slots(APPLY_WAIT_SLOTS)
+    states, words = await read_states(env)
+    if any(states) or any(card.fence_state != crc.FENCE_DOWN for card in env.cards):
+        env.fail(f"slot {env.slot}: a port left DOWN without an apply that had bit 0 and apb_pstrb[0] set: {states}")
+    check_unused_state_bits(env, words)
+    check_wait_states(env)
+
+    # Apply with go and strobe set
+    env.log.info(f"slot {env.slot}: apply the admin enable")
+    await apb.write_reg("APPLY", 1, strb=0b0001)
+    await env.wait_slots(APPLY_WAIT_SLOTS)
+    while any(card.fence_state != crc.FENCE_UP for card in env.cards):
+        if env.slot > 4 * APPLY_WAIT_SLOTS + 400:
+            env.fail(f"slot {env.slot}: ports not UP after the apply: {[card.fence_state for card in env.cards]}")
+        await env.wait_slots(1)
+    states, words = await read_states(env)
+    if states != [crc.FENCE_UP] * env.nports:
+        env.fail(f"slot {env.slot}: PORT_STATE shows {states} with every downlink header UP")
+    check_unused_state_bits(env, words)
+
+    # Clear IRQ_STATUS byte by byte
+    status = await apb.read_reg("IRQ_STATUS")
+    if status != IRQ_STATE_CHANGE:
+        env.fail(f"slot {env.slot}: IRQ_STATUS {status:#x} after bring-up, expected {IRQ_STATE_CHANGE:#x}")
+    await apb.write_reg("IRQ_STATUS", 0xFFFFFFFF, strb=0b1110)
+    status = await apb.read_reg("IRQ_STATUS")
+    if status != IRQ_STATE_CHANGE:
+        env.fail(f"slot {env.slot}: IRQ_STATUS {status:#x} after a write-one with apb_pstrb[0] clear, expected {IRQ_STATE_CHANGE:#x}")
+    await apb.write_reg("IRQ_STATUS", 0)
+    await apb.write_reg("IRQ_STATUS", IRQ_STATE_CHANGE, strb=0b0001)
+    status = await apb.read_reg("IRQ_STATUS")
+    if status:
+        env.fail(f"slot {env.slot}: IRQ_STATUS {status:#x} after a write-one of bit 0, expected 0")
+
+    # Access with apb_pprot set
+    _, slverr = await transfer_with_pprot(env, env.regs.addr("AGE_THRESHOLD"), True, 0x0ABC)
+    value, read_error = await transfer_with_pprot(env, env.regs.addr("AGE_THRESHOLD"), False)
+    if (slverr, read_error, value) != (0, 0, 0x0ABC):
+        env.fail(f"slot {env.slot}: apb_pprot {PPROT_ALL:#b} gave pslverr {slverr}, {read_error} and AGE_THRESHOLD {value:#x}, expected 0, 0 and 0xabc")
+    check_wait_states(env)
+
+
+@cocotb.test()
+async def counters_clear_each(dut):
+    """Traffic, header, PCS and framing faults and data cells sent without a grant move the counters.
+    Once the fabric is drained, a write with every strobe clear and zero data clears each per-port
+    counter of every port and each global counter. A counter that moves with no traffic (CELLS_RX,
+    DROPPED_EDGES, MATCHINGS, CONVERGED) may count again at most once a slot from the clear on, and
+    every other counter reads zero."""
+    env = await start_env(dut, 8000)
+    await env.bring_up()
+    slots = TRAFFIC_SLOTS[env.nports]
+    first = env.slot + 4
+    env.set_load(uniform_rates(env.nports, 0.3), first, first + slots)
+
+    # Schedule faults and data cells without a grant
+    for port, pcs in enumerate(env.pcs):
+        for index, kind in enumerate(FAULT_KINDS):
+            pcs.schedule(first + 10 + port % 4 + FAULT_SPACING_SLOTS * index, kind)
+        card = env.cards[port]
+        card.unsolicited[first + slots + 20 + port % 4 + UNSOLICITED_SPACING_SLOTS] = ((port + 1) % env.nports, 0)
+    await env.wait_slot(first + slots + 40)
+    await env.drain()
+    env.log.info(f"slot {env.slot}: traffic drained, clearing every counter")
+
+    # Clear and read every counter of every port
+    wrong = []
+    moved = set()
+    for port in range(env.nports):
+        for name in COUNTER_NAMES:
+            before = await env.apb.read_reg(name, port=port)
+            if before:
+                moved.add(name)
+            await env.apb.write_reg(name, 0, port=port, strb=0)
+            cleared_slot = env.slot
+            after = await env.apb.read_reg(name, port=port)
+            bound = env.slot - cleared_slot + 1 if name in LIVE_PORT_COUNTERS else 0
+            if after > bound:
+                wrong.append(f"port {port} {name}: {before} before the clear, {after} after, at most {bound} expected")
+    for name in GLOBAL_COUNTERS:
+        before = await env.apb.read_reg(name)
+        if before:
+            moved.add(name)
+        await env.apb.write_reg(name, 0, strb=0)
+        cleared_slot = env.slot
+        after = await env.apb.read_reg(name)
+        bound = env.slot - cleared_slot + 1 if name in LIVE_GLOBAL_COUNTERS else 0
+        if after > bound:
+            wrong.append(f"{name}: {before} before the clear, {after} after, at most {bound} expected")
+    env.log.info(f"slot {env.slot}: counters that had moved before the clear: {sorted(moved)}")
+    missing = [name for name in MOVED_BEFORE_CLEAR + LIVE_GLOBAL_COUNTERS if name not in moved]
+    if missing:
+        wrong.append(f"counters {missing} never moved, so their clear was not seen")
+    if wrong:
+        env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
+
+
+@cocotb.test()
+async def matching_counters_follow_trace(dut):
+    """MATCHINGS and CONVERGED, cleared and read back around a run of the diagonal pattern at load 0.95,
+    count the matchings on the trace ports and those of them with trace_converged set. The register
+    description does not give the cycle at which a matching is counted, so each count must lie between
+    the trace records well inside the window and those of a window widened by the same margin."""
+    env = await start_env(dut, 8000, latency=3)
+    await env.bring_up()
+    slots = TRACE_SLOTS[env.nports]
+    first = env.slot + 2
+    env.set_load(diagonal_rates(env.nports, TRACE_LOAD), first, first + slots)
+    await env.wait_slot(first + slots // 4)
+
+    # Clear both counters, run, read both
+    await env.apb.write_reg("MATCHINGS", 0)
+    matchings_from = env.cycle
+    await env.apb.write_reg("CONVERGED", 0)
+    converged_from = env.cycle
+    await env.wait_slot(first + slots)
+    matchings_to = env.cycle
+    matchings = await env.apb.read_reg("MATCHINGS")
+    converged_to = env.cycle
+    converged = await env.apb.read_reg("CONVERGED")
+
+    def count(low, high, converged_only):
+        return sum(
+            1 for record in env.trace
+            if low < record.cycle <= high and (record.converged or not converged_only)
+        )
+
+    margin = COUNT_MARGIN_CYCLES
+    wrong = []
+    for name, value, low, high, converged_only in (
+        ("MATCHINGS", matchings, matchings_from, matchings_to, False),
+        ("CONVERGED", converged, converged_from, converged_to, True),
+    ):
+        least = count(low + margin, high - margin, converged_only)
+        most = count(low - margin, high + margin, converged_only)
+        env.log.info(f"slot {env.slot}: {name} {value}, trace records {least} to {most}")
+        if not least <= value <= most:
+            wrong.append(f"{name} {value}, trace shows {least} to {most} between cycles {low} and {high}")
+    unconverged = count(converged_from, converged_to, False) - count(converged_from, converged_to, True)
+    if not unconverged:
+        wrong.append("no unconverged matching in the window, so CONVERGED was not told apart from MATCHINGS")
+    env.stop_load(env.slot)
+    await env.drain()
+    await env.check_accounting()
+    if wrong:
+        env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
+
+
+@cocotb.test()
+async def dropped_edges_follow_trace(dut):
+    """DROPPED_EDGES of each input, cleared and read back around a run of uniform load 0.5, counts the
+    traced matchings in which the input held an output in the pre-fill matching and was not granted that
+    output. Commit drops an edge only when no class of it is eligible, and the fill cannot grant that pair
+    either, so the trace shows every dropped edge. The window margin is that of the matching counters."""
+    env = await start_env(dut, 8000, latency=3)
+    await env.bring_up()
+    slots = TRACE_SLOTS[env.nports]
+    first = env.slot + 2
+    env.set_load(uniform_rates(env.nports, DROP_LOAD), first, first + slots)
+    await env.wait_slot(first + slots // 4)
+
+    # Clear every input's count, run, read every count
+    cleared = {}
+    for port in range(env.nports):
+        await env.apb.write_reg("DROPPED_EDGES", 0, port=port)
+        cleared[port] = env.cycle
+    await env.wait_slot(first + slots)
+    counts = {}
+    for port in range(env.nports):
+        read_cycle = env.cycle
+        counts[port] = (await env.apb.read_reg("DROPPED_EDGES", port=port), read_cycle)
+
+    def dropped(port, low, high):
+        return sum(
+            1 for record in env.trace
+            if low < record.cycle <= high and port in record.match
+            and record.grants.get(port, (None, None))[0] != record.match[port]
+        )
+
+    margin = COUNT_MARGIN_CYCLES
+    wrong = []
+    total = 0
+    for port, (value, read_cycle) in counts.items():
+        least = dropped(port, cleared[port] + margin, read_cycle - margin)
+        most = dropped(port, cleared[port] - margin, read_cycle + margin)
+        total += value
+        if not least <= value <= most:
+            wrong.append(f"input {port}: DROPPED_EDGES {value}, trace shows {least} to {most}")
+    env.log.info(f"slot {env.slot}: {total} dropped edges over {env.nports} inputs")
+    if not total:
+        wrong.append("no edge was dropped, so the counter was not exercised")
+    env.stop_load(env.slot)
+    await env.drain()
+    await env.check_accounting()
+    if wrong:
+        env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
+
+
+@pytest.mark.parametrize(
+    ("nports", "testcase"),
+    cases(["register_fields", "counters_clear_each", "matching_counters_follow_trace", "dropped_edges_follow_trace"], ()),
+)
+def test_top_register_access(nports, testcase):
+    run_top(__file__, nports, testcase)
