@@ -19,6 +19,8 @@ FREED_AHEAD = 5
 OUT_OF_RANGE_INPUT = 1
 OUT_OF_RANGE_PORT = 9
 SETTLE_SLOTS = 20
+CLAMPED_LIMIT = 2
+CLAMPED_OUTPUT = 2
 IRQ_PROTOCOL_ERROR = 1 << 2
 LIGHT_LOAD = 0.3
 LIGHT_SLOTS = 200
@@ -176,11 +178,60 @@ async def report_port_out_of_range(dut):
     await env.check_accounting()
 
 
+@cocotb.test()
+async def three_protocol_errors_in_one_cell(dut):
+    """On the 8-port build, with VOQ_LIMIT 2, one uplink cell of input 1 carries all three protocol errors:
+    report A names VOQ (2, 0) with occupancy 3, report B names port 9, and its class-0 freed count is 5
+    ahead of what the fabric granted to output 1. Each is counted, so PROTOCOL_ERRORS of port 1 is 3. The
+    clamped occupancy of 2 is used, so one or two grants reach the VOQ before its next report and are
+    answered idle, each counted in EMPTY_SLOTS, and every cell of a later run is delivered once."""
+    env = await start_env(dut, 4000)
+    card = env.cards[OUT_OF_RANGE_INPUT]
+    await env.bring_up(registers={"VOQ_LIMIT": CLAMPED_LIMIT})
+    await env.apb.write_reg("IRQ_STATUS", 0xF)
+    slot = env.slot + 4
+    honest = card.freed()
+    ahead = ((honest[0] + FREED_AHEAD) & crc.COUNT_MASK, honest[1])
+
+    # Load one cell with every protocol error
+    over = crc.Report(1, CLAMPED_OUTPUT, 0, CLAMPED_LIMIT + 1, card.grant_count[2 * CLAMPED_OUTPUT])
+    card.report_override[slot] = (over, crc.Report(1, OUT_OF_RANGE_PORT, 0, 3, 0))
+    honest_freed = card.freed
+    build = card.build_cell
+    state = {"ahead": False}
+
+    def build_cell(cell_slot):
+        state["ahead"] = cell_slot == slot
+        try:
+            return build(cell_slot)
+        finally:
+            state["ahead"] = False
+
+    card.freed = lambda: ahead if state["ahead"] else honest_freed()
+    card.build_cell = build_cell
+    env.log.info(f"slot {env.slot}: input {card.port} sends three protocol errors in slot {slot}")
+    await env.wait_slot(slot + SETTLE_SLOTS)
+    await check_protocol_errors(env, {OUT_OF_RANGE_INPUT: 3}, "three protocol errors in one uplink cell")
+
+    # Check that the clamped occupancy was used
+    idle = card.stats.sent_idle_granted
+    empty = await env.apb.read_reg("EMPTY_SLOTS", port=OUT_OF_RANGE_INPUT)
+    env.log.info(f"slot {env.slot}: {idle} grants answered idle on the clamped VOQ, EMPTY_SLOTS {empty}")
+    if not 1 <= idle <= CLAMPED_LIMIT or empty != idle:
+        env.fail(f"slot {env.slot}: {idle} grants answered idle and EMPTY_SLOTS {empty}, expected 1 to {CLAMPED_LIMIT} and equal")
+    first = env.slot + 2
+    env.set_load(uniform_rates(env.nports, LIGHT_LOAD), first, first + LIGHT_SLOTS)
+    await env.wait_slot(first + LIGHT_SLOTS)
+    await env.drain()
+    await env.check_accounting()
+
+
 @pytest.mark.parametrize("nports", BUILDS)
 @pytest.mark.parametrize("testcase", ["voq_limit_clamps_reports", "freed_ahead_refused"])
 def test_top_protocol_errors(nports, testcase):
     run_top(__file__, nports, testcase)
 
 
-def test_top_protocol_errors_port_range():
-    run_top(__file__, 8, "report_port_out_of_range")
+@pytest.mark.parametrize("testcase", ["report_port_out_of_range", "three_protocol_errors_in_one_cell"])
+def test_top_protocol_errors_small_build(testcase):
+    run_top(__file__, 8, testcase)
