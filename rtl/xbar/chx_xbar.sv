@@ -23,134 +23,25 @@ module chx_xbar
     output marks_t      [NPORTS-1:0] xbar_tx_marks
 );
 
-  // Output timing toward link_tx: word k of the cell of crossbar slot s is on xbar_tx_word in
-  // cycle 4s+k+2, and forward, source, class and marks of that cell are held in cycles 4s+5 to
-  // 4s+8. The word is the routed input's word whether or not the cell is forwarded, because
-  // link_tx zeroes the payload of every idle cell.
-
-  // Mux split: inputs are muxed in groups of GROUP_PORTS in stage 1, then groups in stage 2
-  localparam int unsigned GROUP_PORTS = 8;
-  localparam int unsigned MEMBER_W = $clog2(GROUP_PORTS);
-  localparam int unsigned NGROUPS = (NPORTS + GROUP_PORTS - 1) / GROUP_PORTS;
-  localparam int unsigned GROUP_SEL_W = PORT_W - MEMBER_W;
-
-  // Route stages change at the slot boundary of stage 1 and one cycle later for stage 2
-  localparam phase_t ROUTE_LOAD_PHASE = 2'd3;
-  localparam phase_t ROUTE_S2_LOAD_PHASE = 2'd0;
-
-  // The payload verdict of slot s is held in slot s+1 and the forward decision of slot s ends
-  // in cycle 4s+4, so both are taken at phase 0 of the next slot. The degraded mark is taken in
-  // the same cycle, the last one of the forward decision.
-  localparam phase_t CELL_INFO_LOAD_PHASE = 2'd0;
-
-  typedef logic [MEMBER_W-1:0] member_sel_t;
-  typedef logic [GROUP_SEL_W-1:0] group_sel_t;
-
-  route_t [NPORTS-1:0] route_s1_q;
-  route_t [NPORTS-1:0] route_s2_q;
-  word_t [NPORTS-1:0][NGROUPS-1:0] group_word_d;
-  word_t [NPORTS-1:0][NGROUPS-1:0] group_word_s1_q;
-  word_t [NPORTS-1:0] output_word_d;
-  logic [NPORTS-1:0] forward_s2;
-  marks_t [NPORTS-1:0] marks_d;
-
-  // Stage 1 route, registered one slot ahead
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      route_s1_q <= '0;
-    end else if (slot_phase == ROUTE_LOAD_PHASE) begin
-      route_s1_q <= slot_xbar_route;
-    end
-  end
-
-  // Stage 2 route
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      route_s2_q <= '0;
-    end else if (slot_phase == ROUTE_S2_LOAD_PHASE) begin
-      route_s2_q <= route_s1_q;
-    end
-  end
-
-  // Stage 1 group muxes
-  for (genvar output_port = 0; output_port < NPORTS; output_port++) begin : g_member_mux
-    always_comb begin
-      for (int unsigned group = 0; group < NGROUPS; group++) begin
-        group_word_d[output_port][group] = '0;
-        for (int unsigned member = 0; member < GROUP_PORTS; member++) begin
-          if (group * GROUP_PORTS + member < NPORTS &&
-              route_s1_q[output_port].source[MEMBER_W-1:0] == member_sel_t'(member)) begin
-            group_word_d[output_port][group] = rx_xbar_word[group*GROUP_PORTS+member];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    group_word_s1_q <= group_word_d;
-  end
-
-  // Stage 2 group mux
-  if (NGROUPS > 1) begin : g_group_mux
-    always_comb begin
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        output_word_d[output_port] = '0;
-        for (int unsigned group = 0; group < NGROUPS; group++) begin
-          if (route_s2_q[output_port].source[PORT_W-1:MEMBER_W] == group_sel_t'(group)) begin
-            output_word_d[output_port] = group_word_s1_q[output_port][group];
-          end
-        end
-      end
-    end
-  end else begin : g_single_group
-    always_comb begin
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        output_word_d[output_port] = group_word_s1_q[output_port][0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    xbar_tx_word <= output_word_d;
-  end
-
-  // Forward condition
-  always_comb begin
-    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-      forward_s2[output_port] = slot_xbar_forward[output_port] && route_s2_q[output_port].valid;
-    end
-  end
-
-  // Restamp marks of the source input
-  always_comb begin
-    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-      marks_d[output_port] = '0;
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        if (route_s2_q[output_port].source == port_t'(input_port)) begin
-          marks_d[output_port].degraded  = fence_xbar_degraded[input_port];
-          marks_d[output_port].pcs_error = rx_xbar_payload[input_port].pcs_error;
-          marks_d[output_port].crc_error = rx_xbar_payload[input_port].crc_error;
-        end
-      end
-    end
-  end
-
-  // Cell information toward link_tx
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xbar_tx_forward <= '0;
-      xbar_tx_source  <= '0;
-      xbar_tx_class   <= '0;
-      xbar_tx_marks   <= '0;
-    end else if (slot_phase == CELL_INFO_LOAD_PHASE) begin
-      xbar_tx_forward <= forward_s2;
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        xbar_tx_source[output_port] <= route_s2_q[output_port].source;
-        xbar_tx_class[output_port]  <= route_s2_q[output_port].cls;
-      end
-      xbar_tx_marks <= marks_d;
-    end
+  // One mux, select pair and restamp per output
+  for (genvar output_port = 0; output_port < NPORTS; output_port++) begin : g_output
+    chx_xbar_output #(
+        .NPORTS(NPORTS)
+    ) u_output (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .slot_phase         (slot_phase),
+        .rx_xbar_word       (rx_xbar_word),
+        .rx_xbar_payload    (rx_xbar_payload),
+        .fence_xbar_degraded(fence_xbar_degraded),
+        .slot_xbar_route    (slot_xbar_route[output_port]),
+        .slot_xbar_forward  (slot_xbar_forward[output_port]),
+        .xbar_tx_word       (xbar_tx_word[output_port]),
+        .xbar_tx_forward    (xbar_tx_forward[output_port]),
+        .xbar_tx_source     (xbar_tx_source[output_port]),
+        .xbar_tx_class      (xbar_tx_class[output_port]),
+        .xbar_tx_marks      (xbar_tx_marks[output_port])
+    );
   end
 
 endmodule

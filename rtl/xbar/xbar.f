@@ -1,1 +1,2 @@
+rtl/xbar/chx_xbar_output.sv
 rtl/xbar/chx_xbar.sv

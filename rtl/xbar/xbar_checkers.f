@@ -1,1 +1,2 @@
 rtl/xbar/chx_xbar_checker.sv
+rtl/xbar/chx_xbar_output_checker.sv
