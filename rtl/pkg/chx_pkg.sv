@@ -112,7 +112,10 @@ package chx_pkg;
     FATE_MISMATCH = 3'd3,
     FATE_HEADER_ERROR = 3'd4,
     FATE_UNEXPECTED = 3'd5,
-    FATE_FENCED = 3'd6
+    FATE_FENCED = 3'd6,
+    // Dropped by the fence although the cell matches its grant; the card served it, so the
+    // tracker keeps the grant charged
+    FATE_FENCED_SERVED = 3'd7
   } fate_e;
 
   // Uplink header fields, header bit 8k+j is bit j of cell byte k

@@ -245,6 +245,7 @@ module chx_slot_ctl
   logic    [NPORTS-1:0] answer_granted;
   logic    [NPORTS-1:0] answer_scheduled;
   logic    [NPORTS-1:0] answer_cell_matches;
+  logic    [NPORTS-1:0] answer_cell_served;
   answer_t [NPORTS-1:0] answer_next;
 
   always_comb begin
@@ -257,6 +258,9 @@ module chx_slot_ctl
           rx_slot_cell[input_port].dest == grant_answer_q[input_port].port &&
           rx_slot_cell[input_port].cls == grant_answer_q[input_port].cls &&
           rx_slot_cell[input_port].stamp == slot_count[STAMP_W-1:0];
+      answer_cell_served[input_port] =
+          rx_slot_cell[input_port].present && rx_slot_cell[input_port].header_ok &&
+          answer_cell_matches[input_port];
     end
   end
 
@@ -268,7 +272,8 @@ module chx_slot_ctl
         answer_next[input_port].port = grant_answer_q[input_port].port;
         answer_next[input_port].cls = grant_answer_q[input_port].cls;
         if (!answer_scheduled[input_port]) begin
-          answer_next[input_port].fate = FATE_FENCED;
+          answer_next[input_port].fate =
+              answer_cell_served[input_port] ? FATE_FENCED_SERVED : FATE_FENCED;
         end else if (!rx_slot_cell[input_port].present) begin
           answer_next[input_port].fate = FATE_EMPTY;
         end else if (!rx_slot_cell[input_port].header_ok) begin
@@ -339,7 +344,8 @@ module chx_slot_ctl
       slot_csr_events[input_port].unexpected =
           slot_answer_strobe && slot_answer[input_port].fate == FATE_UNEXPECTED;
       slot_csr_events[input_port].fenced =
-          slot_answer_strobe && slot_answer[input_port].fate == FATE_FENCED;
+          slot_answer_strobe && (slot_answer[input_port].fate == FATE_FENCED ||
+                                 slot_answer[input_port].fate == FATE_FENCED_SERVED);
     end
   end
 

@@ -15,8 +15,8 @@ STAMP_MOD = 1 << 8
 
 CELL_IDLE, CELL_DATA, CELL_RSVD2, CELL_RSVD3 = range(4)
 (FATE_NONE, FATE_FORWARDED, FATE_EMPTY, FATE_MISMATCH, FATE_HEADER_ERROR, FATE_UNEXPECTED,
- FATE_FENCED) = range(7)
-FATE_NAMES = ["NONE", "FORWARDED", "EMPTY", "MISMATCH", "HEADER_ERROR", "UNEXPECTED", "FENCED"]
+ FATE_FENCED, FATE_FENCED_SERVED) = range(8)
+FATE_NAMES = ["NONE", "FORWARDED", "EMPTY", "MISMATCH", "HEADER_ERROR", "UNEXPECTED", "FENCED", "FENCED_SERVED"]
 
 
 @dataclass(frozen=True)
@@ -138,17 +138,19 @@ class SlotCtlModel:
     @staticmethod
     def classify(slot, source, grant, cell, scheduled):
         """Fate of input `source` at answer slot `slot`, per the fate table of the specification."""
+        matches = (cell.cell_type == CELL_DATA and cell.dest == grant.port and cell.cls == grant.cls
+                   and cell.stamp == slot % STAMP_MOD)
         if grant.valid:
             if not (scheduled[source] and scheduled[grant.port]):
-                fate = FATE_FENCED
+                # A matching cell with a good header was served by the card, and its grant stays charged
+                fate = FATE_FENCED_SERVED if cell.present and cell.header_ok and matches else FATE_FENCED
             elif not cell.present:
                 fate = FATE_EMPTY
             elif not cell.header_ok:
                 fate = FATE_HEADER_ERROR
             elif cell.cell_type == CELL_IDLE:
                 fate = FATE_EMPTY
-            elif (cell.cell_type == CELL_DATA and cell.dest == grant.port and cell.cls == grant.cls
-                  and cell.stamp == slot % STAMP_MOD):
+            elif matches:
                 fate = FATE_FORWARDED
             else:
                 fate = FATE_MISMATCH

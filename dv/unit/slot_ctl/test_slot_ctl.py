@@ -11,8 +11,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from slot_ctl_model import (CELL_DATA, CELL_IDLE, CELL_RSVD2, FATE_FENCED, FATE_FORWARDED, FATE_NAMES,
-                            FATE_NONE, NO_GRANT, Answer, Cell, Grant, SlotCtlModel)
+from slot_ctl_model import (CELL_DATA, CELL_IDLE, CELL_RSVD2, FATE_FENCED, FATE_FENCED_SERVED, FATE_FORWARDED,
+                            FATE_NAMES, FATE_NONE, NO_GRANT, Answer, Cell, Grant, SlotCtlModel)
 
 PORT_W = 5
 STAMP_W = 8
@@ -28,6 +28,15 @@ GRANT_FIELDS = [("valid", 1), ("port", PORT_W), ("cls", 1)]
 ROUTE_FIELDS = [("valid", 1), ("source", PORT_W), ("cls", 1)]
 ANSWER_FIELDS = [("granted", 1), ("port", PORT_W), ("cls", 1), ("fate", 3)]
 EVENT_FATES = [FATE_FORWARDED, 2, 3, 4, 5, FATE_FENCED]  # forwarded, empty, mismatch, header, unexpected, fenced
+
+
+def event_bit(fate):
+    """Counter event bit of a fate; a served cell that the fence dropped counts as fenced."""
+    if fate == FATE_NONE:
+        return 0
+    if fate == FATE_FENCED_SERVED:
+        fate = FATE_FENCED
+    return 1 << (5 - EVENT_FATES.index(fate))
 
 
 def width(fields):
@@ -167,12 +176,13 @@ class Bench:
 
     async def run(self, slots, grant_density=0.7, strobe_rate=1.0, granted_mix=None, stray_mix=None,
                   fence_rate=0.0, apply_at=None, new_latency=None, stop_grants_after=None, check_slot=None,
-                  grant_plan=None):
+                  grant_plan=None, scheduled_plan=None):
         """Run `slots` slots of traffic, checking every cycle.
 
         apply_at: cycle (from reset) at which cfg_latency_apply pulses with `new_latency`.
         stop_grants_after: slot from which no grant is strobed.
         grant_plan: called with the slot of the strobe; returns the grants, or None for no strobe.
+        scheduled_plan: called with the slot; returns the scheduled mask, in place of the random one.
         check_slot: called with (slot, answers) at every answer strobe."""
         granted_mix = granted_mix or {"forward": 1}
         stray_mix = stray_mix or {"absent": 1}
@@ -187,7 +197,9 @@ class Bench:
                 slot_grants = self.model.history.get(slot, [NO_GRANT] * self.nports)
                 self.cells = [self.answer_cell(slot, grant, granted_mix) if grant.valid else self.stray_cell(stray_mix)
                               for grant in slot_grants]
-            if self.random.random() < fence_rate:
+            if scheduled_plan is not None:
+                self.scheduled = scheduled_plan(slot)
+            elif self.random.random() < fence_rate:
                 self.scheduled = [self.random.random() > 0.25 for _ in range(self.nports)]
             elif self.random.random() < 0.2:
                 self.scheduled = [True] * self.nports
@@ -262,7 +274,7 @@ class Bench:
         events = int(dut.slot_csr_events.value)
         for port, fate in enumerate(expected["events"]):
             got = (events >> (6 * port)) & 0x3F
-            want = 0 if fate == FATE_NONE else 1 << (5 - EVENT_FATES.index(fate))
+            want = event_bit(fate)
             assert got == want, f"{where}: events of input {port} {got:06b}, expected {want:06b}"
 
         idle_in = int(dut.slot_fence_idle_in.value)
@@ -337,6 +349,40 @@ async def test_latency_apply_clears_history(dut):
         assert bench.model.dropped > 0, f"apply in slot {apply_slot} dropped no grant"
         await bench.run(slots_per_round, grant_density=0.8, granted_mix={"forward": 1})
         dut._log.info("apply in slot %d to L=%d dropped %d grants", apply_slot, new_latency, bench.model.dropped)
+
+
+@cocotb.test()
+async def test_fenced_served_cell(dut):
+    """A granted cell that matches its grant but meets a fenced output is marked served, and one that does
+    not match is plain fenced; both count as fenced."""
+    bench = Bench(dut, seed=15)
+    bench.latency = 6
+    await bench.start(4 * 80)
+    source, output = 1, 2
+    single = [NO_GRANT] * bench.nports
+    single[source] = Grant(True, output, 0)
+
+    for case, want in (("forward", FATE_FENCED_SERVED), ("wrong_stamp", FATE_FENCED), ("bad_header", FATE_FENCED)):
+        grant_slot = bench.model.cycle // 4 + 2
+        answer_slot = grant_slot + 1 + bench.latency
+        seen = []
+        dut._log.info("fenced answer with a %s cell: grant in slot %d, answer slot %d", case, grant_slot,
+                      answer_slot)
+
+        def plan(slot, grant_slot=grant_slot):
+            return single if slot == grant_slot else None
+
+        def scheduled(slot, answer_slot=answer_slot):
+            return [port != output or slot != answer_slot for port in range(bench.nports)]
+
+        def watch(slot, answers, answer_slot=answer_slot, seen=seen):
+            if slot == answer_slot:
+                seen.append(answers[source].fate)
+
+        await bench.run(bench.latency + 6, grant_plan=plan, granted_mix={case: 1}, scheduled_plan=scheduled,
+                        check_slot=watch)
+        assert seen == [want], f"{case} cell at a fenced output: fates {[FATE_NAMES[f] for f in seen]}, " \
+                               f"expected {FATE_NAMES[want]}"
 
 
 @cocotb.test()
