@@ -45,26 +45,45 @@ test-sched-long:
 occupancy:
 	python3 dv/model/occupancy_study.py
 
-# Each long-path unit alone at the slow ASAP7 corner, 2,083 ps, and one 32-port crossbar slice; the first failing unit stops the target
-timing:
-	syn/unit_timing.sh chx_auction $(BUILD)/timing/auction8 -G NPORTS=8 -f rtl/common/common.f -f rtl/auction/auction.f
-	syn/unit_timing.sh chx_weight $(BUILD)/timing/weight32 -G NPORTS=32 -f rtl/common/common.f -f rtl/weight/weight.f
-	syn/unit_timing.sh chx_req_track $(BUILD)/timing/req_track32 -G NPORTS=32 -f rtl/common/common.f -f rtl/req_track/req_track.f
-	syn/unit_timing.sh chx_commit $(BUILD)/timing/commit32 -G NPORTS=32 -f rtl/common/common.f -f rtl/commit/commit.f
-	syn/unit_timing.sh chx_slot_ctl $(BUILD)/timing/slot_ctl32 -G NPORTS=32 -f rtl/common/common.f -f rtl/slot_ctl/slot_ctl.f
-	syn/unit_timing.sh chx_credit $(BUILD)/timing/credit32 -G NPORTS=32 -f rtl/common/common.f -f rtl/credit/credit.f
-	syn/unit_timing.sh chx_csr $(BUILD)/timing/csr32 -G NPORTS=32 -f rtl/common/common.f -f rtl/csr/csr.f
-	syn/unit_timing.sh chx_xbar_slice_timing $(BUILD)/timing/xbar_slice32 -G NPORTS=32 -f rtl/common/common.f -f rtl/xbar/xbar.f syn/chx_xbar_slice_timing.sv
-	syn/unit_timing.sh chx_link_rx $(BUILD)/timing/link_rx -f rtl/common/common.f -f rtl/link_rx/link_rx.f
+# Every unit alone at the slow ASAP7 corner, 2,083 ps: each row runs, and the target fails at the end on any miss
+common := -f rtl/common/common.f
+TIMING_ROWS ?= link_rx link_tx xbar8 xbar_output32 slot_ctl32 commit32 credit32 csr32 fence32 \
+	req_track8 req_track32 weight8 weight32 auction8 auction32
+timing_link_rx       := chx_link_rx $(common) -f rtl/link_rx/link_rx.f
+timing_link_tx       := chx_link_tx $(common) -f rtl/link_tx/link_tx.f
+timing_xbar8         := chx_xbar -G NPORTS=8 $(common) -f rtl/xbar/xbar.f
+timing_xbar_output32 := chx_xbar_output -G NPORTS=32 $(common) -f rtl/xbar/xbar.f
+timing_slot_ctl32    := chx_slot_ctl -G NPORTS=32 $(common) -f rtl/slot_ctl/slot_ctl.f
+timing_commit32      := chx_commit -G NPORTS=32 $(common) -f rtl/commit/commit.f
+timing_credit32      := chx_credit -G NPORTS=32 $(common) -f rtl/credit/credit.f
+timing_csr32         := chx_csr -G NPORTS=32 $(common) -f rtl/csr/csr.f
+timing_fence32       := chx_fence -G NPORTS=32 $(common) -f rtl/fence/fence.f
+timing_req_track8    := chx_req_track -G NPORTS=8 $(common) -f rtl/req_track/req_track.f
+timing_req_track32   := chx_req_track -G NPORTS=32 $(common) -f rtl/req_track/req_track.f
+timing_weight8       := chx_weight -G NPORTS=8 $(common) -f rtl/weight/weight.f
+timing_weight32      := chx_weight -G NPORTS=32 $(common) -f rtl/weight/weight.f
+timing_auction8      := chx_auction -G NPORTS=8 $(common) -f rtl/auction/auction.f
+timing_auction32     := chx_auction -G NPORTS=32 $(common) -f rtl/auction/auction.f
 
-# Each auction pipeline stage alone at 32 ports; the whole 32-port unit does not place in the memory of one build
+# One row; the 8-port crossbar is placed at 10% utilization so that its 8,364 pins fit
+timing-%:
+	CHX_UTILIZATION=$(if $(filter xbar8,$*),10,40) \
+	  syn/unit_timing.sh $(firstword $(timing_$*)) $(BUILD)/timing/$* $(wordlist 2,99,$(timing_$*))
+
+timing:
+	@status=0; for row in $(TIMING_ROWS); do \
+	  echo "timing: $$row"; $(MAKE) --no-print-directory timing-$$row || { echo "timing: $$row FAILED"; status=1; }; \
+	done; exit $$status
+
+# Each auction pipeline stage alone at 32 ports in a wrapper that gives every stage input its own flop
 timing-auction-stages:
-	@for stage in 1 2 3 4; do \
+	@status=0; for stage in 1 2 3 4; do \
 	  syn/unit_timing.sh chx_auction_iter_wrap $(BUILD)/timing/auction32_stage$$stage -G NPORTS=32 -G STAGE=$$stage \
 	    rtl/pkg/chx_pkg.sv rtl/auction/chx_auction_pkg.sv rtl/auction/chx_auction_value.sv \
 	    rtl/auction/chx_auction_min_tree.sv rtl/auction/chx_auction_reduce.sv \
-	    rtl/auction/chx_auction_increment.sv rtl/auction/chx_auction_assign.sv syn/auction_iter_wrap.sv || exit 1; \
-	done
+	    rtl/auction/chx_auction_increment.sv rtl/auction/chx_auction_assign.sv syn/auction_iter_wrap.sv \
+	    || { echo "timing-auction-stages: stage $$stage FAILED"; status=1; }; \
+	done; exit $$status
 
 # Both builds synthesized unit by unit with the hierarchy kept and timed assembled at the slow ASAP7 corner
 synth:

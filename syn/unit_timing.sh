@@ -11,6 +11,8 @@ top=$1
 out=$2
 shift 2
 period=${CHX_PERIOD_PS:-2083}
+utilization=${CHX_UTILIZATION:-40}
+mkdir -p "$out"
 repo=$(cd "$(dirname "$0")/.." && pwd)
 
 # Expand file lists and parameters
@@ -67,7 +69,7 @@ create_clock -name clk -period $period [get_ports clk]
 set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_output_delay 0 -clock clk [all_outputs]
 set_false_path -from [get_ports rst_n]
-initialize_floorplan -utilization 40 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
+initialize_floorplan -utilization $utilization -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
 source $platform/openRoad/make_tracks.tcl
 global_placement -skip_io -density 0.5
 source $platform/setRC.tcl
