@@ -385,7 +385,7 @@ Every grant set is a partial permutation: at most one grant per input and per ou
 Credit
 ~~~~~~
 
-Per output and class the fabric keeps 16-bit wrapping counts ``granted``, ``delivered`` and ``freed``, and a configured limit. Available credit is ``limit - ((granted - freed) mod 65536)``; a class has credit while it is positive. ``granted`` rises at every grant and falls when a granted cell is not forwarded. ``delivered`` rises at every forwarded cell. ``freed`` takes the count from every good uplink header of the egress card unless that would put it ahead of ``granted``. ``granted`` is never restarted.
+Per output and class the fabric keeps 16-bit wrapping counts ``granted``, ``delivered`` and ``freed``, and a configured limit. Available credit is ``limit - ((granted - freed) mod 65536)``; a class has credit while it is positive. ``granted`` rises at every grant and falls when a granted cell is not forwarded. ``delivered`` rises at every forwarded cell. ``freed`` takes the count from every good uplink header of the egress card unless that would put it ahead of ``granted``. ``granted`` is never restarted. In a slot the answers are applied first, the freed counts of the slot's uplink headers a cycle later, and commit's grants last, each in its own cycle. A freed count is therefore compared with ``granted`` as the slot's answers left it and before the slot's grants.
 
 Path of a cell
 ~~~~~~~~~~~~~~
