@@ -31,7 +31,9 @@ module chx_slot_ctl
     output logic                      slot_none_in_flight
 );
 
-  localparam int unsigned HIST_ROW_W = NPORTS * $bits(grant_t);
+  // The history is split into banks of input ports, one register file each
+  localparam int unsigned HIST_BANK_PORTS = 16;
+  localparam int unsigned HIST_BANKS = (NPORTS + HIST_BANK_PORTS - 1) / HIST_BANK_PORTS;
 
   // Cycles of the slot: the history row of answer slot s is read in the
   // second-to-last phase of slot s-2 and turned into routes in its last phase
@@ -113,18 +115,50 @@ module chx_slot_ctl
     hist_read_enable = slot_phase == PHASE_HIST_READ;
   end
 
-  chx_rf_1r1w #(
-      .DEPTH(HIST_DEPTH),
-      .WIDTH(HIST_ROW_W)
-  ) u_history (
-      .clk         (clk),
-      .write_enable(hist_write_enable),
-      .write_addr  (hist_write_addr),
-      .write_data  (hist_write_row),
-      .read_enable (hist_read_enable),
-      .read_addr   (hist_read_addr),
-      .read_data   (hist_read_row)
-  );
+  // Give each bank its own read address register so that a row select drives
+  // one bank only. Banks after the first load their copy a cycle later, in the
+  // first phase, which keeps synthesis from merging the copies.
+  for (genvar bank = 0; bank < HIST_BANKS; bank++) begin : g_hist_bank
+    localparam int unsigned FIRST_PORT = bank * HIST_BANK_PORTS;
+    localparam int unsigned BANK_PORTS =
+        NPORTS - FIRST_PORT < HIST_BANK_PORTS ? NPORTS - FIRST_PORT : HIST_BANK_PORTS;
+
+    hist_addr_t                  bank_read_addr;
+    grant_t     [BANK_PORTS-1:0] bank_write_row;
+    grant_t     [BANK_PORTS-1:0] bank_read_row;
+
+    if (bank == 0) begin : g_first
+      always_comb begin
+        bank_read_addr = hist_read_addr;
+      end
+    end else begin : g_copy
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_read_addr <= hist_addr_t'(HIST_READ_AHEAD);
+        end else if (slot_phase == PHASE_FIRST) begin
+          bank_read_addr <= slot_count[HIST_ADDR_W-1:0] + hist_addr_t'(HIST_READ_AHEAD);
+        end
+      end
+    end
+
+    always_comb begin
+      bank_write_row = hist_write_row[FIRST_PORT+:BANK_PORTS];
+      hist_read_row[FIRST_PORT+:BANK_PORTS] = bank_read_row;
+    end
+
+    chx_rf_1r1w #(
+        .DEPTH(HIST_DEPTH),
+        .WIDTH(BANK_PORTS * $bits(grant_t))
+    ) u_history (
+        .clk         (clk),
+        .write_enable(hist_write_enable),
+        .write_addr  (hist_write_addr),
+        .write_data  (bank_write_row),
+        .read_enable (hist_read_enable),
+        .read_addr   (bank_read_addr),
+        .read_data   (bank_read_row)
+    );
+  end
 
   // Row valid bits: set by a write, cleared by the read that consumes the
   // row so that a slot without a strobe never sees a row 128 slots old
