@@ -1,45 +1,190 @@
 #!/usr/bin/env bash
 # Full-build synthesis and timing
-# Usage: syn/synth.sh TOP OUT_DIR [--reuse-units]   (TOP is chx_top_8p or chx_top_32p)
+# Usage: syn/synth.sh TOP OUT_DIR [--fresh] [--reuse-from EARLIER_OUT_DIR]...   (TOP is chx_top_8p or chx_top_32p)
 set -euo pipefail
 export TMPDIR=/tmp
 
 top=$1
 out=$2
-mode=${3:-}
+shift 2
+fresh=0
+reuse_dirs=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --fresh) fresh=1; shift ;;
+    --reuse-from)
+      if [ -d "$2" ]; then reuse_dirs+=("$(cd "$2" && pwd)"); else echo "synth: no earlier run in $2"; fi
+      shift 2
+      ;;
+    *) echo "synth: FAIL, unknown option $1"; exit 1 ;;
+  esac
+done
 period=${CHX_PERIOD_PS:-2083}
 repo=$(cd "$(dirname "$0")/.." && pwd)
-units=(link_rx link_tx xbar slot_ctl fence csr req_track weight auction commit credit)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
+# Units, and split units that get their own netlist inside the unit that instantiates them
+units=(link_rx link_tx xbar slot_ctl fence csr req_track weight auction commit credit)
+split_units=(${CHX_SYNTH_SPLIT_UNITS-xbar_output})
+
 # Load the ASAP7 libraries
 source "$repo/syn/asap7_setup.sh"
+yosys_version=$(yosys -V)
 
 # Elaborate the build with its hierarchy
 elaborate() {
   local files
   files=$(python3 -c "import sys; sys.path.insert(0, '$repo/dv'); from tb.runner import read_filelist; print(' '.join(str(p) for p in read_filelist('rtl/chx.f')))")
   echo "synth: elaborating $top"
+  rm -f "$out/elab.il"
   (cd "$repo" && yosys -q -l "$out/elab.log" -p "
     read_slang --keep-hierarchy --top $top $files
     hierarchy -check -top $top
     write_rtlil $out/elab.il
-    tee -q -o $out/modules.txt ls
   ") > /dev/null || { echo "synth: FAIL, elaboration stopped, see $out/elab.log"; exit 1; }
 }
 
-# Synthesize one instance of a unit, flat inside the unit; every instance of a unit is the same
-synthesize_unit() {
-  local unit=$1 modules
-  mapfile -t modules < <(awk -v prefix="chx_$unit" 'index($1, prefix "$") == 1 {print $1}' "$out/modules.txt" | sort)
-  [ ${#modules[@]} -gt 0 ] || { echo "synth: FAIL, no chx_$unit instance under $top"; exit 1; }
-  printf '%s\n' "${modules[@]}" > "$out/$unit.modules"
-  echo "synth: synthesizing chx_$unit (${#modules[@]} instances)"
-  cat > "$out/$unit.ys" <<YS
-read_rtlil $out/elab.il
-hierarchy -top ${modules[0]}
-synth -flatten -top ${modules[0]}
+# Plan the units of an elaborated design: one line per unit, contained units first, giving its
+# instance count, first instance, RTL digest and the units inside it. The digest covers the unit's
+# module tree with source locations dropped and Yosys's numbered names renumbered in order, so it
+# changes only when the elaborated logic does. With a folder, each unit's instances go to UNIT.modules.
+unit_plan() {
+  python3 - "$1" "${units[*]}" "${split_units[*]}" "${2:-}" <<'PY'
+import hashlib
+import re
+import sys
+from pathlib import Path
+
+elab, required, optional, folder = sys.argv[1], sys.argv[2].split(), sys.argv[3].split(), sys.argv[4]
+
+# Read the modules, dropping source locations
+modules = {}
+attributes = []
+name = None
+with open(elab) as text:
+    for line in text:
+        if name is None:
+            if line.startswith("module "):
+                name = line.split()[1].lstrip("\\")
+                modules[name] = [a for a in attributes if not a.startswith("attribute \\src ")]
+                attributes = []
+            elif line.startswith("attribute "):
+                attributes.append(line)
+            else:
+                attributes = []
+        elif line == "end\n":
+            name = None
+        elif not line.lstrip().startswith("attribute \\src "):
+            modules[name].append(line)
+
+# Find the module instances of each module
+children = {}
+for module, body in modules.items():
+    children[module] = set()
+    for line in body:
+        fields = line.split()
+        if len(fields) >= 3 and fields[0] == "cell" and fields[1].lstrip("\\") in modules:
+            children[module].add(fields[1].lstrip("\\"))
+
+# Digest a module tree
+digests = {}
+
+
+def digest(module):
+    if module not in digests:
+        numbers = {}
+
+        def renumber(match):
+            return "$#" + str(numbers.setdefault(match.group(1), len(numbers)))
+
+        lines = []
+        for line in modules[module]:
+            fields = line.split()
+            if len(fields) >= 3 and fields[0] == "cell" and fields[1].lstrip("\\") in modules:
+                line = line.replace(fields[1], "<" + digest(fields[1].lstrip("\\")) + ">", 1)
+            lines.append(re.sub(r"\$(\d+)", renumber, line))
+        digests[module] = hashlib.sha256("".join(lines).encode()).hexdigest()
+    return digests[module]
+
+
+def below(module):
+    found = set()
+    stack = [module]
+    while stack:
+        for child in children[stack.pop()]:
+            if child not in found:
+                found.add(child)
+                stack.append(child)
+    return found
+
+
+# Check that every instance of a unit can share one netlist
+instances = {}
+for unit in required + optional:
+    names = sorted(m for m in modules if m.startswith(f"chx_{unit}$"))
+    if not names:
+        if unit in required:
+            sys.exit(f"synth: FAIL, no chx_{unit} instance in {elab}")
+        continue
+    if len({digest(m) for m in names}) != 1:
+        sys.exit(f"synth: FAIL, the instances of chx_{unit} differ, so they cannot share one netlist")
+    instances[unit] = names
+
+# Order the units so that contained units come first
+inside = {}
+for unit, names in instances.items():
+    tree = below(names[0])
+    inside[unit] = [other for other in instances if other != unit and tree & set(instances[other])]
+ordered = []
+while len(ordered) < len(instances):
+    for unit in instances:
+        if unit not in ordered and all(other in ordered for other in inside[unit]):
+            ordered.append(unit)
+            break
+    else:
+        sys.exit("synth: FAIL, units contain each other")
+
+for unit in ordered:
+    names = instances[unit]
+    if folder:
+        Path(folder, f"{unit}.modules").write_text("".join(m + "\n" for m in names))
+    print(unit, len(names), names[0], digest(names[0]), ",".join(inside[unit]) or "-")
+PY
+}
+
+# Key of a unit netlist: its RTL digest, its script with folder and module names taken out, the
+# ABC constraints and the Yosys version
+unit_key() {
+  local digest=$1 script=$2 folder=$3 constraints=$4 version=$5
+  {
+    echo "$digest"
+    sed -e "s#$folder#OUT#g" -E -e 's#chx_[A-Za-z0-9_]+\$[^ ]+#MODULE#g' "$script"
+    cat "$constraints"
+    echo "$version"
+  } | sha256sum | cut -d' ' -f1
+}
+
+# True when a folder holds a finished netlist of a unit
+netlist_complete() {
+  local folder=$1 unit=$2
+  [ -s "$folder/$unit.v" ] && [ -s "$folder/$unit.stat" ] && [ -f "$folder/$unit.log" ] &&
+    grep -q "^End of script" "$folder/$unit.log"
+}
+
+# Write the synthesis script of a unit, flat inside the unit, with the units inside it as black boxes
+unit_script() {
+  local unit=$1 module=$2 contained=$3 inner
+  echo "read_rtlil $out/elab.il"
+  if [ "$contained" != - ]; then
+    for inner in ${contained//,/ }; do
+      while read -r instance; do echo "chtype -map $instance chx_${inner}_netlist"; done < "$out/$inner.modules"
+      echo "read_verilog -lib $out/$inner.v"
+    done
+  fi
+  cat <<YS
+hierarchy -top $module
+synth -flatten -top $module
 dfflibmap -liberty $seq_lib
 abc -D $period -constr $out/abc.constr $liberty_args
 opt_clean -purge
@@ -47,9 +192,56 @@ rename -top chx_${unit}_netlist
 tee -q -o $out/$unit.stat stat $liberty_args
 write_verilog -noattr $out/$unit.v
 YS
+}
+
+# Take a unit netlist from this folder or an earlier run when its key matches, or say why not
+reuse_unit() {
+  local unit=$1 key=$2 folder earlier_key earlier_digest plan
+  if [ -f "$out/$unit.hash" ] && [ "$(cat "$out/$unit.hash")" = "$key" ] && netlist_complete "$out" "$unit"; then
+    echo "this folder"
+    return 0
+  fi
+  for folder in "${reuse_dirs[@]}"; do
+    netlist_complete "$folder" "$unit" && [ -f "$folder/$unit.ys" ] && [ -f "$folder/abc.constr" ] || continue
+    if [ -f "$folder/$unit.hash" ]; then
+      earlier_key=$(cat "$folder/$unit.hash")
+    else
+      # Digest an earlier run that stored no keys from its own elaboration, once
+      plan="$out/reuse.$(echo "$folder" | sha256sum | cut -c1-12).plan"
+      [ -f "$plan" ] || unit_plan "$folder/elab.il" > "$plan" 2> /dev/null || : > "$plan"
+      earlier_digest=$(awk -v u="$unit" '$1 == u {print $4}' "$plan")
+      [ -n "$earlier_digest" ] || continue
+      earlier_key=$(unit_key "$earlier_digest" "$folder/$unit.ys" "$folder" "$folder/abc.constr" \
+        "$(grep '^Yosys [0-9]' "$folder/$unit.log" | tail -1)")
+    fi
+    [ "$earlier_key" = "$key" ] || continue
+    for file in v stat log ys; do cp "$folder/$unit.$file" "$out/$unit.$file"; done
+    echo "$key" > "$out/$unit.hash"
+    echo "$folder"
+    return 0
+  done
+  return 1
+}
+
+# Synthesize one instance of a unit; every instance of a unit is the same
+synthesize_unit() {
+  local unit=$1 count=$2 module=$3 digest=$4 contained=$5 key source
+  unit_script "$unit" "$module" "$contained" > "$out/$unit.ys.next"
+  key=$(unit_key "$digest" "$out/$unit.ys.next" "$out" "$out/abc.constr" "$yosys_version")
+  if [ $fresh -eq 0 ] && source=$(reuse_unit "$unit" "$key"); then
+    rm -f "$out/$unit.ys.next"
+    unit_source[$unit]=reused
+    echo "synth: chx_$unit unchanged, netlist taken from $source"
+    return 0
+  fi
+  mv "$out/$unit.ys.next" "$out/$unit.ys"
+  rm -f "$out/$unit.hash" "$out/$unit.v" "$out/$unit.stat"
+  echo "synth: synthesizing chx_$unit ($count instances)"
   yosys -q -l "$out/$unit.log" -s "$out/$unit.ys" > /dev/null ||
     { echo "synth: FAIL, chx_$unit did not synthesize, see $out/$unit.log"; exit 1; }
-  echo "synth: chx_$unit has $(awk '$NF == "cells" {print $1; exit}' "$out/$unit.stat") cells"
+  echo "$key" > "$out/$unit.hash"
+  unit_source[$unit]=synthesized
+  echo "synth: chx_$unit has $(own_cells "$out/$unit.stat") cells"
 }
 
 # Synthesize the glue around the unit netlists, which stay black boxes
@@ -57,7 +249,7 @@ synthesize_glue() {
   echo "synth: synthesizing the glue of $top"
   {
     echo "read_rtlil $out/elab.il"
-    for unit in "${units[@]}"; do
+    for unit in "${planned[@]}"; do
       while read -r module; do echo "chtype -map $module chx_${unit}_netlist"; done < "$out/$unit.modules"
       echo "read_verilog -lib $out/$unit.v"
     done
@@ -74,23 +266,40 @@ synthesize_glue() {
     { echo "synth: FAIL, glue did not synthesize, see $out/glue.log"; exit 1; }
 }
 
+# Count the cells of a netlist without the unit black boxes and Yosys scope markers
+own_cells() {
+  awk '$NF == "cells" && !total {total = $1; next}
+       total && ($NF ~ /^\$/ || $NF ~ /^chx_.*_netlist$/) {inner += $1}
+       END {print total - inner}' "$1"
+}
+
 # Drive and load seen by ABC when it buffers and sizes
 cat > "$out/abc.constr" <<CONSTR
 set_driving_cell BUFx2_ASAP7_75t_R
 set_load 2.0
 CONSTR
 
-# Build the netlists; a rerun of the glue and timing can reuse the unit netlists of an earlier run
-if [ "$mode" = --reuse-units ]; then
-  echo "synth: reusing the unit netlists in $out"
-  for unit in "${units[@]}"; do
-    [ -f "$out/$unit.v" ] && [ -f "$out/$unit.modules" ] && [ -f "$out/elab.il" ] ||
-      { echo "synth: FAIL, no netlist of chx_$unit in $out"; exit 1; }
-  done
-else
-  elaborate
-  for unit in "${units[@]}"; do synthesize_unit "$unit"; done
-fi
+# Plan the units of this elaboration
+elaborate
+unit_plan "$out/elab.il" "$out" > "$out/units.plan"
+planned=()
+declare -A unit_instances unit_module unit_digest unit_contains unit_source
+while read -r unit count module digest contained; do
+  planned+=("$unit")
+  unit_instances[$unit]=$count
+  unit_module[$unit]=$module
+  unit_digest[$unit]=$digest
+  unit_contains[$unit]=$contained
+done < "$out/units.plan"
+for unit in "${split_units[@]}"; do
+  [ -n "${unit_instances[$unit]:-}" ] || echo "synth: no chx_$unit in $top, so it stays inside its unit"
+done
+
+# Build the unit netlists, reusing those whose RTL and script are unchanged
+for unit in "${planned[@]}"; do
+  synthesize_unit "$unit" "${unit_instances[$unit]}" "${unit_module[$unit]}" "${unit_digest[$unit]}" \
+    "${unit_contains[$unit]}"
+done
 synthesize_glue
 
 # Write one timing script for a netlist and its top. The reset tree is one unbuffered net before
@@ -119,26 +328,25 @@ worst_slack() {
   awk '/slack \((MET|VIOLATED)\)/ {print $1}' "$1" | sort -g | head -1
 }
 
-# Count the instances of each unit
-declare -A unit_instances
-for unit in "${units[@]}"; do
-  unit_instances[$unit]=$(grep -c . "$out/$unit.modules")
-done
-
-# Time each unit netlist alone
+# Time each unit netlist alone, with the netlists of the units inside it
 status=0
 netlists=""
 total=0
-printf '%-12s %9s %10s %13s\n' unit instances cells "worst slack"
-for unit in "${units[@]}"; do
+printf '%-14s %9s %10s %13s  %s\n' unit instances cells "worst slack" netlist
+for unit in "${planned[@]}"; do
   netlists+=" $out/$unit.v"
+  unit_netlists="$out/$unit.v"
+  if [ "${unit_contains[$unit]}" != - ]; then
+    for inner in ${unit_contains[$unit]//,/ }; do unit_netlists+=" $out/$inner.v"; done
+  fi
   rm -f "$out/$unit.timing"
-  sta_script "chx_${unit}_netlist" "$out/$unit.v" "$out/$unit.timing" > "$out/$unit.tcl"
+  sta_script "chx_${unit}_netlist" "$unit_netlists" "$out/$unit.timing" > "$out/$unit.tcl"
   sta -no_init -no_splash -exit "$out/$unit.tcl" > "$out/$unit.sta.log" 2>&1 || true
-  cells=$(awk '$NF == "cells" {print $1; exit}' "$out/$unit.stat")
+  cells=$(own_cells "$out/$unit.stat")
   total=$((total + cells * unit_instances[$unit]))
   slack=$([ -f "$out/$unit.timing" ] && worst_slack "$out/$unit.timing" || true)
-  printf '%-12s %9s %10s %13s\n' "$unit" "${unit_instances[$unit]}" "$cells" "${slack:-missing}"
+  printf '%-14s %9s %10s %13s  %s\n' "$unit" "${unit_instances[$unit]}" "$cells" "${slack:-missing}" \
+    "${unit_source[$unit]}"
   if [ -z "$slack" ]; then
     echo "synth: FAIL, no timing report for chx_$unit, see $out/$unit.sta.log"
     status=1
@@ -152,13 +360,11 @@ echo "synth: timing the assembled $top"
 rm -f "$out/top.timing"
 sta_script "$top" "$netlists $out/glue.v" "$out/top.timing" > "$out/top.tcl"
 sta -no_init -no_splash -exit "$out/top.tcl" > "$out/top.sta.log" 2>&1 || true
-all_instances=0
-for unit in "${units[@]}"; do all_instances=$((all_instances + unit_instances[$unit])); done
-glue_cells=$(($(awk '$NF == "cells" {print $1; exit}' "$out/glue.stat") - all_instances))
+glue_cells=$(own_cells "$out/glue.stat")
 total=$((total + glue_cells))
 slack=$([ -f "$out/top.timing" ] && worst_slack "$out/top.timing" || true)
-printf '%-12s %9s %10s %13s\n' glue 1 "$glue_cells" ""
-printf '%-12s %9s %10s %13s\n' "$top" 1 "$total" "${slack:-missing}"
+printf '%-14s %9s %10s %13s\n' glue 1 "$glue_cells" ""
+printf '%-14s %9s %10s %13s\n' "$top" 1 "$total" "${slack:-missing}"
 [ -n "$slack" ] || { echo "synth: FAIL, no timing report for the assembled $top, see $out/top.sta.log"; exit 1; }
 grep -E "Startpoint|Endpoint" "$out/top.timing" | head -2
 [ $status -eq 0 ] || { echo "synth: FAIL, a unit has negative slack or no report at $period ps"; exit 1; }
