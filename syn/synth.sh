@@ -93,18 +93,31 @@ digests = {}
 
 def digest(module):
     if module not in digests:
-        numbers = {}
+        # Rank the numbers of private names, which shift with every module elaborated before this one
+        private = re.compile(r"(?<!\S)\$\S*")
+        numbers = sorted({int(n) for name in private.findall("".join(modules[module])) for n in re.findall(r"\$(\d+)", name)})
+        rank = {str(n): str(i) for i, n in enumerate(numbers)}
 
         def renumber(match):
-            return "$#" + str(numbers.setdefault(match.group(1), len(numbers)))
+            return re.sub(r"\$(\d+)", lambda number: "$#" + rank[str(int(number.group(1)))], match.group(0))
 
-        lines = []
+        # Group the statements, so that the order Yosys writes them in does not count
+        statements = []
+        attributes = []
         for line in modules[module]:
             fields = line.split()
             if len(fields) >= 3 and fields[0] == "cell" and fields[1].lstrip("\\") in modules:
                 line = line.replace(fields[1], "<" + digest(fields[1].lstrip("\\")) + ">", 1)
-            lines.append(re.sub(r"\$(\d+)", renumber, line))
-        digests[module] = hashlib.sha256("".join(lines).encode()).hexdigest()
+            line = private.sub(renumber, line)
+            if len(line) - len(line.lstrip(" ")) != 2 or fields == ["end"]:
+                statements[-1].append(line)
+            elif fields[0] == "attribute":
+                attributes.append(line)
+            else:
+                statements.append(attributes + [line])
+                attributes = []
+        text = "".join(sorted("".join(statement) for statement in statements))
+        digests[module] = hashlib.sha256(text.encode()).hexdigest()
     return digests[module]
 
 
