@@ -2,8 +2,12 @@
 """Run a cocotb test of the repository on a synthesized netlist in Verilator."""
 
 import argparse
+import concurrent.futures
 import os
+import re
+import subprocess
 import sys
+import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
@@ -45,13 +49,100 @@ def public_top_only(runner_module):
     runner_module.Verilator._build_command = with_public_top
 
 
+def split_netlist(netlist, folder):
+    """Write each module of an assembled netlist to its own file; return the files by module name."""
+    folder.mkdir(parents=True, exist_ok=True)
+    files = {}
+    for match in re.finditer(r"^module\s+(\S+?)\s*\(.*?^endmodule\b", netlist.read_text(), re.MULTILINE | re.DOTALL):
+        name = match.group(1)
+        path = folder / (re.sub(r"[^\w.]", "_", name.lstrip("\\")) + ".v")
+        text = match.group(0) + "\n"
+        if not path.exists() or path.read_text() != text:
+            path.write_text(text)
+        files[name] = path
+    return files
+
+
+def instanced(text):
+    """Unit netlist modules instanced in a module text."""
+    return set(re.findall(r"^\s*(chx_\w+_netlist)\s+\S+\s*\(", text, re.MULTILINE))
+
+
+def unit_library(unit, files, build, models, jobs, cxx_opt):
+    """Verilate and compile one unit netlist into a library with its own Verilog wrapper.
+
+    Each unit is verilated alone, so Verilator never holds the whole netlist, and a unit used by
+    several instances (the link units) is built once. Units inside the unit go into its library."""
+    sources = [files[unit]]
+    pending = [unit]
+    while pending:
+        for inner in sorted(instanced(files[pending.pop()].read_text())):
+            if files[inner] not in sources:
+                sources.append(files[inner])
+                pending.append(inner)
+    folder = build / f"lib_{unit}"
+    library = folder / f"lib{unit}.a"
+    wrapper = folder / f"{unit}.sv"
+    newest = max(path.stat().st_mtime for path in sources + models)
+    if library.exists() and wrapper.exists() and library.stat().st_mtime > newest:
+        print(f"gate test: {unit} library is current", flush=True)
+        return wrapper, library
+    # Verilate, then compile once Verilator has exited and given back its memory
+    verilate = [
+        "verilator", "--cc", "--lib-create", unit, "--top-module", unit, "--Mdir", str(folder),
+        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN", "--x-assign", "unique", "--x-initial", "unique",
+        "--output-split", "5000", "-CFLAGS", f"{cxx_opt} -fPIC",
+    ] + [str(path) for path in sources + models]
+    compile_library = ["make", "-C", str(folder), "-f", f"V{unit}.mk", "-j", str(jobs), f"lib{unit}.a"]
+    print(f"gate test: building the {unit} library from {len(sources)} netlists", flush=True)
+    start = time.monotonic()
+    log = build / f"lib_{unit}.log"
+    with open(log, "w") as output:
+        result = subprocess.run(verilate, stdout=output, stderr=subprocess.STDOUT, check=False)
+        if result.returncode == 0:
+            result = subprocess.run(compile_library, stdout=output, stderr=subprocess.STDOUT, check=False)
+    if result.returncode != 0 or not library.exists():
+        raise SystemExit(f"gate test: FAIL, the {unit} library did not build, see {log}")
+    print(f"gate test: {unit} library built in {time.monotonic() - start:.0f} s", flush=True)
+    return wrapper, library
+
+
+def unit_libraries(netlist, build, jobs, parallel, cxx_opt):
+    """Build a library of every unit the glue instances; return the glue files, wrappers and libraries."""
+    files = split_netlist(netlist, build / "netlist")
+
+    # Build the reset synchronizer as a library too, so that its output changes after the clock
+    # edge like every unit output. With its flops in the Verilated glue, the first start-of-cell
+    # after reset came one cycle early (cycle 2 instead of 3), which suggests a release race.
+    for name in [name for name in files if name.startswith("\\chx_reset_sync$")]:
+        plain = "chx_reset_sync_netlist"
+        path = files.pop(name)
+        path.write_text(path.read_text().replace(name + " ", plain + " ", 1))
+        files[plain] = path
+        for other in files.values():
+            text = other.read_text()
+            if name + " " in text and other != path:
+                other.write_text(text.replace(name + " ", plain + " "))
+    glue = [path for name, path in files.items() if not re.fullmatch(r"chx_\w+_netlist", name)]
+    units = sorted(set().union(*(instanced(path.read_text()) for path in glue)))
+    models = [path for path in cell_models() if path.suffix == ".v"]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        built = list(pool.map(lambda unit: unit_library(unit, files, build, models, jobs, cxx_opt), units))
+    wrappers = [wrapper for wrapper, _ in built]
+    libraries = [library for _, library in built]
+    return glue, wrappers, libraries
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("netlist", type=Path, help="netlist written by dv/gate/synth.sh")
+    parser.add_argument("netlist", type=Path, help="netlist written by dv/gate/netlist.sh or dv/gate/synth.sh")
     parser.add_argument("--build", type=Path, default=REPO / "build" / "gate_sim")
     parser.add_argument("--toplevel", default=DEFAULT_TOPLEVEL)
     parser.add_argument("--test", type=Path, default=REPO / DEFAULT_TEST, help="cocotb test file")
     parser.add_argument("--testcase", default=DEFAULT_TESTCASE, help="one test of the file, or all for every test")
+    parser.add_argument("--flat", action="store_true", help="verilate the whole netlist at once")
+    parser.add_argument("--parallel", type=int, default=2, help="unit libraries built at once")
+    parser.add_argument("--cxx-opt", default="-O0", help="C++ optimization of the verilated model")
     args = parser.parse_args()
     if not args.netlist.is_file():
         raise SystemExit(f"gate test: FAIL, no netlist at {args.netlist}")
@@ -65,10 +156,20 @@ def main():
 
     public_top_only(cocotb_tools.runner)
 
+    # Build the unit netlists as libraries, then the glue around their wrappers
     sources = [args.netlist.resolve()] + cell_models()
+    libraries = []
+    if not args.flat:
+        glue, wrappers, libraries = unit_libraries(
+            args.netlist.resolve(), args.build.resolve(), int(os.environ["CHX_BUILD_JOBS"]), args.parallel, args.cxx_opt)
+        if libraries:
+            sources = glue + wrappers + cell_models()
+            print(f"gate test: {len(libraries)} unit libraries, glue in {len(glue)} modules", flush=True)
+    link = ["-CFLAGS", args.cxx_opt] + [str(path) for path in libraries] if libraries else ["--timing", "-fno-inline"]
+
     test = args.test.resolve()
     testcase = None if args.testcase == "all" else args.testcase
-    print(f"gate test: building {args.toplevel} from {args.netlist} with {len(sources) - 1} model files", flush=True)
+    print(f"gate test: building {args.toplevel} from {args.netlist} in {len(sources)} files", flush=True)
     total = run(
         name=f"gate_{args.toplevel}_{test.stem}_{args.testcase}",
         toplevel=args.toplevel,
@@ -77,7 +178,7 @@ def main():
         module_dir=test.parent,
         testcase=testcase,
         extra_sources=sources,
-        build_args=["-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN", "--timing", "-fno-inline"],
+        build_args=["-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN"] + link,
         build_name=f"gate_{args.toplevel}",
     )
     print(f"gate test: PASS, {total} cocotb tests of {test.stem} ({args.testcase}) on {args.netlist}")
