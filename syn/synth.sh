@@ -216,19 +216,22 @@ reuse_unit() {
   fi
   for folder in "${reuse_dirs[@]}"; do
     netlist_complete "$folder" "$unit" && [ -f "$folder/$unit.ys" ] && [ -f "$folder/abc.constr" ] || continue
-    if [ -f "$folder/$unit.hash" ]; then
-      earlier_key=$(cat "$folder/$unit.hash")
-    else
-      # Digest an earlier run that stored no keys from its own elaboration, once
+    if [ -f "$folder/$unit.hash" ] && [ "$(cat "$folder/$unit.hash")" = "$key" ]; then
+      :
+    elif [ -f "$folder/elab.il" ] && [ "$folder/$unit.v" -nt "$folder/elab.il" ]; then
+      # Digest the earlier run from its own elaboration, once. A netlist older than that
+      # elaboration belongs to RTL before it and is never taken this way.
       plan="$out/reuse.$(echo "$folder" | sha256sum | cut -c1-12).plan"
       [ -f "$plan" ] || unit_plan "$folder/elab.il" > "$plan" 2> /dev/null || : > "$plan"
       earlier_digest=$(awk -v u="$unit" '$1 == u {print $4}' "$plan")
       [ -n "$earlier_digest" ] || continue
       earlier_key=$(unit_key "$earlier_digest" "$folder/$unit.ys" "$folder" "$folder/abc.constr" \
         "$(grep '^Yosys [0-9]' "$folder/$unit.log" | tail -1)")
+      [ "$earlier_key" = "$key" ] || continue
+    else
+      continue
     fi
-    [ "$earlier_key" = "$key" ] || continue
-    for file in v stat log ys; do cp "$folder/$unit.$file" "$out/$unit.$file"; done
+    for file in v stat log; do cp "$folder/$unit.$file" "$out/$unit.$file"; done
     echo "$key" > "$out/$unit.hash"
     echo "$folder"
     return 0
@@ -242,7 +245,7 @@ synthesize_unit() {
   unit_script "$unit" "$module" "$contained" > "$out/$unit.ys.next"
   key=$(unit_key "$digest" "$out/$unit.ys.next" "$out" "$out/abc.constr" "$yosys_version")
   if [ $fresh -eq 0 ] && source=$(reuse_unit "$unit" "$key"); then
-    rm -f "$out/$unit.ys.next"
+    mv "$out/$unit.ys.next" "$out/$unit.ys"
     unit_source[$unit]=reused
     echo "synth: chx_$unit unchanged, netlist taken from $source"
     return 0
