@@ -17,7 +17,8 @@ DEFAULT_TESTCASE = "forwarding_and_accounting"
 
 
 def cell_models():
-    """The platform's cell models and the register-file models of this repository."""
+    """The platform's combinational cell models, flop models that Verilator evaluates after the clock
+    edge, and the register-file models of this repository."""
     flow_home = os.environ.get("FLOW_HOME")
     if not flow_home:
         raise SystemExit("gate test: FAIL, FLOW_HOME must name the OpenROAD flow")
@@ -25,6 +26,9 @@ def cell_models():
     models = sorted(stdcell.glob("asap7sc7p5t_*_RVT_*.v"))
     if len(models) != 5:
         raise SystemExit(f"gate test: FAIL, expected 5 RVT cell model files in {stdcell}, found {len(models)}")
+
+    # Replace the platform's UDP flops; a netlist with any other flop type then fails to build
+    models = [model for model in models if "_SEQ_" not in model.name] + [REPO / "dv" / "gate" / "chx_asap7_flops.v"]
     models += sorted((REPO / "syn" / "pnr" / "asap7").glob("fakeregfile_*.sv"))
     return models
 
@@ -111,9 +115,7 @@ def unit_libraries(netlist, build, jobs, parallel, cxx_opt):
     """Build a library of every unit the glue instances; return the glue files, wrappers and libraries."""
     files = split_netlist(netlist, build / "netlist")
 
-    # Build the reset synchronizer as a library too, so that its output changes after the clock
-    # edge like every unit output. With its flops in the Verilated glue, the first start-of-cell
-    # after reset came one cycle early (cycle 2 instead of 3), which suggests a release race.
+    # Build the reset synchronizer as a library too, so that the Verilated glue holds no flops
     for name in [name for name in files if name.startswith("\\chx_reset_sync$")]:
         plain = "chx_reset_sync_netlist"
         path = files.pop(name)
