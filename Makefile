@@ -88,7 +88,7 @@ timing-auction-stages:
 # Both builds synthesized unit by unit with the hierarchy kept and timed assembled at the slow ASAP7 corner
 synth:
 	syn/synth.sh chx_top_8p $(BUILD)/synth/chx_top_8p
-	syn/synth.sh chx_top_32p $(BUILD)/synth/chx_top_32p
+	syn/synth.sh chx_top_32p $(BUILD)/synth/chx_top_32p --reuse-from $(BUILD)/synth/chx_top_8p
 
 # Planted faults, each applied to a copy of the RTL and run against its test
 mutants:
@@ -120,11 +120,11 @@ pnr:
 	@status=0; CHX_PNR_RUNS=$(PNR_RUNS) NUM_CORES=$(PNR_CORES) syn/pnr/run.sh $(PNR_UNITS) || status=1; \
 	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(PNR_UNITS) && exit $$status
 
-# Synthesized 8-port netlist on ASAP7 cells, kept hierarchical
+# Synthesized 8-port netlist on ASAP7 cells, one netlist per unit joined with the glue
 $(BUILD)/gate/chx_top_8p.v:
-	dv/gate/synth.sh $(BUILD)/gate
+	dv/gate/netlist.sh $(BUILD)/gate chx_top_8p --reuse-from $(BUILD)/synth/chx_top_8p
 
-# Datapath bring-up and traffic test on the 8-port netlist in Verilator (needs more than 8 GB)
+# Datapath bring-up and traffic test on the 8-port netlist in Verilator, each unit netlist built as its own library
 gate-test: $(BUILD)/gate/chx_top_8p.v
 	python3 dv/gate/run_gate_test.py $(BUILD)/gate/chx_top_8p.v --build $(BUILD)/gate_sim
 
