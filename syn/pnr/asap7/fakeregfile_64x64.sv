@@ -1,7 +1,5 @@
 // ASAP7 64x64 register file, simulation model
 
-// The platform's own Verilog for this macro has one address port and does not
-// match its Liberty view, so gate-level runs use this model instead.
 module fakeregfile_64x64 (
     input  logic        rclk,
     input  logic        ren_in,
@@ -14,20 +12,18 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[64];
-
-  // Write the masked bits
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // Read on the clock edge, old data on a collision
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  fakeregfile_model #(
+      .DEPTH(64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
