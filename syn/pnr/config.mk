@@ -30,3 +30,4 @@ export CORE_UTILIZATION = $(CHX_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = $(CHX_DENSITY)
+export PLACE_PINS_ARGS = -min_distance $(CHX_PIN_TRACKS) -min_distance_in_tracks

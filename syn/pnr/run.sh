@@ -10,19 +10,20 @@ flow_home=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}
 platform=$flow_home/platforms/asap7
 export NUM_CORES=${NUM_CORES:-$(nproc)}
 
-# Unit table: name, top module, port count (- for a single-port unit), file list, utilization, density
+# Unit table: name, top module, port count (- for a single-port unit), file list,
+# utilization, density, minimum pin spacing in routing tracks
 units="
-link_rx   chx_link_rx   -  rtl/link_rx/link_rx.f     40 0.55
-link_tx   chx_link_tx   -  rtl/link_tx/link_tx.f     40 0.55
-xbar      chx_xbar      8  rtl/xbar/xbar.f           10 0.55
-slot_ctl  chx_slot_ctl  8  rtl/slot_ctl/slot_ctl.f   40 0.55
-commit    chx_commit    8  rtl/commit/commit.f       40 0.55
-credit    chx_credit    8  rtl/credit/credit.f       40 0.55
-fence     chx_fence     8  rtl/fence/fence.f         40 0.55
-csr       chx_csr       8  rtl/csr/csr.f             40 0.55
-req_track chx_req_track 8  rtl/req_track/req_track.f 40 0.55
-weight    chx_weight    8  rtl/weight/weight.f       40 0.55
-auction   chx_auction   8  rtl/auction/auction.f     40 0.55
+link_rx   chx_link_rx   -  rtl/link_rx/link_rx.f     30 0.42 3
+link_tx   chx_link_tx   -  rtl/link_tx/link_tx.f     30 0.42 3
+xbar      chx_xbar      8  rtl/xbar/xbar.f           10 0.55 2
+slot_ctl  chx_slot_ctl  8  rtl/slot_ctl/slot_ctl.f   40 0.55 2
+commit    chx_commit    8  rtl/commit/commit.f       40 0.55 2
+credit    chx_credit    8  rtl/credit/credit.f       40 0.55 2
+fence     chx_fence     8  rtl/fence/fence.f         40 0.55 2
+csr       chx_csr       8  rtl/csr/csr.f             40 0.55 2
+req_track chx_req_track 8  rtl/req_track/req_track.f 40 0.55 2
+weight    chx_weight    8  rtl/weight/weight.f       40 0.55 2
+auction   chx_auction   8  rtl/auction/auction.f     40 0.55 2
 "
 
 # Expand a file list into absolute paths
@@ -55,7 +56,7 @@ macro_setup() {
 }
 
 run_unit() {
-  local name=$1 top=$2 nports=$3 list=$4 utilization=$5 density=$6
+  local name=$1 top=$2 nports=$3 list=$4 utilization=$5 density=$6 pin_tracks=$7
   local out=$runs/$name
   mkdir -p "$out"
 
@@ -73,7 +74,8 @@ run_unit() {
     CHX_UNIT="$name" CHX_TOP="$top" CHX_PARAMS="$params"
     CHX_FILES="$CHX_FILES_RTL" CHX_PNR_DIR="$pnr_dir"
     CHX_MACRO_LEFS="$CHX_MACRO_LEFS" CHX_MACRO_LIBS="$CHX_MACRO_LIBS"
-    CHX_UTILIZATION="$utilization" CHX_DENSITY="$density")
+    CHX_UTILIZATION="$utilization" CHX_DENSITY="$density"
+    CHX_PIN_TRACKS="$pin_tracks")
   local start=$SECONDS
   local status=0
 
