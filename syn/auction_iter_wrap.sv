@@ -69,6 +69,7 @@ module chx_auction_iter_wrap
     port_t [NPORTS-1:0] output_port;
     weight_t [NPORTS-1:0] weight_choice;
     weight_t [NPORTS-1:0] weight_kept;
+    weight_t [NPORTS-1:0] weight_term;
     logic [NPORTS-1:0] scheduled;
   } assign_operands_t;
 
@@ -184,6 +185,7 @@ module chx_auction_iter_wrap
     port_t [NPORTS-1:0] s4_output;
     weight_t [NPORTS-1:0] s4_weight_choice;
     weight_t [NPORTS-1:0] s4_weight_kept;
+    weight_t [NPORTS-1:0] s4_weight_term;
 
     always_comb begin
       operands = input_chain_q;
@@ -215,7 +217,8 @@ module chx_auction_iter_wrap
         .s4_keep(s4_keep),
         .s4_output(s4_output),
         .s4_weight_choice(s4_weight_choice),
-        .s4_weight_kept(s4_weight_kept)
+        .s4_weight_kept(s4_weight_kept),
+        .s4_weight_term(s4_weight_term)
     );
 
     always_comb begin
@@ -230,7 +233,8 @@ module chx_auction_iter_wrap
           s4_keep,
           s4_output,
           s4_weight_choice,
-          s4_weight_kept
+          s4_weight_kept,
+          s4_weight_term
         })
       );
     end
@@ -262,6 +266,7 @@ module chx_auction_iter_wrap
         .s4_output(operands.output_port),
         .s4_weight_choice(operands.weight_choice),
         .s4_weight_kept(operands.weight_kept),
+        .s4_weight_term(operands.weight_term),
         .s4_scheduled(operands.scheduled),
         .assign_price(assign_price),
         .assign_assigned(assign_assigned),

@@ -104,6 +104,7 @@ module chx_auction
   port_t [NPORTS-1:0] s4_output;
   weight_t [NPORTS-1:0] s4_weight_choice;
   weight_t [NPORTS-1:0] s4_weight_kept;
+  weight_t [NPORTS-1:0] s4_weight_term;
 
   // Write-back
   logic s4_write;
@@ -544,7 +545,8 @@ module chx_auction
       .s4_keep(s4_keep),
       .s4_output(s4_output),
       .s4_weight_choice(s4_weight_choice),
-      .s4_weight_kept(s4_weight_kept)
+      .s4_weight_kept(s4_weight_kept),
+      .s4_weight_term(s4_weight_term)
   );
 
   chx_auction_assign #(
@@ -560,6 +562,7 @@ module chx_auction
       .s4_output(s4_output),
       .s4_weight_choice(s4_weight_choice),
       .s4_weight_kept(s4_weight_kept),
+      .s4_weight_term(s4_weight_term),
       .s4_scheduled(s4_scheduled_q),
       .assign_price(assign_price),
       .assign_assigned(assign_assigned),

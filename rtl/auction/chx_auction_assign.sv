@@ -16,6 +16,7 @@ module chx_auction_assign
     input port_t [NPORTS-1:0] s4_output,
     input weight_t [NPORTS-1:0] s4_weight_choice,
     input weight_t [NPORTS-1:0] s4_weight_kept,
+    input weight_t [NPORTS-1:0] s4_weight_term,
     input logic [NPORTS-1:0] s4_scheduled,
     output price_t [NPORTS-1:0] assign_price,
     output logic [NPORTS-1:0] assign_assigned,
@@ -26,7 +27,28 @@ module chx_auction_assign
     output logic assign_converged
 );
 
-  weight_t [NPORTS-1:0] weight_term;
+  // Rows left after a number of 3:2 levels
+  function automatic int unsigned rows_after(input int unsigned levels);
+    int unsigned rows;
+    rows = NPORTS;
+    for (int unsigned level = 0; level < levels; level++) begin
+      rows = rows - rows / 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned rows = NPORTS; rows > 2; rows = rows - rows / 3) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned SUM_LEVELS = tree_levels();
+
+  match_weight_t [1:0] weight_rows;
 
   // Price write-back
   // At most one winner per output and a kept price only where no bid arrived, so an OR of the
@@ -61,26 +83,41 @@ module chx_auction_assign
     assign_saturated = |(s4_won & s4_saturated);
   end
 
-  // Matching weight terms
+  // Reduce the matching weight terms to two rows
+  // Each level adds the rows in groups of three with full adders and passes the remainder on,
+  // so the depth grows with the log of NPORTS and no carry ripples before the last adder.
   always_comb begin
+    match_weight_t [NPORTS-1:0] rows;
+    match_weight_t [NPORTS-1:0] next_rows;
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      if (s4_won[input_index]) begin
-        weight_term[input_index] = s4_weight_choice[input_index];
-      end else if (s4_keep[input_index]) begin
-        weight_term[input_index] = s4_weight_kept[input_index];
-      end else begin
-        weight_term[input_index] = '0;
-      end
+      rows[input_index] = match_weight_t'(s4_weight_term[input_index]);
     end
+    for (int unsigned level = 0; level < SUM_LEVELS; level++) begin
+      next_rows = '0;
+      for (int unsigned triple = 0; triple < rows_after(level) / 3; triple++) begin
+        next_rows[2*triple] = rows[3*triple] ^ rows[3*triple+1] ^ rows[3*triple+2];
+        next_rows[2*triple+1] = match_weight_t'({
+          (rows[3*triple] & rows[3*triple+1])
+              | (rows[3*triple] & rows[3*triple+2])
+              | (rows[3*triple+1] & rows[3*triple+2]),
+          1'b0
+        });
+      end
+      for (
+          int unsigned row_index = rows_after(level) / 3 * 3;
+          row_index < rows_after(level);
+          row_index++
+      ) begin
+        next_rows[row_index-rows_after(level)/3] = rows[row_index];
+      end
+      rows = next_rows;
+    end
+    weight_rows = rows[1:0];
   end
 
   // Matching weight
-  // The terms are masked first so that the sum stays one multi-operand carry-save addition.
   always_comb begin
-    assign_weight = '0;
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      assign_weight = assign_weight + match_weight_t'(weight_term[input_index]);
-    end
+    assign_weight = weight_rows[0] + weight_rows[1];
   end
 
   // Convergence

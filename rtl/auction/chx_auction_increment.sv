@@ -29,7 +29,8 @@ module chx_auction_increment
     output logic [NPORTS-1:0] s4_keep,
     output port_t [NPORTS-1:0] s4_output,
     output weight_t [NPORTS-1:0] s4_weight_choice,
-    output weight_t [NPORTS-1:0] s4_weight_kept
+    output weight_t [NPORTS-1:0] s4_weight_kept,
+    output weight_t [NPORTS-1:0] s4_weight_term
 );
 
   localparam int unsigned INDEX_W = $clog2(NPORTS);
@@ -48,6 +49,8 @@ module chx_auction_increment
   price_t [NPORTS-1:0] bid_price;
   logic [NPORTS-1:0] saturated;
   price_t [NPORTS-1:0] kept_price;
+  weight_t [NPORTS-1:0] kept_weight;
+  weight_t [NPORTS-1:0] weight_term;
   price_t saturated_price;
 
   // Saturated price after renormalization
@@ -134,9 +137,18 @@ module chx_auction_increment
     end
   end
 
+  // Matching weight terms
+  // The terms are masked here, a stage ahead of their sum, so the winner flags reach stage 4's
+  // adder tree through registers instead of a fanout of several hundred loads.
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      kept_weight[input_index] = keep[input_index] ? s3_held_weight[input_index] : '0;
+      weight_term[input_index] = won[input_index] ? s3_best_weight[input_index]
+          : kept_weight[input_index];
+    end
+  end
+
   // Stage 4 registers
-  // Only the winner flags are registered here. Their selects fan out in stage 4, which
-  // otherwise starts from registers.
   always_ff @(posedge clk) begin
     s4_won <= won;
     s4_choice <= s3_choice;
@@ -148,6 +160,7 @@ module chx_auction_increment
     s4_output <= s3_output;
     s4_weight_choice <= s3_best_weight;
     s4_weight_kept <= s3_held_weight;
+    s4_weight_term <= weight_term;
   end
 
 endmodule
