@@ -27,6 +27,9 @@ package chx_auction_pkg;
   // A capped pair count of three stands for three or more cells, so it is never fully claimed
   localparam logic [PAIR_CELLS_W-1:0] PAIR_CELLS_MANY = '1;
 
+  // The price-folded pair compare needs one bit more than a key
+  localparam int unsigned FOLD_W = KEY_W + 1;
+
   typedef logic [FRAME_W-1:0] frame_t;
   typedef logic [ITER_W-1:0] iteration_t;
   typedef logic signed [VALUE_W-1:0] value_t;
@@ -35,6 +38,7 @@ package chx_auction_pkg;
   typedef logic [BID_W-1:0] bid_t;
   typedef logic [PRICE_W:0] price_or_none_t;
   typedef logic [CLAIM_W-1:0] claim_t;
+  typedef logic signed [FOLD_W-1:0] fold_t;
 
   // A key is the value with the rotating-priority bit below it, so one signed compare ranks both
   // An unscheduled output carries this price and a zero weight, so its value -2^18 lies below
@@ -71,6 +75,49 @@ package chx_auction_pkg;
   // One-hot context of the next cycle; each stage moves to the next context every cycle
   function automatic ctx_onehot_t context_advance(input ctx_onehot_t current);
     return {current[NCONTEXTS-2:0], current[NCONTEXTS-1]};
+  endfunction
+
+  // Sign of a + b - c - d, modulo 2^FOLD_W
+  // Only the carry into the sign bit is formed, by a balanced tree over generate and propagate
+  // pairs, because a whole adder would put twice as many carry levels on the compare path.
+  function automatic logic fold_negative(input fold_t plus_first, input fold_t plus_second,
+                                         input fold_t minus_first, input fold_t minus_second);
+    fold_t sum_first;
+    logic [FOLD_W-2:0] majority_first;
+    fold_t carry_first;
+    fold_t sum_second;
+    logic [FOLD_W-2:0] majority_second;
+    fold_t carry_second;
+    logic [FOLD_W-2:0] generate_bits;
+    logic [FOLD_W-2:0] propagate_bits;
+
+    // Add the inverted subtrahends, their two +1 in the free low carry bits
+    sum_first = plus_first ^ plus_second ^ ~minus_first;
+    majority_first = plus_first[FOLD_W-2:0] & plus_second[FOLD_W-2:0]
+        | plus_first[FOLD_W-2:0] & ~minus_first[FOLD_W-2:0]
+        | plus_second[FOLD_W-2:0] & ~minus_first[FOLD_W-2:0];
+    carry_first = {majority_first, 1'b1};
+    sum_second = sum_first ^ carry_first ^ ~minus_second;
+    majority_second = sum_first[FOLD_W-2:0] & carry_first[FOLD_W-2:0]
+        | sum_first[FOLD_W-2:0] & ~minus_second[FOLD_W-2:0]
+        | carry_first[FOLD_W-2:0] & ~minus_second[FOLD_W-2:0];
+    carry_second = {majority_second, 1'b1};
+
+    // Reduce the lower bits to the carry into the sign bit
+    generate_bits = sum_second[FOLD_W-2:0] & carry_second[FOLD_W-2:0];
+    propagate_bits = sum_second[FOLD_W-2:0] | carry_second[FOLD_W-2:0];
+    for (int unsigned width = FOLD_W - 1; width > 1; width = (width + 1) / 2) begin
+      for (int unsigned node = 0; node < width / 2; node++) begin
+        generate_bits[node] = generate_bits[2*node+1]
+            | propagate_bits[2*node+1] & generate_bits[2*node];
+        propagate_bits[node] = propagate_bits[2*node+1] & propagate_bits[2*node];
+      end
+      if (width % 2 == 1) begin
+        generate_bits[width/2]  = generate_bits[width-1];
+        propagate_bits[width/2] = propagate_bits[width-1];
+      end
+    end
+    return sum_second[FOLD_W-1] ^ carry_second[FOLD_W-1] ^ generate_bits[0];
   endfunction
 
   // Control of the cycle with a given frame position

@@ -19,9 +19,6 @@ module chx_auction_value
 
   localparam int unsigned GROUP_SIZE = 1 << GROUP_LEVELS;
   localparam int unsigned NGROUPS = NPORTS / GROUP_SIZE;
-  localparam int unsigned FOLD_W = KEY_W + 1;
-
-  typedef logic signed [FOLD_W-1:0] fold_t;
   typedef logic [GROUP_SIZE-1:0] member_mask_t;
 
   key_t [NPORTS-1:0][NPORTS-1:0] value_key;
@@ -55,20 +52,25 @@ module chx_auction_value
           for (int unsigned upper = lower + 1; upper < GROUP_SIZE; upper++) begin
             int unsigned lower_port;
             int unsigned upper_port;
-            fold_t fold_difference;
+            logic upper_wins;
             lower_port = group_index * GROUP_SIZE + lower;
             upper_port = group_index * GROUP_SIZE + upper;
-            fold_difference = fold_t'({
-              s1_snapshot[input_index][lower_port], s1_priority[input_index][lower_port]
-            }) + fold_t'({
-              s1_price[input_index][upper_port], 1'b0
-            }) - fold_t'({
-              s1_snapshot[input_index][upper_port], s1_priority[input_index][upper_port]
-            }) - fold_t'({
-              s1_price[input_index][lower_port], 1'b0
-            });
-            beats[input_index][group_index][lower][upper] = !fold_difference[FOLD_W-1];
-            beats[input_index][group_index][upper][lower] = fold_difference[FOLD_W-1];
+            upper_wins = fold_negative(
+              fold_t'({
+                s1_snapshot[input_index][lower_port], s1_priority[input_index][lower_port]
+              }),
+              fold_t'({
+                s1_price[input_index][upper_port], 1'b0
+              }),
+              fold_t'({
+                s1_snapshot[input_index][upper_port], s1_priority[input_index][upper_port]
+              }),
+              fold_t'({
+                s1_price[input_index][lower_port], 1'b0
+              })
+            );
+            beats[input_index][group_index][lower][upper] = !upper_wins;
+            beats[input_index][group_index][upper][lower] = upper_wins;
           end
         end
       end
