@@ -9,7 +9,7 @@ module chx_auction_iter_wrap
     parameter int unsigned NPORTS = 32,
     parameter int unsigned STAGE = 1,
     parameter int unsigned GROUP_LEVELS = 2,
-    parameter int unsigned FOLD_W = 64
+    parameter int unsigned RESULT_PINS = 1024
 ) (
     input logic clk,
     // Timed as a data pin, as the unit's own reset is
@@ -18,12 +18,13 @@ module chx_auction_iter_wrap
     /* verilator lint_on UNUSEDSIGNAL */
     input logic load_shift,
     input logic load_data,
-    output logic [FOLD_W-1:0] result_fold
+    output logic [RESULT_PINS-1:0] result_fold
 );
 
   localparam int unsigned NGROUPS = NPORTS >> GROUP_LEVELS;
   localparam int unsigned S1_COPIES = NPORTS / S1_COPY_ROWS;
   localparam int unsigned RESULT_MAX_W = 1 << 16;
+  localparam int unsigned CHUNK_W = RESULT_MAX_W / RESULT_PINS;
   localparam int unsigned RESULT_W = NPORTS * (PRICE_W + 1 + PORT_W + WEIGHT_W) + 1
       + MATCH_WEIGHT_W + 1;
 
@@ -92,12 +93,13 @@ module chx_auction_iter_wrap
     end
   end
 
-  // Fold every stage output bit into a few pins, a word at a time
-  function automatic logic [FOLD_W-1:0] fold(input logic [RESULT_MAX_W-1:0] bits);
-    logic [FOLD_W-1:0] folded;
-    folded = '0;
-    for (int unsigned word_index = 0; word_index < RESULT_MAX_W / FOLD_W; word_index++) begin
-      folded = folded ^ bits[word_index*FOLD_W+:FOLD_W];
+  // Fold every stage output bit into a pin, one contiguous chunk a pin
+  // A chunk lies within a few neighbouring rows, so the fold pulls no stage output flop across
+  // the die, which the stage's own consumers would not do either.
+  function automatic logic [RESULT_PINS-1:0] fold(input logic [RESULT_MAX_W-1:0] bits);
+    logic [RESULT_PINS-1:0] folded;
+    for (int unsigned pin_index = 0; pin_index < RESULT_PINS; pin_index++) begin
+      folded[pin_index] = ^bits[pin_index*CHUNK_W+:CHUNK_W];
     end
     return folded;
   endfunction
