@@ -24,10 +24,11 @@ module chx_auction_reduce
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] beats;
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] second_holds;
   group_mask_t [NPORTS-1:0] winner;
-  group_mask_t [NPORTS-1:0] runner_up;
-  group_mask_t [NPORTS-1:0] take_second;
-  group_mask_t [NPORTS-1:0] take_best;
-  group_mask_t [NPORTS-1:0][NGROUPS-1:0] winner_yields;
+  group_mask_t [NPORTS-1:0][NGROUPS-1:0] runner_up_if;
+  group_mask_t [NPORTS-1:0][NGROUPS-1:0] take_best_if;
+  group_mask_t [NPORTS-1:0] take_second_if;
+  key_t [NPORTS-1:0][NGROUPS-1:0] second_key_if;
+  increment_t [NPORTS-1:0][NGROUPS-1:0] increment_if;
   port_t [NPORTS-1:0] choice;
   weight_t [NPORTS-1:0] best_weight;
   key_t [NPORTS-1:0] best_key;
@@ -46,8 +47,12 @@ module chx_auction_reduce
       for (int unsigned lower = 0; lower < NGROUPS; lower++) begin
         beats[input_index][lower][lower] = 1'b0;
         for (int unsigned upper = lower + 1; upper < NGROUPS; upper++) begin
-          beats[input_index][lower][upper] =
-              s2_group[input_index][lower].best >= s2_group[input_index][upper].best;
+          beats[input_index][lower][upper] = !fold_negative(
+            fold_t'(s2_group[input_index][lower].best),
+            '0,
+            fold_t'(s2_group[input_index][upper].best),
+            '0
+          );
           beats[input_index][upper][lower] = !beats[input_index][lower][upper];
         end
       end
@@ -59,8 +64,12 @@ module chx_auction_reduce
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
         for (int unsigned other = 0; other < NGROUPS; other++) begin
-          second_holds[input_index][holder][other] = holder != other
-              && s2_group[input_index][holder].second >= s2_group[input_index][other].best;
+          second_holds[input_index][holder][other] = holder != other && !fold_negative(
+            fold_t'(s2_group[input_index][holder].second),
+            '0,
+            fold_t'(s2_group[input_index][other].best),
+            '0
+          );
         end
       end
     end
@@ -84,70 +93,75 @@ module chx_auction_reduce
     end
   end
 
-  // Winner and runner-up groups, one-hot
+  // Winner group, one-hot
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
         winner[input_index][group_index] = &(beats[input_index][group_index]
             | group_mask_t'(group_mask_t'(1) << group_index));
       end
-      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
-        runner_up[input_index][group_index] = !winner[input_index][group_index]
-            && &(beats[input_index][group_index] | winner[input_index]
-            | group_mask_t'(group_mask_t'(1) << group_index));
-      end
     end
   end
 
-  // Second key source, the winner's own second or the runner-up's best
+  // Runner-up and second key source for each group that may win
+  // Every group is assumed to be the winner in parallel and the real winner selects the result
+  // at the end, so the runner-up decision no longer waits for the winner.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
-        take_second[input_index][group_index] = winner[input_index][group_index]
-            && |(second_holds[input_index][group_index] & runner_up[input_index]);
-        for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-          winner_yields[input_index][group_index][holder] = winner[input_index][holder]
-              && !second_holds[input_index][holder][group_index];
+      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+        for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
+          runner_up_if[input_index][holder][group_index] = holder != group_index
+              && &(beats[input_index][group_index] | group_mask_t'(group_mask_t'(1) << holder)
+              | group_mask_t'(group_mask_t'(1) << group_index));
         end
-        take_best[input_index][group_index] = runner_up[input_index][group_index]
-            && |winner_yields[input_index][group_index];
+        take_second_if[input_index][holder] = |(second_holds[input_index][holder]
+            & runner_up_if[input_index][holder]);
+        take_best_if[input_index][holder] = runner_up_if[input_index][holder]
+            & ~second_holds[input_index][holder];
       end
     end
   end
 
-  // Select the merged fields
+  // Second key and increment for each group that may win
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+        if (take_second_if[input_index][holder]) begin
+          second_key_if[input_index][holder] = s2_group[input_index][holder].second;
+          increment_if[input_index][holder]  = own_increment[input_index][holder];
+        end else begin
+          second_key_if[input_index][holder] = '0;
+          increment_if[input_index][holder]  = '0;
+        end
+        for (int unsigned other = 0; other < NGROUPS; other++) begin
+          if (take_best_if[input_index][holder][other]) begin
+            second_key_if[input_index][holder] = second_key_if[input_index][holder]
+                | s2_group[input_index][other].best;
+            increment_if[input_index][holder] = increment_if[input_index][holder]
+                | cross_increment[input_index][holder][other];
+          end
+        end
+      end
+    end
+  end
+
+  // Select the winner's fields
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       choice[input_index] = '0;
       best_weight[input_index] = '0;
       best_key[input_index] = '0;
       second_key[input_index] = '0;
+      increment[input_index] = '0;
       for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
         if (winner[input_index][group_index]) begin
           choice[input_index] = choice[input_index] | s2_group[input_index][group_index].choice;
           best_weight[input_index] = best_weight[input_index]
               | s2_group[input_index][group_index].weight;
           best_key[input_index] = best_key[input_index] | s2_group[input_index][group_index].best;
-        end
-        if (take_second[input_index][group_index]) begin
           second_key[input_index] = second_key[input_index]
-              | s2_group[input_index][group_index].second;
-        end
-        if (take_best[input_index][group_index]) begin
-          second_key[input_index] = second_key[input_index]
-              | s2_group[input_index][group_index].best;
-        end
-      end
-      increment[input_index] = '0;
-      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        if (take_second[input_index][holder]) begin
-          increment[input_index] = increment[input_index] | own_increment[input_index][holder];
-        end
-        for (int unsigned other = 0; other < NGROUPS; other++) begin
-          if (winner[input_index][holder] && take_best[input_index][other]) begin
-            increment[input_index] = increment[input_index]
-                | cross_increment[input_index][holder][other];
-          end
+              | second_key_if[input_index][group_index];
+          increment[input_index] = increment[input_index] | increment_if[input_index][group_index];
         end
       end
       best_value[input_index]   = value_t'(best_key[input_index] >>> 1);
