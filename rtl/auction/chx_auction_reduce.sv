@@ -41,34 +41,36 @@ module chx_auction_reduce
 
   // Compare every pair of groups at once
   // One level of comparators replaces a tree of merges, so the path crosses one compare and one
-  // one-hot select. The lower group wins equal keys.
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      for (int unsigned lower = 0; lower < NGROUPS; lower++) begin
-        beats[input_index][lower][lower] = 1'b0;
-        for (int unsigned upper = lower + 1; upper < NGROUPS; upper++) begin
-          beats[input_index][lower][upper] = !fold_negative(
+  // one-hot select. The lower group wins equal keys. Each compare is its own generate instance
+  // because the synthesis front end caps the loop iterations that one procedure may unroll.
+  for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_compare_row
+    for (genvar lower = 0; lower < NGROUPS; lower++) begin : g_lower
+      assign beats[input_index][lower][lower] = 1'b0;
+
+      for (genvar upper = lower + 1; upper < NGROUPS; upper++) begin : g_upper
+        assign beats[input_index][lower][upper] = !fold_negative(
             fold_t'(s2_group[input_index][lower].best),
             '0,
             fold_t'(s2_group[input_index][upper].best),
             '0
-          );
-          beats[input_index][upper][lower] = !beats[input_index][lower][upper];
-        end
+        );
+        assign beats[input_index][upper][lower] = !beats[input_index][lower][upper];
       end
     end
   end
 
   // Compare each group's second key with every other group's best key
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        for (int unsigned other = 0; other < NGROUPS; other++) begin
-          second_holds[input_index][holder][other] = holder != other && !fold_negative(
-            fold_t'(s2_group[input_index][holder].second),
-            '0,
-            fold_t'(s2_group[input_index][other].best),
-            '0
+  for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_second_row
+    for (genvar holder = 0; holder < NGROUPS; holder++) begin : g_holder
+      for (genvar other = 0; other < NGROUPS; other++) begin : g_other
+        if (holder == other) begin : g_self
+          assign second_holds[input_index][holder][other] = 1'b0;
+        end else begin : g_pair
+          assign second_holds[input_index][holder][other] = !fold_negative(
+              fold_t'(s2_group[input_index][holder].second),
+              '0,
+              fold_t'(s2_group[input_index][other].best),
+              '0
           );
         end
       end

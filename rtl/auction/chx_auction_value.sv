@@ -43,35 +43,37 @@ module chx_auction_value
   // Compare every pair of outputs in a group, the subtraction folded in
   // The sign of (2w_lo + pri_lo + 2p_hi) - (2w_hi + pri_hi + 2p_lo) ranks a pair without
   // waiting for either value, and all pairs of the group are ranked at once, so the stage
-  // crosses one carry chain and one one-hot select. The lower output wins equal keys.
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
-        for (int unsigned lower = 0; lower < GROUP_SIZE; lower++) begin
-          beats[input_index][group_index][lower][lower] = 1'b0;
-          for (int unsigned upper = lower + 1; upper < GROUP_SIZE; upper++) begin
-            int unsigned lower_port;
-            int unsigned upper_port;
-            logic upper_wins;
-            lower_port = group_index * GROUP_SIZE + lower;
-            upper_port = group_index * GROUP_SIZE + upper;
-            upper_wins = fold_negative(
+  // crosses one carry chain and one one-hot select. The lower output wins equal keys. Each
+  // compare is its own generate instance because the synthesis front end caps the loop
+  // iterations that one procedure may unroll.
+  for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_compare_row
+    for (genvar group_index = 0; group_index < NGROUPS; group_index++) begin : g_compare_group
+      for (genvar lower = 0; lower < GROUP_SIZE; lower++) begin : g_lower
+        localparam int unsigned LOWER_PORT = group_index * GROUP_SIZE + lower;
+
+        assign beats[input_index][group_index][lower][lower] = 1'b0;
+
+        for (genvar upper = lower + 1; upper < GROUP_SIZE; upper++) begin : g_upper
+          localparam int unsigned UPPER_PORT = group_index * GROUP_SIZE + upper;
+
+          logic upper_wins;
+
+          assign upper_wins = fold_negative(
               fold_t'({
-                s1_snapshot[input_index][lower_port], s1_priority[input_index][lower_port]
+                s1_snapshot[input_index][LOWER_PORT], s1_priority[input_index][LOWER_PORT]
               }),
               fold_t'({
-                s1_price[input_index][upper_port], 1'b0
+                s1_price[input_index][UPPER_PORT], 1'b0
               }),
               fold_t'({
-                s1_snapshot[input_index][upper_port], s1_priority[input_index][upper_port]
+                s1_snapshot[input_index][UPPER_PORT], s1_priority[input_index][UPPER_PORT]
               }),
               fold_t'({
-                s1_price[input_index][lower_port], 1'b0
+                s1_price[input_index][LOWER_PORT], 1'b0
               })
-            );
-            beats[input_index][group_index][lower][upper] = !upper_wins;
-            beats[input_index][group_index][upper][lower] = upper_wins;
-          end
+          );
+          assign beats[input_index][group_index][lower][upper] = !upper_wins;
+          assign beats[input_index][group_index][upper][lower] = upper_wins;
         end
       end
     end
