@@ -255,13 +255,23 @@ module chx_req_track
     // Issue to compute
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        event_s1 <= '0;
         report_clamp_s1 <= 1'b0;
         report_bad_port_s1 <= 1'b0;
       end else begin
-        event_s1 <= event_issue;
         report_clamp_s1 <= report_clamp;
         report_bad_port_s1 <= report_bad_port;
+      end
+    end
+
+    // Load an event only on this port's own strobe. The kind and slot count are the same on every
+    // port, and without the enable synthesis merges them into one flop that drives all ports.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        event_s1 <= '0;
+      end else if (event_issue.valid) begin
+        event_s1 <= event_issue;
+      end else begin
+        event_s1.valid <= 1'b0;
       end
     end
 
