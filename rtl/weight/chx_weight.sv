@@ -6,7 +6,7 @@ module chx_weight
     parameter int unsigned NPORTS = 8
 ) (
     input  logic                                                 clk,
-    // The bound checker samples rst_n in its disable condition.
+    // The row copies of the configuration load in reset, and the bound checker samples rst_n.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                 rst_n,
     /* verilator lint_on SYNCASYNCNET */
@@ -85,9 +85,18 @@ module chx_weight
     weight_t                                 boost_add_q;
 
     // Each row keeps its own copy of the shift and the boost so that no configuration net spans the array.
+    // A copy loads in reset and whenever it differs from the field. That enable reads the row's own
+    // copy and keeps synthesis from merging the copies back into one register that drives every row.
     always_ff @(posedge clk) begin
-      hi_shift_q  <= cfg.hi_shift;
-      boost_add_q <= cfg.boost_add;
+      if (!rst_n || hi_shift_q != cfg.hi_shift) begin
+        hi_shift_q <= cfg.hi_shift;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || boost_add_q != cfg.boost_add) begin
+        boost_add_q <= cfg.boost_add;
+      end
     end
 
     // Decode the estimate update
