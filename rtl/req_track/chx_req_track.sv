@@ -35,11 +35,12 @@ module chx_req_track
   localparam int unsigned VOQS = NPORTS * NCLASSES;
   localparam int unsigned VOQ_ADDR_W = PORT_SEL_W + CLASS_W;
 
-  // Contract cycles of the four events of a slot
-  localparam phase_t ANSWER_PHASE = 2'd2;
-  localparam phase_t REPORT_A_PHASE = 2'd3;
-  localparam phase_t REPORT_B_PHASE = 2'd0;
-  localparam phase_t GRANT_PHASE = 2'd1;
+  // Select phases, one cycle before the contract cycles of the four events of a slot (answer in
+  // phase 2, report A in 3, report B in 0 and the grant in 1)
+  localparam phase_t ANSWER_SELECT = 2'd1;
+  localparam phase_t REPORT_A_SELECT = 2'd2;
+  localparam phase_t REPORT_B_SELECT = 2'd3;
+  localparam phase_t GRANT_SELECT = 2'd0;
 
   typedef logic [VOQ_ADDR_W-1:0] voq_addr_t;
   typedef logic [INFLIGHT_W-1:0] inflight_t;
@@ -75,27 +76,25 @@ module chx_req_track
     age_t        now;
   } track_event_t;
 
-  // Event timing shared by every port
-  logic answer_strobe_q;
+  // Event selected one cycle ahead of its issue
+  typedef struct packed {
+    logic        valid;
+    event_kind_e kind;
+    port_t       port;
+    class_t      cls;
+    logic        write_off;
+    occ_t        occupancy;
+    occ_t        grant_count;
+  } track_pending_t;
+
+  // Grant values stay held, so only the strobe is delayed to the grant's select phase
   logic grant_strobe_q;
-  logic grant_strobe_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      answer_strobe_q <= 1'b0;
+      grant_strobe_q <= 1'b0;
     end else begin
-      answer_strobe_q <= slot_answer_strobe;
-    end
-  end
-
-  // Grant values stay held, so only the strobe is delayed to the grant phase
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_strobe_q  <= 1'b0;
-      grant_strobe_q2 <= 1'b0;
-    end else begin
-      grant_strobe_q  <= commit_grant_strobe;
-      grant_strobe_q2 <= grant_strobe_q;
+      grant_strobe_q <= commit_grant_strobe;
     end
   end
 
@@ -109,15 +108,17 @@ module chx_req_track
 
   for (genvar port = 0; port < NPORTS; port++) begin : g_port
 
-    report_t report_b_q;
     report_t report_selected;
     logic report_in_range;
+    logic report_phase;
+    track_pending_t pending_next;
+    logic bad_port_next;
+    track_pending_t pending_q;
+    logic bad_port_q;
     logic report_good;
     logic report_bad_port;
     logic report_clamp;
     occ_t report_occupancy;
-    logic answer_event;
-    logic grant_event;
     track_event_t event_issue;
     port_t event_port;
     class_t event_cls;
@@ -154,62 +155,80 @@ module chx_req_track
     est_update_t update_s2;
     track_events_t events_s2;
 
-    // Report B is held only for its own slot but applied in the first cycle of the next.
+    // Select each event in the cycle before its issue, so that the phase decode, which reaches every
+    // port, drives only this register and not the record lookups. Every source is held by then.
+    always_comb begin
+      report_phase = slot_phase == REPORT_A_SELECT || slot_phase == REPORT_B_SELECT;
+      report_selected = (slot_phase == REPORT_A_SELECT) ? rx_track_report_a[port] :
+          rx_track_report_b[port];
+      report_in_range = ($bits(port_t) + 1)'(report_selected.port) < ($bits(port_t) + 1)'(NPORTS);
+      bad_port_next = report_phase && report_selected.valid && !report_in_range;
+
+      pending_next = '0;
+      pending_next.write_off = slot_answer[port].fate != FATE_FORWARDED;
+      pending_next.occupancy = report_selected.occupancy;
+      pending_next.grant_count = report_selected.grant_count;
+      case (slot_phase)
+        ANSWER_SELECT: begin
+          pending_next.valid = slot_answer_strobe && slot_answer[port].granted;
+          pending_next.kind  = EVENT_ANSWER;
+          pending_next.port  = slot_answer[port].port;
+          pending_next.cls   = slot_answer[port].cls;
+        end
+        GRANT_SELECT: begin
+          pending_next.valid = grant_strobe_q && commit_slot_grant[port].valid;
+          pending_next.kind  = EVENT_GRANT;
+          pending_next.port  = commit_slot_grant[port].port;
+          pending_next.cls   = commit_slot_grant[port].cls;
+        end
+        default: begin
+          pending_next.valid = report_selected.valid && report_in_range;
+          pending_next.kind  = EVENT_REPORT;
+          pending_next.port  = report_selected.port;
+          pending_next.cls   = report_selected.cls;
+        end
+      endcase
+    end
+
+    // Load on this port's own event only. The kind is the same on every port, and without the
+    // enable synthesis merges it into one flop that drives all ports.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        report_b_q <= '0;
-      end else if (slot_phase == REPORT_A_PHASE) begin
-        report_b_q <= rx_track_report_b[port];
+        pending_q <= '0;
+      end else if (pending_next.valid) begin
+        pending_q <= pending_next;
+      end else begin
+        pending_q.valid <= 1'b0;
       end
     end
 
-    // Report screening
-    always_comb begin
-      report_selected = (slot_phase == REPORT_A_PHASE) ? rx_track_report_a[port] : report_b_q;
-      report_in_range = ($bits(port_t) + 1)'(report_selected.port) < ($bits(port_t) + 1)'(NPORTS);
-      report_good = 1'b0;
-      report_bad_port = 1'b0;
-      if (slot_phase == REPORT_A_PHASE || slot_phase == REPORT_B_PHASE) begin
-        report_good = report_selected.valid && report_in_range;
-        report_bad_port = report_selected.valid && !report_in_range;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bad_port_q <= 1'b0;
+      end else begin
+        bad_port_q <= bad_port_next;
       end
     end
 
+    // Clamp the report
     always_comb begin
-      report_clamp = report_good && (report_selected.occupancy > cfg.voq_limit);
-      report_occupancy = report_clamp ? cfg.voq_limit : report_selected.occupancy;
-    end
-
-    always_comb begin
-      answer_event = (slot_phase == ANSWER_PHASE) && answer_strobe_q && slot_answer[port].granted;
-      grant_event = (slot_phase == GRANT_PHASE) && grant_strobe_q2 && commit_slot_grant[port].valid;
+      report_good = pending_q.valid && pending_q.kind == EVENT_REPORT;
+      report_bad_port = bad_port_q;
+      report_clamp = report_good && (pending_q.occupancy > cfg.voq_limit);
+      report_occupancy = report_clamp ? cfg.voq_limit : pending_q.occupancy;
     end
 
     // Event issue
     always_comb begin
+      event_port = pending_q.port;
+      event_cls = pending_q.cls;
       event_issue = '0;
-      event_issue.valid = answer_event || report_good || grant_event;
+      event_issue.valid = pending_q.valid;
+      event_issue.kind = pending_q.kind;
       event_issue.now = slot_count[AGE_W-1:0];
       event_issue.occupancy = report_occupancy;
-      event_issue.grant_count = report_selected.grant_count;
-      event_issue.write_off = slot_answer[port].fate != FATE_FORWARDED;
-      case (slot_phase)
-        ANSWER_PHASE: begin
-          event_issue.kind = EVENT_ANSWER;
-          event_port = slot_answer[port].port;
-          event_cls = slot_answer[port].cls;
-        end
-        GRANT_PHASE: begin
-          event_issue.kind = EVENT_GRANT;
-          event_port = commit_slot_grant[port].port;
-          event_cls = commit_slot_grant[port].cls;
-        end
-        default: begin
-          event_issue.kind = EVENT_REPORT;
-          event_port = report_selected.port;
-          event_cls = report_selected.cls;
-        end
-      endcase
+      event_issue.grant_count = pending_q.grant_count;
+      event_issue.write_off = pending_q.write_off;
       event_issue.port = event_port;
       event_issue.cls = event_cls;
       event_issue.addr = {event_port[PORT_SEL_W-1:0], event_cls};
