@@ -31,7 +31,9 @@ module chx_slot_ctl
     output logic                      slot_none_in_flight
 );
 
-  localparam int unsigned HIST_ROW_W = NPORTS * $bits(grant_t);
+  // The history is split into banks of input ports, one register file each
+  localparam int unsigned HIST_BANK_PORTS = 16;
+  localparam int unsigned HIST_BANKS = (NPORTS + HIST_BANK_PORTS - 1) / HIST_BANK_PORTS;
 
   // Cycles of the slot: the history row of answer slot s is read in the
   // second-to-last phase of slot s-2 and turned into routes in its last phase
@@ -62,10 +64,9 @@ module chx_slot_ctl
   end
 
   // History write: the strobe in the last phase of slot t-1 grants tx slot t,
-  // answered in slot t + L; the address is registered a cycle ahead so that
-  // the register file sees no adder in front of it
+  // answered in slot t + L. The address is registered a cycle ahead so that
+  // the register file sees no adder in front of it.
   hist_addr_t hist_write_addr;
-  logic       hist_write_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,8 +77,24 @@ module chx_slot_ctl
     end
   end
 
-  always_comb begin
-    hist_write_enable = commit_grant_strobe;
+  // The row is written in the first phase of slot t, a cycle after the strobe, so
+  // that no register file pin is driven straight from an input port (hold at the
+  // fast corner). At L = 2 the row is read two cycles after its write.
+  logic                hist_write_enable;
+  grant_t [NPORTS-1:0] hist_write_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_write_enable <= 1'b0;
+    end else begin
+      hist_write_enable <= commit_grant_strobe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_grant_strobe) begin
+      hist_write_row <= commit_slot_grant;
+    end
   end
 
   // History read, two slots ahead of the answer slot, its address registered
@@ -98,18 +115,50 @@ module chx_slot_ctl
     hist_read_enable = slot_phase == PHASE_HIST_READ;
   end
 
-  chx_rf_1r1w #(
-      .DEPTH(HIST_DEPTH),
-      .WIDTH(HIST_ROW_W)
-  ) u_history (
-      .clk         (clk),
-      .write_enable(hist_write_enable),
-      .write_addr  (hist_write_addr),
-      .write_data  (commit_slot_grant),
-      .read_enable (hist_read_enable),
-      .read_addr   (hist_read_addr),
-      .read_data   (hist_read_row)
-  );
+  // Give each bank its own read address register so that a row select drives
+  // one bank only. Banks after the first load their copy a cycle later, in the
+  // first phase, which keeps synthesis from merging the copies.
+  for (genvar bank = 0; bank < HIST_BANKS; bank++) begin : g_hist_bank
+    localparam int unsigned FIRST_PORT = bank * HIST_BANK_PORTS;
+    localparam int unsigned BANK_PORTS =
+        NPORTS - FIRST_PORT < HIST_BANK_PORTS ? NPORTS - FIRST_PORT : HIST_BANK_PORTS;
+
+    hist_addr_t                  bank_read_addr;
+    grant_t     [BANK_PORTS-1:0] bank_write_row;
+    grant_t     [BANK_PORTS-1:0] bank_read_row;
+
+    if (bank == 0) begin : g_first
+      always_comb begin
+        bank_read_addr = hist_read_addr;
+      end
+    end else begin : g_copy
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_read_addr <= hist_addr_t'(HIST_READ_AHEAD);
+        end else if (slot_phase == PHASE_FIRST) begin
+          bank_read_addr <= slot_count[HIST_ADDR_W-1:0] + hist_addr_t'(HIST_READ_AHEAD);
+        end
+      end
+    end
+
+    always_comb begin
+      bank_write_row = hist_write_row[FIRST_PORT+:BANK_PORTS];
+      hist_read_row[FIRST_PORT+:BANK_PORTS] = bank_read_row;
+    end
+
+    chx_rf_1r1w #(
+        .DEPTH(HIST_DEPTH),
+        .WIDTH(BANK_PORTS * $bits(grant_t))
+    ) u_history (
+        .clk         (clk),
+        .write_enable(hist_write_enable),
+        .write_addr  (hist_write_addr),
+        .write_data  (bank_write_row),
+        .read_enable (hist_read_enable),
+        .read_addr   (bank_read_addr),
+        .read_data   (bank_read_row)
+    );
+  end
 
   // Row valid bits: set by a write, cleared by the read that consumes the
   // row so that a slot without a strobe never sees a row 128 slots old
@@ -230,6 +279,7 @@ module chx_slot_ctl
   logic    [NPORTS-1:0] answer_granted;
   logic    [NPORTS-1:0] answer_scheduled;
   logic    [NPORTS-1:0] answer_cell_matches;
+  logic    [NPORTS-1:0] answer_cell_served;
   answer_t [NPORTS-1:0] answer_next;
 
   always_comb begin
@@ -242,6 +292,9 @@ module chx_slot_ctl
           rx_slot_cell[input_port].dest == grant_answer_q[input_port].port &&
           rx_slot_cell[input_port].cls == grant_answer_q[input_port].cls &&
           rx_slot_cell[input_port].stamp == slot_count[STAMP_W-1:0];
+      answer_cell_served[input_port] =
+          rx_slot_cell[input_port].present && rx_slot_cell[input_port].header_ok &&
+          answer_cell_matches[input_port];
     end
   end
 
@@ -253,7 +306,8 @@ module chx_slot_ctl
         answer_next[input_port].port = grant_answer_q[input_port].port;
         answer_next[input_port].cls = grant_answer_q[input_port].cls;
         if (!answer_scheduled[input_port]) begin
-          answer_next[input_port].fate = FATE_FENCED;
+          answer_next[input_port].fate =
+              answer_cell_served[input_port] ? FATE_FENCED_SERVED : FATE_FENCED;
         end else if (!rx_slot_cell[input_port].present) begin
           answer_next[input_port].fate = FATE_EMPTY;
         end else if (!rx_slot_cell[input_port].header_ok) begin
@@ -324,7 +378,8 @@ module chx_slot_ctl
       slot_csr_events[input_port].unexpected =
           slot_answer_strobe && slot_answer[input_port].fate == FATE_UNEXPECTED;
       slot_csr_events[input_port].fenced =
-          slot_answer_strobe && slot_answer[input_port].fate == FATE_FENCED;
+          slot_answer_strobe && (slot_answer[input_port].fate == FATE_FENCED ||
+                                 slot_answer[input_port].fate == FATE_FENCED_SERVED);
     end
   end
 
