@@ -165,7 +165,8 @@ module chx_req_track
       bad_port_next = report_phase && report_selected.valid && !report_in_range;
 
       pending_next = '0;
-      pending_next.write_off = slot_answer[port].fate != FATE_FORWARDED;
+      pending_next.write_off = slot_answer[port].fate != FATE_FORWARDED &&
+          slot_answer[port].fate != FATE_FENCED_SERVED;
       pending_next.occupancy = report_selected.occupancy;
       pending_next.grant_count = report_selected.grant_count;
       case (slot_phase)

@@ -8,8 +8,8 @@ from pathlib import Path
 
 import cocotb
 
-from track_bench import (FATE_EMPTY, FATE_FORWARDED, FATE_HEADER_ERROR, FATE_MISMATCH, PORT_LIMIT, SlotPlan,
-                         TrackBench, nports_from_env)
+from track_bench import (FATE_EMPTY, FATE_FENCED, FATE_FENCED_SERVED, FATE_FORWARDED, FATE_HEADER_ERROR,
+                         FATE_MISMATCH, PORT_LIMIT, SlotPlan, TrackBench, nports_from_env)
 
 LOOP_SLOTS = 4
 GRANT_EST_MAX = 6
@@ -147,6 +147,21 @@ async def write_off_on_empty_and_mismatch(dut):
     estimates = updates_of(bench, 1, 4, 1)
     assert estimates == [5, 4, 3, 4, 5, 5], f"port 1 VOQ 4/1: model estimates {estimates}"
     assert bench.model.reconciles == 0, f"unexpected reconciles {bench.model.reconciles}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def fenced_served_keeps_grant(dut):
+    """A fenced answer whose cell the card served keeps the grant charged; a plain fenced answer writes it off."""
+    bench = await started_bench(dut)
+    table = {}
+    plan_at(table, 1).reports_a[2] = (3, 0, 5, 0)
+    plan_at(table, 2).grants[2] = (3, 0)
+    plan_at(table, 3).grants[2] = (3, 0)
+    plan_at(table, 3 + LOOP_SLOTS).answers[2] = (3, 0, FATE_FENCED_SERVED)
+    plan_at(table, 4 + LOOP_SLOTS).answers[2] = (3, 0, FATE_FENCED)
+    await bench.run(12, plans_from(table))
+    estimates = updates_of(bench, 2, 3, 0)
+    assert estimates == [5, 4, 3, 3, 4], f"port 2 VOQ 3/0: model estimates {estimates}"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")

@@ -34,6 +34,7 @@ FATE_EMPTY = 2
 FATE_MISMATCH = 3
 FATE_HEADER_ERROR = 4
 FATE_FENCED = 6
+FATE_FENCED_SERVED = 7
 
 def nports_from_env():
     return int(os.environ.get("CHX_NPORTS", "8"))

@@ -9,6 +9,7 @@ UPDATE_LATENCY = 2
 ROUND_LATENCY = 1
 
 FATE_FORWARDED = 1
+FATE_FENCED_SERVED = 7
 
 
 class Record:
@@ -90,12 +91,12 @@ class TrackModel:
         return Update(output, cls, estimate_after, boost)
 
     def answer(self, port, output, cls, fate, now, cfg):
-        """Answer slot of a granted VOQ: F-1, and G-1 unless the cell was forwarded."""
+        """Answer slot of a granted VOQ: F-1, and G-1 unless the cell was forwarded or served behind the fence."""
         record = self.record(port, output, cls)
         before = self.estimate_of(record, (output, cls) in self.reported[port])
         assert record.in_flight > 0, f"stimulus error: answer on port {port} VOQ {output}/{cls} with F = 0"
         record.in_flight -= 1
-        if fate != FATE_FORWARDED:
+        if fate not in (FATE_FORWARDED, FATE_FENCED_SERVED):
             record.charged = (record.charged - 1) % COUNT_MOD
         return self._finish(port, output, cls, record, before, now, False, cfg)
 
