@@ -1,6 +1,6 @@
 # Auction: exclusive ownership. In every context no output is held by two inputs, no input holds
 # two outputs and every held output is a port of the build, and every delivered matching is a
-# partial permutation. NPORTS = 4 (the smallest build), free weights, pair counts, epsilon and
+# partial permutation. NPORTS = 8 (the small build), free weights, pair counts, epsilon and
 # fence mask. Unbounded proof by k-induction (depth 20, more than the 16-cycle frame).
 [options]
 mode prove
@@ -10,7 +10,7 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang chx_pkg.sv chx_auction_pkg.sv chx_auction_value.sv chx_auction_min_tree.sv chx_auction_reduce.sv chx_auction_increment.sv chx_auction_assign.sv chx_auction.sv auction_props.sv auction_owner_props.sv --top chx_auction_props -G NPORTS=4
+read_slang chx_pkg.sv chx_auction_pkg.sv chx_auction_value.sv chx_auction_min_tree.sv chx_auction_reduce.sv chx_auction_increment.sv chx_auction_assign.sv chx_auction.sv auction_props.sv auction_owner_props.sv --top chx_auction_props -G NPORTS=8
 prep -top chx_auction_props
 
 [files]

@@ -6,19 +6,19 @@ module chx_auction_owner_props
 #(
     parameter int unsigned NPORTS = 4
 ) (
-    input logic                                              rst_n,
-    input frame_t                                            frame,
-    input frame_ctl_t                                        frame_ctl_q,
-    input stage_ctl_t                                        s2_ctl_q,
-    input stage_ctl_t                                        s3_ctl_q,
-    input ctx_t                                              s4_context_q,
-    input logic                                              s4_last_q,
-    input ctx_onehot_t [NPORTS/S1_COPY_ROWS-1:0][NPORTS-1:0] s1_port_context_q,
-    input ctx_onehot_t [             NPORTS-1:0]             s2_port_context_q,
-    input ctx_onehot_t [             NPORTS-1:0]             s4_port_context_q,
-    input ctx_onehot_t [             NPORTS-1:0]             latch_row_q,
-    input logic        [          NCONTEXTS-1:0][NPORTS-1:0] ctx_assigned_q,
-    input port_t       [          NCONTEXTS-1:0][NPORTS-1:0] ctx_output_q
+    input logic                                    rst_n,
+    input frame_t                                  frame,
+    input frame_ctl_t                              frame_ctl_q,
+    input stage_ctl_t                              s2_ctl_q,
+    input stage_ctl_t                              s3_ctl_q,
+    input ctx_t                                    s4_context_q,
+    input logic                                    s4_last_q,
+    input ctx_onehot_t [   NPORTS-1:0]             s1_port_context_q,
+    input ctx_onehot_t [   NPORTS-1:0]             s2_port_context_q,
+    input ctx_onehot_t [   NPORTS-1:0]             s4_port_context_q,
+    input ctx_onehot_t [   NPORTS-1:0]             latch_row_q,
+    input logic        [NCONTEXTS-1:0][NPORTS-1:0] ctx_assigned_q,
+    input port_t       [NCONTEXTS-1:0][NPORTS-1:0] ctx_output_q
 );
 
   // Ownership matrix per context, [context][input][output]
@@ -80,9 +80,7 @@ module chx_auction_owner_props
         assert (s2_port_context_q[port] == context_onehot(s2_ctl_q.context_id));
         assert (s4_port_context_q[port] == context_onehot(s4_context_q));
         assert (latch_row_q[port] == frame_ctl_q.latch);
-        for (int unsigned copy = 0; copy < NPORTS / S1_COPY_ROWS; copy++) begin
-          assert (s1_port_context_q[copy][port] == context_onehot(frame_ctl_q.stage.context_id));
-        end
+        assert (s1_port_context_q[port] == context_onehot(frame_ctl_q.stage.context_id));
       end
     end
   end
