@@ -4,7 +4,7 @@
 set -u
 cd "$(dirname "$0")"
 BUILD_DIR=${CHX_BUILD:-../../build/f1}/formal
-PROOFS=${CHX_PROOFS:-commit slot_ctl credit fence auction}
+PROOFS=${CHX_PROOFS:-commit slot_ctl slot_ctl_count credit fence auction}
 export TMPDIR=/tmp
 mkdir -p "$BUILD_DIR"
 BUILD_DIR=$(cd "$BUILD_DIR" && pwd)

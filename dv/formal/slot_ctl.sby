@@ -1,11 +1,11 @@
-# Slot controller: the answer of every slot carries exactly the grant strobed L + 1 slots before it
-# (ordering, nothing lost, duplicated or invented), the in-flight counters equal the grants in
-# flight, never underflow, and are zero 4L + 3 cycles after the last grant. NPORTS = 2,
-# L = 2..8 fixed from reset, no latency apply, history of HIST_DEPTH = 128 rows.
-# Unbounded proof by k-induction (depth 52, more than the 4L + 11 cycles a grant spends in the unit).
+# Slot controller answers: the answer of every slot carries exactly the grant strobed L + 1 slots
+# before it (ordering, nothing lost, duplicated or invented). NPORTS = 2, every L of the
+# specification (2 to 64) fixed from reset, no latency apply, history of HIST_DEPTH = 128 rows.
+# Unbounded proof by k-induction. The wrapper's invariants tie each history row to its reference
+# row, so the induction closes at a depth that does not depend on L.
 [options]
 mode prove
-depth 52
+depth 8
 
 [engines]
 smtbmc yices

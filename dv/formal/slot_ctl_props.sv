@@ -3,9 +3,7 @@
 module chx_slot_ctl_props
   import chx_pkg::*;
 #(
-    parameter int unsigned NPORTS = 2,
-    // Loop latencies covered by the proof, from L_MIN
-    parameter int unsigned L_PROOF_MAX = 8
+    parameter int unsigned NPORTS = 2
 ) (
     input logic                  clk,
     input cfg_t                  cfg,
@@ -16,12 +14,9 @@ module chx_slot_ctl_props
 
   localparam phase_t PHASE_ANSWER = 2'd1;
   localparam phase_t PHASE_STROBE = 2'd3;
-  localparam int unsigned SLOT_CYCLES = 2 ** PHASE_W;
-  // A grant strobed in cycle c is answered in cycle c + 4L + 2 and leaves the counters then
-  localparam int unsigned DRAIN_CYCLES_MAX = SLOT_CYCLES * L_PROOF_MAX + 3;
-  localparam int unsigned QUIET_W = $clog2(DRAIN_CYCLES_MAX + 1);
+  localparam int unsigned READ_AHEAD = 2;
 
-  typedef logic [QUIET_W-1:0] quiet_t;
+  typedef logic [HIST_ADDR_W-1:0] row_t;
 
   // Reset in the first cycle only
   // The proof starts from the initial value of this flop.
@@ -82,27 +77,22 @@ module chx_slot_ctl_props
 
   // Grants per output, [output][input]
   logic [NPORTS-1:0][NPORTS-1:0] grant_to_output;
-  logic                          grant_any;
 
   always_comb begin
-    grant_any = 1'b0;
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
         grant_to_output[output_port][input_port] = commit_slot_grant[input_port].valid
             && commit_slot_grant[input_port].port == port_t'(output_port);
       end
     end
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      grant_any = grant_any || commit_slot_grant[input_port].valid;
-    end
   end
 
-  // Environment: commit's grant sets and a fixed latency
+  // Environment: commit's grant sets and any fixed latency of the specification
   always_comb begin
     if (rst_n) begin
       assume (cfg.loop_latency == loop_latency_q);
       assume (loop_latency_q >= latency_t'(L_MIN));
-      assume (loop_latency_q <= latency_t'(L_PROOF_MAX));
+      assume (loop_latency_q <= latency_t'(L_MAX));
       for (int unsigned port = 0; port < NPORTS; port++) begin
         assume ((grant_to_output[port] & (grant_to_output[port] - 1'b1)) == '0);
         assume (!commit_slot_grant[port].valid || int'(commit_slot_grant[port].port) < NPORTS);
@@ -110,16 +100,29 @@ module chx_slot_ctl_props
     end
   end
 
-  // Reference history: the grant sets of the last L_PROOF_MAX + 1 strobes, newest first
-  grant_t [L_PROOF_MAX:0][NPORTS-1:0] strobe_history_q;
+  // Reference table, one row of grants per answer slot modulo the history depth
+  // The strobe of slot t writes the row of answer slot t + L + 1, and the answer strobe of slot
+  // s checks and clears the row of slot s. No other strobe writes that row in between, because
+  // L + 1 is below HIST_DEPTH, so the row checked in slot s holds exactly the grant strobed in
+  // slot s - L - 1, or no grant in the first L + 1 slots after reset.
+  grant_t [HIST_DEPTH-1:0][NPORTS-1:0] expected_q;
+  row_t                                slot_row;
+  row_t                                strobe_row;
+
+  always_comb begin
+    slot_row   = slot_count[HIST_ADDR_W-1:0];
+    strobe_row = slot_row + row_t'(1) + row_t'(loop_latency_q);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      strobe_history_q <= '0;
-    end else if (commit_grant_strobe) begin
-      strobe_history_q[0] <= commit_slot_grant;
-      for (int unsigned entry = 1; entry <= L_PROOF_MAX; entry++) begin
-        strobe_history_q[entry] <= strobe_history_q[entry-1];
+      expected_q <= '0;
+    end else begin
+      if (slot_answer_strobe) begin
+        expected_q[slot_row] <= '0;
+      end
+      if (commit_grant_strobe) begin
+        expected_q[strobe_row] <= commit_slot_grant;
       end
     end
   end
@@ -129,7 +132,7 @@ module chx_slot_ctl_props
   grant_t [NPORTS-1:0] due_grant;
 
   always_comb begin
-    due_grant = strobe_history_q[loop_latency_q];
+    due_grant = expected_q[slot_row];
   end
 
   always_comb begin
@@ -144,83 +147,86 @@ module chx_slot_ctl_props
     end
   end
 
-  // Grants in flight: strobed before this cycle and not yet answered. The answer
-  // strobe of phase 1 still counts the grant it answers.
-  logic [NPORTS-1:0][L_PROOF_MAX:0] in_flight_as_input;
-  logic [NPORTS-1:0][L_PROOF_MAX:0] in_flight_as_output;
+  // Auxiliary invariants
+  // They tie every history row to its reference row without arithmetic on the row index, so
+  // that the induction closes in a few cycles whatever the loop latency.
+
+  // Compare a grant held by the unit with a reference grant
+  function automatic logic grant_matches(input grant_t held, input grant_t expected);
+    return held.valid == expected.valid
+        && (!expected.valid || (held.port == expected.port && held.cls == expected.cls));
+  endfunction
+
+  function automatic logic grants_match(input grant_t [NPORTS-1:0] held,
+                                        input grant_t [NPORTS-1:0] expected);
+    logic match;
+    match = 1'b1;
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      match = match && grant_matches(held[port], expected[port]);
+    end
+    return match;
+  endfunction
+
+  function automatic logic grants_none(input grant_t [NPORTS-1:0] grants);
+    logic none;
+    none = 1'b1;
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      none = none && !grants[port].valid;
+    end
+    return none;
+  endfunction
+
+  // Rows already read by the unit and not yet answered: slot s + 1, slot s until its answer
+  // strobe, and slot s + 2 after its read in phase 2
+  row_t next_row;
+  row_t read_row;
 
   always_comb begin
-    in_flight_as_input  = '0;
-    in_flight_as_output = '0;
-    for (int unsigned entry = 0; entry <= L_PROOF_MAX; entry++) begin
-      if (entry < loop_latency_q || (entry == loop_latency_q && slot_phase <= PHASE_ANSWER)) begin
-        for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-          in_flight_as_input[input_port][entry] = strobe_history_q[entry][input_port].valid;
-          for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-            if (strobe_history_q[entry][input_port].valid
-                && strobe_history_q[entry][input_port].port == port_t'(output_port)) begin
-              in_flight_as_output[output_port][entry] = 1'b1;
-            end
-          end
+    next_row = slot_row + row_t'(1);
+    read_row = slot_row + row_t'(READ_AHEAD);
+  end
+
+  // Check the answer strobe and the history addresses
+  always_comb begin
+    if (rst_n) begin
+      assert (slot_answer_strobe == (slot_phase == PHASE_ANSWER));
+      assert (u_slot_ctl.hist_read_addr == read_row);
+      if (slot_phase == PHASE_STROBE) begin
+        assert (u_slot_ctl.hist_write_addr == strobe_row);
+      end
+    end
+  end
+
+  // Check the history rows: a row the unit has already read is marked empty, any other row
+  // marked valid holds its reference row, and any other row has no reference grant
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned row = 0; row < HIST_DEPTH; row++) begin
+        logic read_already;
+        read_already = row_t'(row) == next_row
+            || (row_t'(row) == slot_row && slot_phase <= PHASE_ANSWER)
+            || (row_t'(row) == read_row && slot_phase == PHASE_STROBE);
+        if (read_already) begin
+          assert (!u_slot_ctl.hist_row_valid_q[row]);
+        end else if (u_slot_ctl.hist_row_valid_q[row]) begin
+          assert (grants_match(u_slot_ctl.u_history.mem[row], expected_q[row]));
+        end else begin
+          assert (grants_none(expected_q[row]));
         end
       end
     end
   end
 
-  // The unit's in-flight counters count exactly the grants in flight
-  logic [NPORTS-1:0][INFLIGHT_W-1:0] in_flight_input_count;
-  logic [NPORTS-1:0][INFLIGHT_W-1:0] in_flight_output_count;
-
-  always_comb begin
-    for (int unsigned port = 0; port < NPORTS; port++) begin
-      in_flight_input_count[port]  = '0;
-      in_flight_output_count[port] = '0;
-      for (int unsigned entry = 0; entry <= L_PROOF_MAX; entry++) begin
-        in_flight_input_count[port] = in_flight_input_count[port]
-            + INFLIGHT_W'(in_flight_as_input[port][entry]);
-        in_flight_output_count[port] = in_flight_output_count[port]
-            + INFLIGHT_W'(in_flight_as_output[port][entry]);
-      end
-    end
-  end
-
+  // Check the read pipeline: the row read for slot s + 2, then the grants of slots s + 1 and s
   always_comb begin
     if (rst_n) begin
-      for (int unsigned port = 0; port < NPORTS; port++) begin
-        assert (u_slot_ctl.inflight_in_q[port] == in_flight_input_count[port]);
-        assert (u_slot_ctl.inflight_out_q[port] == in_flight_output_count[port]);
+      if (slot_phase == PHASE_STROBE) begin
+        assert (grants_match(u_slot_ctl.hist_read_grant, expected_q[read_row]));
       end
-    end
-  end
-
-  // In-flight counters never underflow
-  always_comb begin
-    if (rst_n) begin
-      for (int unsigned port = 0; port < NPORTS; port++) begin
-        assert (!(u_slot_ctl.inflight_in_dec[port] && !u_slot_ctl.inflight_in_inc[port]
-                  && u_slot_ctl.inflight_in_q[port] == '0));
-        assert (!(u_slot_ctl.inflight_out_dec[port] && !u_slot_ctl.inflight_out_inc[port]
-                  && u_slot_ctl.inflight_out_q[port] == '0));
+      assert (grants_match(u_slot_ctl.grant_next_q, expected_q[next_row]));
+      if (slot_phase == '0) begin
+        assert (grants_match(u_slot_ctl.grant_answer_q, expected_q[slot_row]));
       end
-    end
-  end
-
-  // In-flight counters return to zero once grants stop
-  quiet_t quiet_cycles_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiet_cycles_q <= quiet_t'(DRAIN_CYCLES_MAX);
-    end else if (commit_grant_strobe && grant_any) begin
-      quiet_cycles_q <= '0;
-    end else if (quiet_cycles_q != quiet_t'(DRAIN_CYCLES_MAX)) begin
-      quiet_cycles_q <= quiet_cycles_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (rst_n && quiet_cycles_q >= quiet_t'(SLOT_CYCLES * loop_latency_q + 3)) begin
-      assert (slot_none_in_flight);
     end
   end
 
