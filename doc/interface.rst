@@ -273,7 +273,9 @@ The loop latency ``L`` is a register, from 2 to 64 slots. A grant in the downlin
 
 The reports in the uplink cell that enters in slot ``s`` reflect the VOQ after the card has served every grant whose answer slot is at most ``s``, and none later. A report's grant count is the card's cumulative count of grants it served with a data cell for that VOQ, mod 4096.
 
-A grant needs a nonzero estimate, so the fabric never charges more grants against a report than the occupancy it carried. ``(G - C) mod 4096`` therefore stays at or below the larger of ``VOQ_LIMIT`` and the grants in flight (at most ``L + 1``). Both are below the grant count modulus, so the count never wraps ahead of the card, however many reports of a VOQ are lost in a row. A VOQ limit at or above the modulus would let the fabric grant a cell twice.
+A grant needs a nonzero estimate as commit sees it. For the grants of tx slot ``t`` that is the estimate after the reports of slot ``t - 3``, less the grants of the VOQ that commit issued for tx slots ``t - 2`` and ``t - 1``. The reports of slots ``t - 2`` and ``t - 1`` are applied before the grant is charged. When one of them lowers the estimate, which happens only after a served cell that the fabric did not forward, the estimate can fall below zero at the grant, and the grant is answered with an idle cell unless a new cell has arrived.
+
+The fabric therefore charges no more grants against a report than the occupancy it carried, apart from the two grants decided before commit sees it, and those are in flight when they are charged. ``(G - C) mod 4096`` stays at or below the larger of ``VOQ_LIMIT`` and the grants in flight (at most ``L + 1``). Both are below the grant count modulus, so the count never wraps ahead of the card, however many reports of a VOQ are lost in a row. A VOQ limit at or above the modulus would let the fabric grant a cell twice.
 
 A data cell that the card served and the fabric did not forward (a header error, a mismatch, or an answer outside its slot) leaves the estimate one cell high until the fabric accepts the next report of that VOQ. A grant issued on that excess is answered with an idle cell and counted as an empty slot, so no cell is lost uncounted and none is forwarded twice. Note that the write-off of such a grant restores the excess, so the missing cell can be granted again in every loop until commit sees the report (the grants of tx slots up to ``r + 2`` for a report in slot ``r``). On the 32-port build, where a VOQ can go 32 slots between reports, one late cell at ``L = 3`` cost five empty slots besides its own. A grant lost on the downlink is answered idle and written off at its answer slot, so the estimate is low by one until then and never high. Once a report is accepted, the estimate equals the card's occupancy less the grants still in flight, or zero if those are more.
 
@@ -314,7 +316,7 @@ The fabric looks at the cell that enters the crossbar in each slot on each input
      - Discarded
      - framing error
    * - Data cell from, or granted to, a port that is not scheduled
-     - Dropped; a grant is written off and its credit returned
+     - Dropped; credit returned. The grant is written off unless the header is good and its destination, class and stamp match the grant, because the card then served it
      - fenced
 
 Reports whose port is at or above ``NPORTS``, reports with an occupancy above the VOQ limit, and freed counts that would put freed ahead of granted are protocol errors. An occupancy above the limit is clamped to the limit and used; the other two are refused.
@@ -328,7 +330,7 @@ VOQ tracking
 For every VOQ ``(input i, output o, class c)`` the fabric keeps ``Q`` (the last reported occupancy, clamped to the VOQ limit), ``C`` (the last reported grant count), ``G`` (grants charged, mod 4096), ``F`` (grants whose answer slot has not passed), the age stamp ``T`` and a boost flag. The estimate is ``max(0, Q - ((G - C) mod 4096))``.
 
 * A grant increments ``G`` and ``F``.
-* At the answer slot ``F`` decrements. If the slot was not forwarded, ``G`` decrements (write-off).
+* At the answer slot ``F`` decrements. If the slot was neither forwarded nor served by a matching data cell that the fence dropped, ``G`` decrements (write-off).
 * A report first clamps the occupancy. Then, if ``(G - C') mod 4096`` differs from ``F``, where ``C'`` is the grant count carried by the report, ``G`` becomes ``C' + F`` and a reconcile is counted. ``Q`` and ``C`` then take the report's values.
 * In one slot, a port's events are applied in the order: the answer of that slot, report A, report B, then the grant that commit issues in that slot. For slot ``s`` they are applied in cycles ``4s + 2`` (answer), ``4s + 3`` (report A), ``4s + 4`` (report B) and ``4s + 5`` (grant).
 * Reports A and B may name the same VOQ. B is then applied to the record that A left, so the pair reconciles at most once.
@@ -470,7 +472,7 @@ Every port has a state: DOWN, RESYNC, UP or DEGRADED. Reset puts every port in D
      - DOWN
      - Admin enable cleared, ``pcs_rx_link_up`` low, no start-of-cell where one is due for two slots, or three consecutive cells with header errors
 
-An errored cell is one with a header error, a payload error or a framing error. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced, credits are returned and the grants written off.
+An errored cell is one with a header error, a payload error or a framing error. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
 
 Registers
 ---------
