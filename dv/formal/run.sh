@@ -10,6 +10,16 @@ mkdir -p "$BUILD_DIR"
 BUILD_DIR=$(cd "$BUILD_DIR" && pwd)
 failed=0
 
+# Wall-clock limit of one sby run in seconds
+# The slot_ctl induction step checks every history row at once and took from 447 s to over
+# 600 s on a loaded machine, so it gets more time than the others.
+time_limit() {
+  case "$1" in
+    slot_ctl) echo 1800 ;;
+    *) echo 600 ;;
+  esac
+}
+
 # Status word of a finished sby run
 status_of() {
   awk '/DONE \(/ { sub(/.*DONE \(/, ""); sub(/,.*/, ""); print }' "$1/logfile.txt" 2>/dev/null
@@ -27,7 +37,7 @@ detail_of() {
 if [ "${1:-}" != "faults" ]; then
   for proof in $PROOFS; do
     echo "formal: $proof running"
-    timeout 600 sby -f -d "$BUILD_DIR/$proof" "$proof.sby" > "$BUILD_DIR/$proof.log" 2>&1
+    timeout "$(time_limit "$proof")" sby -f -d "$BUILD_DIR/$proof" "$proof.sby" > "$BUILD_DIR/$proof.log" 2>&1
     status=$(status_of "$BUILD_DIR/$proof")
     echo "formal: $proof ${status:-TIMEOUT} ($(detail_of "$BUILD_DIR/$proof" "$proof.sby"))"
     [ "$status" = "PASS" ] || failed=1
@@ -51,7 +61,7 @@ open(sys.argv[4], "w").write(text.replace(old, new))' "../../$source" "$old" "$n
       continue
     }
     sed "s#\.\./\.\./$source#$work/$(basename "$source")#" "$proof.sby" > "$work/$proof.sby"
-    timeout 600 sby -f -d "$work/run" "$work/$proof.sby" > "$work/run.log" 2>&1
+    timeout "$(time_limit "$proof")" sby -f -d "$work/run" "$work/$proof.sby" > "$work/run.log" 2>&1
     status=$(status_of "$work/run")
     cex=$(grep -m1 -o 'failed assertion .*' "$work/run/logfile.txt")
     echo "fault $index $proof ${status:-TIMEOUT}: $source '$old' -> '$new' ($cex)"

@@ -186,13 +186,35 @@ module chx_slot_ctl_props
     read_row = slot_row + row_t'(READ_AHEAD);
   end
 
-  // Check the answer strobe and the history addresses
+  // Row written in the cycle after its strobe, the first of the next slot
+  row_t write_row;
+  logic write_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pending <= 1'b0;
+    end else begin
+      write_pending <= commit_grant_strobe;
+    end
+  end
+
+  always_comb begin
+    write_row = slot_row + row_t'(loop_latency_q);
+  end
+
+  // Check the answer strobe, the history addresses and the registered write
   always_comb begin
     if (rst_n) begin
       assert (slot_answer_strobe == (slot_phase == PHASE_ANSWER));
       assert (u_slot_ctl.hist_read_addr == read_row);
       if (slot_phase == PHASE_STROBE) begin
         assert (u_slot_ctl.hist_write_addr == strobe_row);
+      end
+      assert (u_slot_ctl.hist_write_enable == write_pending);
+      assert (!write_pending || slot_phase == '0);
+      if (write_pending) begin
+        assert (u_slot_ctl.hist_write_addr == write_row);
+        assert (grants_match(u_slot_ctl.hist_write_row, expected_q[write_row]));
       end
     end
   end
@@ -206,12 +228,15 @@ module chx_slot_ctl_props
         read_already = row_t'(row) == next_row
             || (row_t'(row) == slot_row && slot_phase <= PHASE_ANSWER)
             || (row_t'(row) == read_row && slot_phase == PHASE_STROBE);
-        if (read_already) begin
-          assert (!u_slot_ctl.hist_row_valid_q[row]);
-        end else if (u_slot_ctl.hist_row_valid_q[row]) begin
-          assert (grants_match(u_slot_ctl.u_history.mem[row], expected_q[row]));
-        end else begin
-          assert (grants_none(expected_q[row]));
+        // The registered write fills the row of slot s + L at the end of phase 0
+        if (!(write_pending && row_t'(row) == write_row)) begin
+          if (read_already) begin
+            assert (!u_slot_ctl.hist_row_valid_q[row]);
+          end else if (u_slot_ctl.hist_row_valid_q[row]) begin
+            assert (grants_match(u_slot_ctl.u_history.mem[row], expected_q[row]));
+          end else begin
+            assert (grants_none(expected_q[row]));
+          end
         end
       end
     end
