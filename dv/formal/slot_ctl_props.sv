@@ -233,7 +233,8 @@ module chx_slot_ctl_props
           if (read_already) begin
             assert (!u_slot_ctl.hist_row_valid_q[row]);
           end else if (u_slot_ctl.hist_row_valid_q[row]) begin
-            assert (grants_match(u_slot_ctl.u_history.mem[row], expected_q[row]));
+            // One history bank holds both ports at NPORTS = 2
+            assert (grants_match(u_slot_ctl.g_hist_bank[0].u_history.mem[row], expected_q[row]));
           end else begin
             assert (grants_none(expected_q[row]));
           end
