@@ -18,13 +18,17 @@ Churu-XBAR is an input-queued cell crossbar with a pipelined auction scheduler, 
 
 ## Features
 
-- Cut-through delineation and alignment of every port to the fabric slot, CRC-16 on every header and CRC-32 on data payloads, 1,024-cell error windows.
-- VOQ tracking from absolute occupancy reports with cumulative grant counts, so a lost report, a lost grant or a misread slot is repaired at the VOQ's next report.
-- An epsilon-auction scheduler after the reference paper on iterative scheduling algorithms (Sections II-B, II-D and II-E): four interleaved contexts share one four-stage bid/assign datapath and deliver one matching a slot, with prices carried between matchings and renormalized. Each input starts its tie order at its own offset, so equal weights give a perfect matching.
-- Weights from held high-class terms, refreshed when the tracker changes a VOQ and by a sweep of one output per row each cycle.
+- One parameter, `NPORTS`, selects the 8-port or the 32-port build.
+- link_rx on every port: cut-through delineation and alignment to the fabric slot, CRC-16 on every header and CRC-32 on data payloads, per-port error counters and a 1,024-cell error window that marks a degraded link.
+- link_tx on every port: downlink headers with the grant, fence state and cumulative delivered and freed counts, and idle cells with control-only headers.
+- VOQ tracking from absolute occupancy reports with cumulative grant counts, so a lost report, a lost grant or a misread slot is repaired at the VOQ's next report. Reports above `VOQ_LIMIT` are clamped and counted as protocol errors, and every VOQ keeps an age.
+- Weights of 13 bits with the high class shifted above the low, a starvation boost once a VOQ has waited `AGE_THRESHOLD` slots, the Q* maximum tree, and epsilon as Q* shifted right by `eps_shift` (at least 1) or a constant. High-class terms are held and refreshed when the tracker changes a VOQ and by a sweep of one output per row each cycle.
+- An epsilon-auction scheduler after the reference paper on iterative scheduling algorithms (Sections II-B, II-D and II-E): four interleaved contexts share one four-stage bid/assign datapath and deliver one matching a slot, with 18-bit prices carried between matchings and renormalized. Each input starts its tie order at its own offset, so equal weights give a perfect matching.
 - Commit with per-edge occupancy and credit checks and a two-iteration round-robin fill of idle pairs.
-- Credit per output and class on wrapping counts, repaired by the cumulative delivered counts in every downlink header.
-- Per-port fencing (DOWN, RESYNC, UP, DEGRADED) on error-window ends, with reclaim of in-flight grants.
+- Credit per output and class on 16-bit wrapping counts, repaired by the cumulative delivered counts in every downlink header.
+- A slot controller with a fixed loop latency of 2 to 64 slots that routes the crossbar by grant and flags empty and mismatched slots.
+- A 512-bit crossbar built from one module per output, each with a pipelined multiplexer, selects registered one slot ahead, and header restamping with error marks.
+- Per-port fencing (DOWN, RESYNC, UP, DEGRADED) on error-window ends, with reclaim of in-flight grants and credits. A reclaimed grant whose cell the card served stays charged.
 - APB4 registers with shadowed configuration, 32-bit saturating counters and interrupts. The read-only `VERSION` register (0x004C) reads 1.0, the version of this register map and RTL. The C register header is `sw/chx_regs.h`.
 
 ## Layout
@@ -52,40 +56,51 @@ On 8 cores `.ci/run` takes about 48 minutes on a clean clone, of which `make tes
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible lint and format on every RTL file |
 | `make elab` | Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory over 4,096 bits outside the register-file wrapper |
 | `make test` | unit tests and top-level tests on both builds, assertions on, random initial state, fixed seeds |
-| `make formal` | SymbiYosys proofs of commit, slot_ctl, credit, fence and auction, and a counterexample for each planted fault of `dv/formal/faults.txt` |
+| `make formal` | SymbiYosys proofs of commit, slot_ctl (answers, and in-flight counters), credit, fence and auction, and a counterexample for each planted fault of `dv/formal/faults.txt` |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its unit test, after that test passes on the unmodified RTL |
 | `make coverage` | unit and 8-port top-level tests on a fresh copy of the tree: line and branch coverage per unit against 90% with the exclusions of `dv/coverage/exclusions.txt`, the cover properties and the functional cover points; fails on any short figure, unhit point or missing report |
 | `make test-full` | every test, the long acceptance runs included |
 | `make test-sched-long` | use case 1 at loads 0.90, 0.95 and 0.98; fails when a load carries under 99% |
 | `make occupancy` | the max-weight reference and loop-model study (`dv/model/BUDGET.txt` holds its figures) |
 | `make model` | the two Murphi models of the loop protocol and their counterexample runs, with rumur (installed with apt if missing), outside CI |
-| `make timing` | auction and link_rx at 8 ports, weight, req_track, commit, slot_ctl, credit and csr at 32 ports and one output slice of the 32-port crossbar, each alone at the slow ASAP7 corner |
-| `make timing-auction-stages` | each auction stage alone at 32 ports in a stage wrapper that gives every stage input its own flop |
-| `make synth` | both builds synthesized by Yosys unit by unit with the hierarchy kept, each unit netlist and the assembled netlist timed by OpenSTA at the slow ASAP7 corner, unplaced, data pins only |
+| `make timing` | every unit alone at the slow ASAP7 corner: link_rx and link_tx per port, the 8-port crossbar and one 32-port crossbar output, slot_ctl, commit, credit, csr and fence at 32 ports, and req_track, weight and auction at 8 and 32 ports. Every row runs and the target fails at the end on any miss; `make timing-<row>` runs one row (for example `timing-req_track32`) |
+| `make timing-auction-stages` | each auction stage alone at 32 ports in a stage wrapper that gives every stage input its own flop; every stage runs and the target fails at the end on any miss |
+| `make synth` | both builds synthesized by Yosys unit by unit with the hierarchy kept (the crossbar as one netlist per output), each unit netlist and the assembled netlist timed by OpenSTA at the slow ASAP7 corner, unplaced, data pins only. A unit whose elaborated RTL and synthesis script match an earlier run is taken from that run |
 | `make pnr` | each unit through the OpenROAD flow on ASAP7 at the WC and BC corners, then `syn/pnr/report.py`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing or unreadable report (not in CI) |
 | `make gate-reset` | the synthesized 8-port netlist in Icarus with the ASAP7 cell models, from unknown state: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid must be known in the last 8 of 16 reset cycles and in each of 400 cycles after release, and a run without reset must show unknown outputs first (not in CI) |
-| `make gate-test` | `test_top_datapath` bring-up and traffic on every port on the synthesized 8-port netlist in Verilator with the ASAP7 cell models (not in CI, needs more than 8 GB) |
-| `make gate-test-port` | every link_rx and link_tx unit test on that unit's synthesized netlist in Verilator (not in CI) |
+| `make gate-test` | `test_top_datapath` bring-up and traffic on every port on the synthesized 8-port netlist in Verilator with the ASAP7 combinational cell models and `dv/gate/chx_asap7_flops.v` for the flops, each unit netlist built as its own Verilator library (not in CI) |
+| `make gate-test-port` | every link_rx and link_tx unit test on that unit's synthesized netlist in Verilator, with the same cell and flop models (not in CI) |
 
 ## Measured results
 
-Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value.
+Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken before this round's auction, weight and req_track timing changes, which keep every matching equal to the bit-exact model, and were not rerun after them.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
 | Report to grant-out at zero load, 8 ports | at most 40 cycles | 17 to 20 cycles over 128 cells | `make test` (`test_top_latency`) |
 | Report to grant-out at zero load, 32 ports | at most 40 cycles | 17 to 20 cycles over 512 cells | `make test` (`test_top_latency`) |
-| Carried throughput at loads 0.90, 0.95 and 0.98 | at least 99% of offered | 99.99% (143,916 of 143,924), 99.99% (152,007 of 152,017) and 99.27% (155,589 of 156,731) | `make test-sched-long` |
-| Mean VOQ occupancy against max-weight every slot, loads 0.90, 0.95 and 0.98 | at most 1.5 times | 3.25, 2.77 and 5.30 times (108.0, 192.3 and 908.2 cells against 33.2, 69.3 and 171.5), missed | `make test-sched-long` |
-| Diagnostic, not the target: occupancy against a max-weight matcher that sees the same loop delays | none | 0.99, 1.26 and 3.59 times (109.3, 152.7 and 252.8 cells) | `make test-sched-long` |
-| Lemma 2 bound on converged slots | W* - n epsilon | held on every converged matching (14,072, 14,462 and 14,684 of 20,000 a run, smallest margin 6) | `make test-sched-long` |
+| Carried throughput at loads 0.90, 0.95 and 0.98 | at least 99% of offered | 100.00% (143,926 carried against 143,924 offered), 99.97% (151,970 of 152,017) and 99.33% (155,680 of 156,731) | `make test-sched-long` |
+| Mean VOQ occupancy against max-weight every slot, loads 0.90, 0.95 and 0.98 | at most 1.5 times | 3.23, 2.72 and 5.04 times (107.2, 188.6 and 864.3 cells against 33.2, 69.3 and 171.5), missed | `make test-sched-long` |
+| Diagnostic, not the target: occupancy against a max-weight matcher that sees the same loop delays | none | 0.98, 1.24 and 3.42 times (109.3, 152.7 and 252.8 cells) | `make test-sched-long` |
+| Lemma 2 bound on converged slots | W* - n epsilon | held on every converged matching (13,756, 14,305 and 14,696 of 20,000 a run, smallest margin 6) | `make test-sched-long` |
 | Snapshot weights against the tracker and weight models | equal | about 1,280,000 pair weights a sustained run and 640,000 in `all_weights_equal`, no mismatch | `make test-sched-long`, `make test` |
 | All weights equal for 10,000 slots | converged matchings, Lemma 2 on each, even service | 10,000 of 10,000 converged and checked, each pair granted exactly 4 times in every 32-slot window | `make test` (`test_top_sched[all_weights_equal]`) |
-| Bad links, load 0.8 | within 2% of error-free | 25,370 against 25,415 cells carried (0.2% less) | `make test-full` (`test_top_errors[8-bad_links]`) |
+| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,358 against 25,417 cells carried (0.23% less); 32 ports: 20,201 against 20,271 (0.35% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
 | Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sends 67,000 cells to its output through the 16-bit wrap with returns lost, and credit recovered | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
-| Port failure, other ports' throughput | under 1% loss | 7,985 against 7,978 cells (no loss) | `make test-full` (`test_top_fence[8-port_failure_link_down]`) |
+| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,985 against 7,978 cells (no loss); 32 ports: 9,777 against 9,772 (link down) and 9,725 against 9,772 (bad headers, 0.48% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`) |
+| Credit with every egress held, 32 ports | each output takes exactly its limit per class | passed: every output took 5 class-0 and 3 class-1 cells, and every cell was delivered once after the drain | `make test-full` (`test_top_datapath[32-credit_with_egress_held]`) |
+| Report and grant of one VOQ in one slot across the grant count wrap | no lost slot, counts equal the tracker model | passed on both builds: every input granted in each of 160 tx slots while its count wrapped from 4095 to 0, no empty slot, RECONCILES and PROTOCOL_ERRORS equal to the tracker model | `make test` (`test_top_wrap`) |
+| Served cell lost to a header error | excess grants answered idle, none after the report's slot plus 2 | passed on both builds, with two grants charged after the report that removed their excess | `make test` (`test_top_errors[served_cell_header_lost]`) |
+| No grant answered idle under uniform load 0.5 without faults | a grant needs a cell | passed: 6,082 grants at 8 ports and 6,457 at 32 ports, none idle | `make test` (`test_top_grant_bounds`) |
+| Register fields, byte strobes, APPLY, IRQ_STATUS strobes, PORT_STATE, pprot and one wait state through APB | as the register map | passed on both builds | `make test` (`test_top_register_access[register_fields]`) |
+| Every counter cleared by a write with any data and strobes | as the register map | passed on both builds | `make test` (`test_top_register_access[counters_clear_each]`) |
+| MATCHINGS, CONVERGED and DROPPED_EDGES against the trace | as the register map | passed on both builds, within 12 cycles at each end of the read window | `make test` (`test_top_register_access`) |
+| Reset pulse with no clock edge, receive ports ignored in reset, APB write in cycle 0 after a reset under traffic | as the specification | passed on both builds | `make test` (`test_top_reset_edges`) |
+| Reports above VOQ_LIMIT clamped and used, freed count ahead refused, report naming a port outside the build, three protocol errors in one cell | each protocol error counted, state unharmed | passed on both builds (port range and three in one cell on 8 ports only) | `make test` (`test_top_protocol_errors`, `test_top_protocol_errors_small_build`) |
+| Epsilon in fraction mode (eps_shift 0 to 15) and constant mode | max(1, Q* >> eps_shift), max(1, eps_const) | passed on both builds | `make test` (`test_top_epsilon`) |
+| Starvation boost of a low-class cell behind a high-class backlog | granted 40 to 40 + two report rounds + 16 slots after arrival | passed on both builds | `make test` (`test_top_boost`) |
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run and of the 8-port auction unit test | `make test` |
-| Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 40 s | `make model` |
+| Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
 | Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 37 of 37 caught, 19 in control logic and 18 in data | `make mutants` |
 | Line and branch coverage, cover points | 90% per unit, every point hit | 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs | `make coverage` |
@@ -100,31 +115,29 @@ Proofs (`make formal`, SymbiYosys with smtbmc and Yices). Every proof is unbound
 | fence | only the fence table's transitions, scheduled exactly in UP and DEGRADED, and out of the scheduled set one slot after link_up falls | NPORTS = 2 | k-induction, depth 8 |
 | auction | in every context no output is held by two inputs and an assigned input holds exactly one port of the build, and every delivered matching is a partial permutation | NPORTS = 4, free weights, pair counts, epsilon and fence mask | k-induction, depth 20 |
 
-Timing, each unit alone, synthesized by Yosys, placed globally and buffered by OpenROAD, slow ASAP7 corner, ideal clock, 2,083 ps (`syn/unit_timing.sh`, which `make timing` and `make timing-auction-stages` run):
+Timing, each unit alone, synthesized by Yosys, placed globally and buffered by OpenROAD, slow ASAP7 corner, ideal clock, 2,083 ps (`syn/unit_timing.sh`). Each row names the `make timing` row (`make timing-<row>`) or the `make timing-auction-stages` stage that measured it. No figure includes clock skew or routed wires.
 
-| unit | build | worst slack | cells | note |
-|---|---|---|---|---|
-| link_rx | per port | +612.3 ps | 18,062 | measured before the framing-count and window-end changes |
-| link_tx | per port | +1,332.7 ps | 10,492 | |
-| xbar | 8 ports | +1,103.2 ps | 27,330 | placed at 10% utilization so that its 8,364 pins fit |
-| xbar | 32 ports, one output slice | +931.3 ps | 13,551 | the 32:1 mux, select registers and restamp of one output (`syn/chx_xbar_slice_timing.sv`); the whole 32-port crossbar did not place |
-| slot_ctl | 32 ports | +57.1 ps | 133,863 | grant history built as flops |
-| csr | 32 ports | +420.1 ps | 92,225 | |
-| fence | 32 ports | met | 1,515 | synthesized with ABC buffering, before the window-end change |
-| credit | 32 ports | +1,048 ps | 50,786 | synthesized with ABC buffering |
-| commit | 32 ports | +230 ps | 102,947 | synthesized with ABC buffering |
-| req_track | 8 ports | +59.2 ps | 38,911 | register file built as flops |
-| req_track | 32 ports | -442.7 ps, missed | 467,738 | a control register fans out through about 1.2 ns of wire buffers before the 12-bit estimate arithmetic |
-| weight | 8 ports | +669.5 ps | 29,423 | held high-class terms, per-row sweep rings |
-| weight | 32 ports | -534.7 ps, missed | 443,212 | per-row sweep rings; from -1,015.2 ps with one sweep select shared by every row and -63.6 ps (492,604 cells) before the held terms |
-| auction | 8 ports | +294.4 ps | 55,761 | from -407.7 ps before the stage redesign |
-| auction | 32 ports, stage 3 alone | +168.3 ps | 52,190 | stage wrapper |
-| auction | 32 ports, stage 4 alone | -423.2 ps, missed | 30,583 | stage wrapper, 32-term matching-weight sum |
-| auction | 32 ports, stages 1 and 2, whole unit | not measured | 766,495 before the redesign | runs of this size did not finish |
-
-"Synthesized with ABC buffering" marks figures taken with a variant of the script that lets ABC buffer and size before placement. No figure includes clock skew or routed wires.
-
-`make synth` at 8 ports, unit by unit with the hierarchy kept and the assembled netlist timed unplaced without wires: 490,356 cells, worst slack +222.7 ps, on the RTL before this round's link_rx, fence, weight and auction changes. The 32-port run has not completed.
+| unit | build | worst slack | cells | row | note |
+|---|---|---|---|---|---|
+| link_rx | per port | +533.2 ps | 18,115 | `link_rx` | |
+| link_tx | per port | +1,340.8 ps | 10,492 | `link_tx` | |
+| xbar | 8 ports | +1,162.5 ps | 27,479 | `xbar8` | placed at 10% utilization so that its 8,364 pins fit |
+| xbar | 32 ports, one output | +1,087.6 ps | 13,095 | `xbar_output32` | `chx_xbar_output`, the 32:1 mux, select registers and restamp of one output; the whole 32-port crossbar was not placed |
+| slot_ctl | 32 ports | -57.2 ps, missed | 150,183 | `slot_ctl32` | grant history built as flops in two banks of 16 inputs; +57.1 ps before the fast-corner hold fix registered the history write, -114.3 ps right after it |
+| commit | 32 ports | COMMIT32 | | `commit32` | |
+| credit | 32 ports | +473.8 ps | 48,167 | `credit32` | |
+| csr | 32 ports | CSR32 | | `csr32` | |
+| fence | 32 ports | +1,628.6 ps | 1,536 | `fence32` | |
+| req_track | 8 ports | +155.8 ps | 39,881 | `req_track8` | register file built as flops |
+| req_track | 32 ports | -683.6 ps, missed | 472,489 | `req_track32` | the zero-threshold decode of `AGE_THRESHOLD`, built once for every port, crosses 2.2 ns of wire buffers into the boost flags; the first attempt measured -304.5 ps and the RTL before either -442.7 ps |
+| weight | 8 ports | +597.9 ps | 29,777 | `weight8` | one copy of the shift and boost configuration per row |
+| weight | 32 ports | -534.7 ps, missed | 443,212 | `weight32` | measured before the per-row configuration copies were kept apart in synthesis; not timed since |
+| auction | 8 ports | +118.1 ps | 57,404 | `auction8` | stage 1 pair compare after 10 wire buffers from the shared price register |
+| auction | 32 ports, stage 1 alone | STAGE1 | | stage 1 | stage wrapper; -331.7 ps (380,594 cells) before the sign-carry compare |
+| auction | 32 ports, stage 2 alone | STAGE2 | | stage 2 | stage wrapper; -942.7 ps (354,002 cells) before the parallel runner-up |
+| auction | 32 ports, stage 3 alone | -12.4 ps, missed | 54,312 | stage 3 | the winner flag now also selects the matching-weight terms; +168.3 ps before stage 4 was changed |
+| auction | 32 ports, stage 4 alone | +440.2 ps | 31,911 | stage 4 | from -423.2 ps, with the weight terms masked in stage 3 and summed by a carry-save tree |
+| auction | 32 ports, whole unit | not measured | | `auction32` | a run takes more than 95 minutes and 4 GB and was not made |
 
 Layout, each unit alone through the OpenROAD flow on ASAP7, WC and BC corners, 2,083 ps, after routing and RC extraction with a propagated clock (`make pnr`; slack in ps):
 
