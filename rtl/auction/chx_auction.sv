@@ -104,7 +104,7 @@ module chx_auction
   port_t [NPORTS-1:0] s4_output;
   weight_t [NPORTS-1:0] s4_weight_choice;
   weight_t [NPORTS-1:0] s4_weight_kept;
-  weight_t [NPORTS-1:0] s4_weight_term;
+  logic [NPORTS-1:0] s4_weight_select;
 
   // Write-back
   logic s4_write;
@@ -546,7 +546,7 @@ module chx_auction
       .s4_output(s4_output),
       .s4_weight_choice(s4_weight_choice),
       .s4_weight_kept(s4_weight_kept),
-      .s4_weight_term(s4_weight_term)
+      .s4_weight_select(s4_weight_select)
   );
 
   chx_auction_assign #(
@@ -562,7 +562,7 @@ module chx_auction
       .s4_output(s4_output),
       .s4_weight_choice(s4_weight_choice),
       .s4_weight_kept(s4_weight_kept),
-      .s4_weight_term(s4_weight_term),
+      .s4_weight_select(s4_weight_select),
       .s4_scheduled(s4_scheduled_q),
       .assign_price(assign_price),
       .assign_assigned(assign_assigned),

@@ -16,7 +16,7 @@ module chx_auction_assign
     input port_t [NPORTS-1:0] s4_output,
     input weight_t [NPORTS-1:0] s4_weight_choice,
     input weight_t [NPORTS-1:0] s4_weight_kept,
-    input weight_t [NPORTS-1:0] s4_weight_term,
+    input logic [NPORTS-1:0] s4_weight_select,
     input logic [NPORTS-1:0] s4_scheduled,
     output price_t [NPORTS-1:0] assign_price,
     output logic [NPORTS-1:0] assign_assigned,
@@ -89,8 +89,14 @@ module chx_auction_assign
   always_comb begin
     match_weight_t [NPORTS-1:0] rows;
     match_weight_t [NPORTS-1:0] next_rows;
+    weight_t won_term;
+    weight_t kept_term;
+    // Merge the won and kept terms with an OR
+    // The OR is exact because a winner was a bidder and so held no output. The checker asserts this.
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      rows[input_index] = match_weight_t'(s4_weight_term[input_index]);
+      won_term = s4_weight_select[input_index] ? s4_weight_choice[input_index] : '0;
+      kept_term = s4_keep[input_index] ? s4_weight_kept[input_index] : '0;
+      rows[input_index] = match_weight_t'(won_term) | match_weight_t'(kept_term);
     end
     for (int unsigned level = 0; level < SUM_LEVELS; level++) begin
       next_rows = '0;

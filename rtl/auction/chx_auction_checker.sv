@@ -34,7 +34,10 @@ module chx_auction_checker
     input logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_assigned_q,
     input port_t [NCONTEXTS-1:0][NPORTS-1:0] ctx_output_q,
     input logic [NPORTS-1:0] auction_commit_assigned,
-    input port_t [NPORTS-1:0] auction_commit_output
+    input port_t [NPORTS-1:0] auction_commit_output,
+    input logic s4_write,
+    input logic [NPORTS-1:0] s4_won,
+    input logic [NPORTS-1:0] s4_keep
 );
 
   // Control follows the slot counter
@@ -194,6 +197,11 @@ module chx_auction_checker
         );
     end
   end
+
+  // No winner also keeps a held output
+  // The stage 4 weight terms are ORed on the strength of this.
+  assert property (@(posedge clk) disable iff (!rst_n) s4_write |-> (s4_won & s4_keep) == '0)
+  else $error("auction: inputs %b both won and kept an output", s4_won & s4_keep);
 
   // Assigned outputs exist on builds with fewer ports than the port field can name
   if (NPORTS < (1 << PORT_W)) begin : g_output_range

@@ -30,7 +30,7 @@ module chx_auction_increment
     output port_t [NPORTS-1:0] s4_output,
     output weight_t [NPORTS-1:0] s4_weight_choice,
     output weight_t [NPORTS-1:0] s4_weight_kept,
-    output weight_t [NPORTS-1:0] s4_weight_term
+    output logic [NPORTS-1:0] s4_weight_select
 );
 
   localparam int unsigned INDEX_W = $clog2(NPORTS);
@@ -49,8 +49,7 @@ module chx_auction_increment
   price_t [NPORTS-1:0] bid_price;
   logic [NPORTS-1:0] saturated;
   price_t [NPORTS-1:0] kept_price;
-  weight_t [NPORTS-1:0] kept_weight;
-  weight_t [NPORTS-1:0] weight_term;
+  logic [NPORTS-1:0] weight_select;
   price_t saturated_price;
 
   // Saturated price after renormalization
@@ -137,14 +136,13 @@ module chx_auction_increment
     end
   end
 
-  // Matching weight terms
-  // The terms are masked here, a stage ahead of their sum, so the winner flags reach stage 4's
-  // adder tree through registers instead of a fanout of several hundred loads.
+  // Winner's weight select for the matching weight
+  // The flag leaves out winners of weight zero, which add nothing, so that synthesis keeps it
+  // apart from s4_won. Its own flop then drives only the weight terms in stage 4, away from the
+  // several hundred loads of the winner flag.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      kept_weight[input_index] = keep[input_index] ? s3_held_weight[input_index] : '0;
-      weight_term[input_index] = won[input_index] ? s3_best_weight[input_index]
-          : kept_weight[input_index];
+      weight_select[input_index] = won[input_index] && s3_best_weight[input_index] != '0;
     end
   end
 
@@ -160,7 +158,7 @@ module chx_auction_increment
     s4_output <= s3_output;
     s4_weight_choice <= s3_best_weight;
     s4_weight_kept <= s3_held_weight;
-    s4_weight_term <= weight_term;
+    s4_weight_select <= weight_select;
   end
 
 endmodule
