@@ -70,7 +70,7 @@ module chx_auction_iter_wrap
     port_t [NPORTS-1:0] output_port;
     weight_t [NPORTS-1:0] weight_choice;
     weight_t [NPORTS-1:0] weight_kept;
-    weight_t [NPORTS-1:0] weight_term;
+    logic [NPORTS-1:0] weight_select;
     logic [NPORTS-1:0] scheduled;
   } assign_operands_t;
 
@@ -187,7 +187,7 @@ module chx_auction_iter_wrap
     port_t [NPORTS-1:0] s4_output;
     weight_t [NPORTS-1:0] s4_weight_choice;
     weight_t [NPORTS-1:0] s4_weight_kept;
-    weight_t [NPORTS-1:0] s4_weight_term;
+    logic [NPORTS-1:0] s4_weight_select;
 
     always_comb begin
       operands = input_chain_q;
@@ -220,7 +220,7 @@ module chx_auction_iter_wrap
         .s4_output(s4_output),
         .s4_weight_choice(s4_weight_choice),
         .s4_weight_kept(s4_weight_kept),
-        .s4_weight_term(s4_weight_term)
+        .s4_weight_select(s4_weight_select)
     );
 
     always_comb begin
@@ -236,7 +236,7 @@ module chx_auction_iter_wrap
           s4_output,
           s4_weight_choice,
           s4_weight_kept,
-          s4_weight_term
+          s4_weight_select
         })
       );
     end
@@ -268,7 +268,7 @@ module chx_auction_iter_wrap
         .s4_output(operands.output_port),
         .s4_weight_choice(operands.weight_choice),
         .s4_weight_kept(operands.weight_kept),
-        .s4_weight_term(operands.weight_term),
+        .s4_weight_select(operands.weight_select),
         .s4_scheduled(operands.scheduled),
         .assign_price(assign_price),
         .assign_assigned(assign_assigned),
