@@ -49,7 +49,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On 8 cores `.ci/run` takes about 48 minutes on a clean clone, of which `make test` takes 20 and `make coverage` 11. That is past the half hour that CI aims at.
+On 8 cores, in the last run on a clean clone, `make test` alone took 30 minutes (131 passed, 1 known failure) and `make coverage` about 11 before it, so `.ci/run` takes over an hour. That is well past the half hour that CI aims at, and within its 120-minute limit.
 
 | target | what it runs |
 |---|---|
@@ -88,6 +88,7 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,358 against 25,417 cells carried (0.23% less); 32 ports: 20,201 against 20,271 (0.35% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
 | Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sends 67,000 cells to its output through the 16-bit wrap with returns lost, and credit recovered | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
 | Port failure, other ports' throughput | under 1% loss | 8 ports: 7,985 against 7,978 cells (no loss); 32 ports: 9,777 against 9,772 (link down) and 9,725 against 9,772 (bad headers, 0.48% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`) |
+| Port readmission under load, 32 ports, L = 40 | no stale grants after readmission | passed: no grant to or from the readmitted port finds its VOQ empty, with reclaimed grants whose cells the card served kept charged | `make test-full` (`test_top_fence[32-readmission_waits_for_grants]`) |
 | Credit with every egress held, 32 ports | each output takes exactly its limit per class | passed: every output took 5 class-0 and 3 class-1 cells, and every cell was delivered once after the drain | `make test-full` (`test_top_datapath[32-credit_with_egress_held]`) |
 | Report and grant of one VOQ in one slot across the grant count wrap | no lost slot, counts equal the tracker model | passed on both builds: every input granted in each of 160 tx slots while its count wrapped from 4095 to 0, no empty slot, RECONCILES and PROTOCOL_ERRORS equal to the tracker model | `make test` (`test_top_wrap`) |
 | Served cell lost to a header error | excess grants answered idle, none after the report's slot plus 2 | passed on both builds, with two grants charged after the report that removed their excess | `make test` (`test_top_errors[served_cell_header_lost]`) |
@@ -105,15 +106,18 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 37 of 37 caught, 19 in control logic and 18 in data | `make mutants` |
 | Line and branch coverage, cover points | 90% per unit, every point hit | 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs | `make coverage` |
 
-Proofs (`make formal`, SymbiYosys with smtbmc and Yices). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 12 planted faults of `dv/formal/faults.txt` give a counterexample.
+Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
 
 | proof | property | size | method |
 |---|---|---|---|
 | commit | every grant set is a partial permutation, no grant goes to or from an unscheduled port, and a VOQ holding one cell is granted once | NPORTS = 4 | k-induction, depth 24 |
-| slot_ctl | each slot's answer carries exactly the grant strobed L + 1 slots before it, and the in-flight counters equal the grants in flight, never underflow and are zero 4L + 3 cycles after the last grant | NPORTS = 2, L = 2 to 8 fixed from reset | k-induction, depth 52 |
+| slot_ctl | each slot's answer carries exactly the grant strobed L + 1 slots before it, valid or not | NPORTS = 2, every L from 2 to 64, fixed from reset | k-induction, depth 8 |
+| slot_ctl_count | the in-flight counters equal the grants in flight, never underflow, and are zero 4L + 3 cycles after the last grant | NPORTS = 2, L = 2 to 8, fixed from reset | k-induction, depth 52 |
 | credit | outstanding cells stay below the limit at every grant, and a refused freed count never moves freed | NPORTS = 2, constant limits | k-induction, depth 16 |
 | fence | only the fence table's transitions, scheduled exactly in UP and DEGRADED, and out of the scheduled set one slot after link_up falls | NPORTS = 2 | k-induction, depth 8 |
-| auction | in every context no output is held by two inputs and an assigned input holds exactly one port of the build, and every delivered matching is a partial permutation | NPORTS = 4, free weights, pair counts, epsilon and fence mask | k-induction, depth 20 |
+| auction | in every context no output is held by two inputs and an assigned input holds exactly one port of the build, and every delivered matching is a partial permutation | NPORTS = 8 (the small build), free weights, pair counts, epsilon and fence mask | k-induction, depth 20 |
+
+The slot_ctl proof keeps a reference table with one row per answer slot, written by each strobe and cleared by each answer, and ties every history row of the unit to it: a row the unit has already read is marked empty, any other row marked valid holds its reference row, and any other row has no reference grant. These invariants use no arithmetic on the row index, so the induction depth does not grow with L. Planted fault 13 (the top bit of L dropped from the history write address) is caught only at L = 64. `run.sh` gives the slot_ctl proof 1,800 s and every other proof 600 s before it fails it.
 
 Timing, each unit alone, synthesized by Yosys, placed globally and buffered by OpenROAD, slow ASAP7 corner, ideal clock, 2,083 ps (`syn/unit_timing.sh`). Each row names the `make timing` row (`make timing-<row>`) or the `make timing-auction-stages` stage that measured it. No figure includes clock skew or routed wires.
 
@@ -124,58 +128,86 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | xbar | 8 ports | +1,162.5 ps | 27,479 | `xbar8` | placed at 10% utilization so that its 8,364 pins fit |
 | xbar | 32 ports, one output | +1,087.6 ps | 13,095 | `xbar_output32` | `chx_xbar_output`, the 32:1 mux, select registers and restamp of one output; the whole 32-port crossbar was not placed |
 | slot_ctl | 32 ports | -57.2 ps, missed | 150,183 | `slot_ctl32` | grant history built as flops in two banks of 16 inputs; +57.1 ps before the fast-corner hold fix registered the history write, -114.3 ps right after it |
-| commit | 32 ports | COMMIT32 | | `commit32` | |
+| commit | 32 ports | -1,697.1 ps, missed | 97,834 | `commit32` | first figure from this script; the earlier +230 ps came from a script variant that let ABC buffer before placement |
 | credit | 32 ports | +473.8 ps | 48,167 | `credit32` | |
-| csr | 32 ports | CSR32 | | `csr32` | |
+| csr | 32 ports | +420.1 ps | 92,225 | `csr32` | measured before this round, RTL unchanged since |
 | fence | 32 ports | +1,628.6 ps | 1,536 | `fence32` | |
 | req_track | 8 ports | +155.8 ps | 39,881 | `req_track8` | register file built as flops |
 | req_track | 32 ports | -683.6 ps, missed | 472,489 | `req_track32` | the zero-threshold decode of `AGE_THRESHOLD`, built once for every port, crosses 2.2 ns of wire buffers into the boost flags; the first attempt measured -304.5 ps and the RTL before either -442.7 ps |
 | weight | 8 ports | +597.9 ps | 29,777 | `weight8` | one copy of the shift and boost configuration per row |
 | weight | 32 ports | -534.7 ps, missed | 443,212 | `weight32` | measured before the per-row configuration copies were kept apart in synthesis; not timed since |
-| auction | 8 ports | +118.1 ps | 57,404 | `auction8` | stage 1 pair compare after 10 wire buffers from the shared price register |
-| auction | 32 ports, stage 1 alone | STAGE1 | | stage 1 | stage wrapper; -331.7 ps (380,594 cells) before the sign-carry compare |
-| auction | 32 ports, stage 2 alone | STAGE2 | | stage 2 | stage wrapper; -942.7 ps (354,002 cells) before the parallel runner-up |
-| auction | 32 ports, stage 3 alone | -12.4 ps, missed | 54,312 | stage 3 | the winner flag now also selects the matching-weight terms; +168.3 ps before stage 4 was changed |
-| auction | 32 ports, stage 4 alone | +440.2 ps | 31,911 | stage 4 | from -423.2 ps, with the weight terms masked in stage 3 and summed by a carry-save tree |
+| auction | 8 ports | +278.2 ps | 57,246 | `auction8` | a flop of fanout 21, 9 wire buffers, the pair compare and the select fanout |
+| auction | 32 ports, stage 1 alone | +81.8 ps | 372,363 | stage 1 | stage wrapper, pair ranks by the sign carry alone; -331.7 ps (380,594 cells) before
+| auction | 32 ports, stage 2 alone | -942.7 ps, missed | 354,002 | stage 2 | stage wrapper, measured before the parallel runner-up; not timed after it, because a run takes about an hour |
+| auction | 32 ports, stage 3 alone | +202.8 ps | 52,348 | stage 3 | a separate registered weight select; -12.4 ps while the winner flag also selected the matching-weight terms |
+| auction | 32 ports, stage 4 alone | +212.2 ps | 30,857 | stage 4 | weight terms selected in stage 4 and summed by a carry-save tree; -423.2 ps before this round |
 | auction | 32 ports, whole unit | not measured | | `auction32` | a run takes more than 95 minutes and 4 GB and was not made |
+
+`make synth` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares; the crossbar is one netlist per output (`chx_xbar_output`). Each unit netlist and the assembled netlist are timed unplaced and without wires at the slow ASAP7 corner against 2,083 ps, data pins only. At 8 ports, on the RTL before the last auction stage 3 change:
+
+| unit | instances | cells each | worst slack alone |
+|---|---|---|---|
+| link_rx | 8 | 19,418 | +963.8 ps |
+| link_tx | 8 | 11,211 | +1,536.6 ps |
+| xbar_output | 8 | 3,880 | +1,550.9 ps |
+| slot_ctl | 1 | 32,804 | +1,262.0 ps |
+| fence | 1 | 401 | +1,684.8 ps |
+| csr | 1 | 25,812 | +1,128.4 ps |
+| req_track | 1 | 43,815 | +718.6 ps |
+| weight | 1 | 30,562 | +986.7 ps |
+| auction | 1 | 60,966 | +801.7 ps |
+| commit | 1 | 7,015 | +1,243.5 ps |
+| credit | 1 | 10,847 | +1,110.0 ps |
+| chx_top_8p, assembled | | 488,307 | -443.4 ps, missed |
+
+The assembled 8-port netlist misses because a slot_ctl output inverter, sized in slot_ctl's own synthesis for one load, drives 160 loads in the other units (1.28 ns), and no step buffers the nets between unit netlists. The 32-port run has not completed (see the known issues).
 
 Layout, each unit alone through the OpenROAD flow on ASAP7, WC and BC corners, 2,083 ps, after routing and RC extraction with a propagated clock (`make pnr`; slack in ps):
 
 | unit | build | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
-| fence | 8 ports | 622 | 71.6 | +1,223.0 | +40.3 | +1,385.0 | +35.0 | 0 | 0 |
-| slot_ctl | 8 ports | 5,080 | 896.1 | +930.2 | +16.7 | +1,223.0 | -0.5, missed | 0 | 0 |
+| fence | 8 ports | 637 | 72.0 | +1,199.4 | +46.3 | +1,367.0 | +27.5 | 0 | 0 |
 
-Gate-level checks:
+The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and at every point of its delay and transition tables it lies between the two conditioned arcs that are timed, so the BC figures are not affected.
+
+Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap7_flops.v`, nonblocking models of the two flop types the netlist uses, because Verilator 5.052 lets the platform's table-based flop models take the new output of the flop before them on the same clock edge. The combinational cells are the platform's own models.
 
 | check | result | target |
 |---|---|---|
-| 8-port netlist (453,288 cells) leaves reset with every control output known, Icarus | passed, no unknown sample; the run without reset showed 408 | `make gate-reset` |
+| 8-port netlist (485,716 cells, RTL before the slot_ctl history-write change) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed 408 | `make gate-reset` |
+| bring-up and traffic on every port of the 8-port netlist (486,171 cells, RTL before this round's auction, weight and req_track timing changes), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 92 s of simulation after about an hour of library builds | `make gate-test` |
 | link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
 | link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
-| bring-up and traffic on the 8-port netlist, Verilator | not run (see known issues) | `make gate-test` |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Version 1.0 of the register map and RTL is not yet released: the layout and gate-level checks below are open.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Version 1.0 of the register map and RTL is not yet released: the 32-port timing misses, full-size synthesis and the layouts below are open.
 
-- Occupancy misses the 1.5x target at every load: 3.25, 2.77 and 5.30 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. Removing a weight cycle shortened the loop by one cycle; a forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
-- Load 0.98 is marginal: the 8-port top carries 99.27% and its queues still rise at the end of the 20,000-slot run.
+- Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
+- Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
+- The sustained figures were not rerun after this round's auction, weight and req_track timing changes. The short top-level scheduling runs of `make test` compare every matching and snapshot weight with the models on the changed RTL.
 - Tracker events still wait for their phase. Moving every event one cycle earlier needs commit's scoreboard depth (GRANT_EST_MAX) cut from 6 to 4 in the same change and was not made.
 - The staggered tie order converges on equal weights only when a context's prices are equal. Prices left apart by earlier unequal weights stay apart (loop model, constant epsilon 1: 651 of 1,302 equal-weight matchings converged). `all_weights_equal` loads its cells before the ports come up.
-- The 32-port auction unit case `dominant_row` (`make test-full`) finds no converged matching in 60 slots under the staggered tie order, so its floor of one converged matching fails. Every matching still equals the model.
-- `test_top_errors[8-bad_links]` fails on one grant (tx slot 4218, VOQ (1, 2, 0)) that takes the tracker model's estimate below zero under header errors. Every matching, snapshot weight and cell count agreed. It is marked as a known failure until the tracker or the monitor's replay is found wrong.
+- The 32-port auction unit case `dominant_row` (`make test-full`) finds no converged matching in 60 slots under the staggered tie order (55 matchings, none converged), so its floor of one converged matching fails. Every matching equals the bit-exact model, and the other eight 32-port cases pass.
 - A data cell lost after the card served it stays in the estimate until the VOQ's next report, and each write-off of a grant on it restores it, so it is granted again once a loop. On the 32-port build one late cell at L = 3 cost five extra empty slots (`test_top_loop[32-late_answer_reconciled_once]`). The specification allows this.
 - The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it.
-- The 32-port auction misses 2,083 ps: stage 4 alone misses by 423.2 ps in its 32-term matching-weight sum (`make timing-auction-stages`), and stages 1 and 2 and the whole 32-port unit have no figure.
-- The 32-port weight unit misses 2,083 ps by 534.7 ps (`make timing`, 443,212 cells) after two attempts at the held-term design (the first missed by 1,015.2 ps on a sweep select shared by every row). The worst path now starts at a register of very high fanout, crosses about 1 ns of buffer tree and 0.6 ns of wire buffers across the array, then the per-pair logic and another wire chain into a reset flop.
-- req_track misses 2,083 ps at 32 ports by 442.7 ps (`make timing`, 467,738 cells). A control register drives the per-port record arithmetic through about 1.2 ns of wire buffers before the 12-bit compare and subtract chain. It was measured once, at the end of this round, and no RTL fix has been tried; duplicating the register per port group is the expected fix.
-- `make synth` at 32 ports has not completed: the flat 32-port crossbar (445,834 cells) outgrew a 5 GB budget in Yosys. Its figures are unplaced and optimistic next to `make timing` (the 8-port auction showed +222.7 ps there against -407.7 ps placed before its redesign).
-- `make pnr` has finished fence only (on the fence RTL before the window-end change). slot_ctl misses hold at BC by 0.5 ps on the grant-history register file's write data, which comes straight from the commit input. link_tx and link_rx did not finish routing, and xbar, commit, credit, csr, req_track, weight and auction were not started.
+- The 32-port build has no top-level run that compares matchings with the auction model, checks Lemma 2 or checks every grant against the tracker and credit models. These checks run on the 8-port build. At 32 ports grants are checked for finding a cell (`test_top_grant_bounds`) and for credit with the egress held.
+- PRICE_SATURATIONS is never nonzero at the top level. Price saturation is checked in the auction unit test and the model tests only.
+- The specification does not give the outcome where two fate-table rows apply to one cell (for example a data cell with no grant from a port that is not scheduled), where two fence transitions meet at one slot boundary, or the cycle in which MATCHINGS and CONVERGED count. The tests do not cover these combinations, and the counter test allows 12 cycles at each end of its window.
+- The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 3 and 4 meet (+202.8 and +212.2 ps), stage 1 meets with +81.8 ps after its redesign, and stage 2 missed by 942.7 ps before its redesign and has not been timed after it. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
+- req_track misses 2,083 ps at 32 ports by 683.6 ps (`make timing-req_track32`, 472,489 cells, 11 failing endpoints). Every failing path runs from the `AGE_THRESHOLD` input through the zero-threshold decode, which synthesis builds once for every port, to the boost flags of distant ports. This is after two attempts: a per-port event enable (-304.5 ps, on the phase decode) and events selected one cycle before issue. Before either it missed by 442.7 ps.
+- The 32-port weight unit misses 2,083 ps by 534.7 ps (`make timing-weight32`, 443,212 cells) in its last measurement, in which synthesis had merged the per-row copies of the shift configuration into one register that drives every row. The copies are now kept (checked at 8 ports, one copy a row), but the 32-port unit has not been timed since, because a run takes more than 95 minutes and 4 GB.
+- slot_ctl misses 2,083 ps at 32 ports by 57.2 ps (`make timing-slot_ctl32`, 150,183 cells). The grant history's 128:1 read, built as flops when the unit is timed alone, spends about 1.4 ns in placement buffers on its row selects. It met with +57.1 ps before the fast-corner hold fix registered the history write; two attempts after it (a held read row, then banks of 16 inputs) took it from -114.3 ps to -57.2 ps. A third design, read in two registered steps through row groups of 16 rows, met with +280.5 ps (145,625 cells) but made the in-flight counter proof run past its 600 s limit, and its row groups fall below the register-file macro size, so it is not in the RTL.
+- commit misses 2,083 ps at 32 ports by 1,697.1 ps (`make timing-commit32`, 97,834 cells). Its worst path crosses about 25 gates, many of them five-input, and about 50 wire and slew buffers between two flops. The netlist names are anonymous, so the RTL signals on it were not identified, and no RTL fix has been tried. The earlier +230 ps came from a script variant that let ABC buffer before placement.
+- Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
+- `make synth` fails at 8 ports: the assembled netlist misses by 443.4 ps because nothing buffers the nets between unit netlists, and a slot_ctl output inverter sized for one load drives 160 loads in the other units (the slot phase). Every unit meets alone. Registering a copy of such a signal per unit, or a buffering step on the assembled netlist, is the expected fix.
+- `make synth` at 32 ports has not completed. A run with a 9.5 GB limit synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction to free memory. The assembled 32-port netlist (about 3 million cells) has never been timed by OpenSTA.
+- `make pnr` has finished fence only on this round's RTL. link_tx and slot_ctl (with the registered history write) stopped in the router's first detailed-routing pass, and commit was still routing at the end of the round, so the slot_ctl fast-corner hold fix has no layout figure. link_rx, xbar, credit, csr, req_track, weight and auction were not started. On the shared machine about an hour passed from synthesis to detailed routing for 7,500 instances.
+- link_tx at 30% utilization, 0.42 placement density and pins three tracks apart still had 434 first-pass router violations at 30% of the pass, against 380 at 40% utilization. They sit in M1 and M2 in the cell rows, and global routing shows no overflow, so what limits the unit is run time and memory (3.9 GB at 30% of the first pass).
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
-- OpenSTA warns (STA-1111) that the platform's fast-corner SIMPLE library has XOR, XNOR and half-adder arcs with no match in the slow-corner cells. These arcs have not been checked against the library tables.
-- `make gate-test` has not run: Verilator was still elaborating the 453,288-cell netlist after 16 minutes at 5.8 GB. The `make gate-reset` pass was taken on a netlist synthesized before this round's RTL changes.
-- The slot_ctl proof covers L = 2 to 8, not 2 to 64. The auction ownership proof covers NPORTS = 4 only; the 8-port and 32-port builds are checked for it in simulation by `chx_auction_formal_checker`.
+- The gate-level runs were taken on netlists of earlier RTL of this round (see the table above); neither has the final auction, weight and req_track RTL. `make gate-test` runs one test case, not the whole `test_top_datapath`.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
+- The slot_ctl in-flight counter proof (`slot_ctl_count`) covers L = 2 to 8 only, while the answer proof covers every L from 2 to 64. An L-independent counter invariant left the induction step undecided after more than 10 minutes with Yices, Boolector and Bitwuzla, and ABC PDR ran out of memory.
+- The auction ownership proof covers NPORTS = 8. The 32-port build is checked for the same property in simulation by `chx_auction_formal_checker` only.
 - The counter-saturation interrupt is tested at the unit level only; the top-level tests cannot reach 2^32 events.
-- `test_top_datapath[32-credit_with_egress_held]` is a long run that has not been run.
+- Building the 32-port simulator took about 25 to 42 minutes on the loaded machine, so the long 32-port runs of `make test-full` need that time on top of their own.
