@@ -49,7 +49,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On 8 cores, in the last run on a clean clone, `make test` alone took 30 minutes (131 passed, 1 known failure) and `make coverage` about 11 before it, so `.ci/run` takes over an hour. That is well past the half hour that CI aims at, and within its 120-minute limit.
+On 8 cores, in the last run on a clean clone, `make test` alone took 30 minutes (131 passed, 1 known failure), and `make coverage` took 11 minutes in the run before, so `.ci/run` takes over an hour. That is well past the half hour that CI aims at, and within its 120-minute limit.
 
 | target | what it runs |
 |---|---|
@@ -103,8 +103,8 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run and of the 8-port auction unit test | `make test` |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 37 of 37 caught, 19 in control logic and 18 in data | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs | `make coverage` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 45 rows, 22 in control logic and 23 in data. Rows 25 and 16 left the table because their lines are gone, and ten rows were drawn from this round's changed lines. Before the last full run, 30 rows had been run on this round's RTL and caught, among them every row of commit, credit, csr, link_rx, slot_ctl and xbar | `make mutants` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before this round's changes: 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs. `make coverage` runs again in CI on every landing | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
 
