@@ -73,7 +73,7 @@ On 8 cores, in the last run on a clean clone, `make test` alone took 30 minutes 
 
 ## Measured results
 
-Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken before this round's auction, weight and req_track timing changes, which keep every matching equal to the bit-exact model, and were not rerun after them.
+Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken before the latest auction, weight and req_track timing changes, which keep every matching equal to the bit-exact model, and were not rerun after them.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
@@ -103,8 +103,8 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run and of the 8-port auction unit test | `make test` |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 45 rows, 22 in control logic and 23 in data. Rows 25 and 16 left the table because their lines are gone, and ten rows were drawn from this round's changed lines. Before the last full run, 30 rows had been run on this round's RTL and caught, among them every row of commit, credit, csr and link_rx | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before this round's changes: 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs. `make coverage` runs again in CI on every landing | `make coverage` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 45 rows, 22 in control logic and 23 in data. Rows 25 and 16 left the table because their lines are gone, and ten rows were drawn from the lines changed by the latest RTL changes. Before the last full run, 30 rows had been run on this round's RTL and caught, among them every row of commit, credit, csr and link_rx | `make mutants` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the latest timing changes to the auction, weight, req_track, slot_ctl and crossbar: 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs. `make coverage` runs again in CI on every landing | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
 
@@ -130,7 +130,7 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | slot_ctl | 32 ports | -57.2 ps, missed | 150,183 | `slot_ctl32` | grant history built as flops in two banks of 16 inputs; +57.1 ps before the fast-corner hold fix registered the history write, -114.3 ps right after it |
 | commit | 32 ports | -1,697.1 ps, missed | 97,834 | `commit32` | first figure from this script; the earlier +230 ps came from a script variant that let ABC buffer before placement |
 | credit | 32 ports | +473.8 ps | 48,167 | `credit32` | |
-| csr | 32 ports | +420.1 ps | 92,225 | `csr32` | measured before this round, RTL unchanged since |
+| csr | 32 ports | +420.1 ps | 92,225 | `csr32` | measured earlier on the same csr RTL |
 | fence | 32 ports | +1,628.6 ps | 1,536 | `fence32` | |
 | req_track | 8 ports | +155.8 ps | 39,881 | `req_track8` | register file built as flops |
 | req_track | 32 ports | -683.6 ps, missed | 472,489 | `req_track32` | the zero-threshold decode of `AGE_THRESHOLD`, built once for every port, crosses 2.2 ns of wire buffers into the boost flags; the first attempt measured -304.5 ps and the RTL before either -442.7 ps |
@@ -140,7 +140,7 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | auction | 32 ports, stage 1 alone | +81.8 ps | 372,363 | stage 1 | stage wrapper, pair ranks by the sign carry alone; -331.7 ps (380,594 cells) before
 | auction | 32 ports, stage 2 alone | -942.7 ps, missed | 354,002 | stage 2 | stage wrapper, measured before the parallel runner-up; not timed after it, because a run takes about an hour |
 | auction | 32 ports, stage 3 alone | +202.8 ps | 52,348 | stage 3 | a separate registered weight select; -12.4 ps while the winner flag also selected the matching-weight terms |
-| auction | 32 ports, stage 4 alone | +212.2 ps | 30,857 | stage 4 | weight terms selected in stage 4 and summed by a carry-save tree; -423.2 ps before this round |
+| auction | 32 ports, stage 4 alone | +212.2 ps | 30,857 | stage 4 | weight terms selected in stage 4 and summed by a carry-save tree; -423.2 ps before the change |
 | auction | 32 ports, whole unit | not measured | | `auction32` | a run takes more than 95 minutes and 4 GB and was not made |
 
 `make synth` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares; the crossbar is one netlist per output (`chx_xbar_output`). Each unit netlist and the assembled netlist are timed unplaced and without wires at the slow ASAP7 corner against 2,083 ps, data pins only. At 8 ports, on the RTL before the last auction stage 3 change:
@@ -175,7 +175,7 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 | check | result | target |
 |---|---|---|
 | 8-port netlist (485,716 cells, RTL before the slot_ctl history-write change) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed 408 | `make gate-reset` |
-| bring-up and traffic on every port of the 8-port netlist (486,171 cells, RTL before this round's auction, weight and req_track timing changes), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 92 s of simulation after about an hour of library builds | `make gate-test` |
+| bring-up and traffic on every port of the 8-port netlist (486,171 cells, RTL before the latest auction, weight and req_track timing changes), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 92 s of simulation after about an hour of library builds | `make gate-test` |
 | link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
 | link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
 
@@ -185,7 +185,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 
 - Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
-- The sustained figures were not rerun after this round's auction, weight and req_track timing changes. The short top-level scheduling runs of `make test` compare every matching and snapshot weight with the models on the changed RTL.
+- The sustained figures were not rerun after the latest auction, weight and req_track timing changes. The short top-level scheduling runs of `make test` compare every matching and snapshot weight with the models on the changed RTL.
 - Tracker events still wait for their phase. Moving every event one cycle earlier needs commit's scoreboard depth (GRANT_EST_MAX) cut from 6 to 4 in the same change and was not made.
 - The staggered tie order converges on equal weights only when a context's prices are equal. Prices left apart by earlier unequal weights stay apart (loop model, constant epsilon 1: 651 of 1,302 equal-weight matchings converged). `all_weights_equal` loads its cells before the ports come up.
 - The 32-port auction unit case `dominant_row` (`make test-full`) finds no converged matching in 60 slots under the staggered tie order (55 matchings, none converged), so its floor of one converged matching fails. Every matching equals the bit-exact model, and the other eight 32-port cases pass.
@@ -202,10 +202,10 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
 - `make synth` fails at 8 ports: the assembled netlist misses by 443.4 ps because nothing buffers the nets between unit netlists, and a slot_ctl output inverter sized for one load drives 160 loads in the other units (the slot phase). Every unit meets alone. Registering a copy of such a signal per unit, or a buffering step on the assembled netlist, is the expected fix.
 - `make synth` at 32 ports has not completed. A run with a 9.5 GB limit synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction to free memory. The assembled 32-port netlist (about 3 million cells) has never been timed by OpenSTA.
-- `make pnr` has finished fence only on this round's RTL. link_tx and slot_ctl (with the registered history write) stopped in the router's first detailed-routing pass, and commit was still routing at the end of the round, so the slot_ctl fast-corner hold fix has no layout figure. link_rx, xbar, credit, csr, req_track, weight and auction were not started. On the shared machine about an hour passed from synthesis to detailed routing for 7,500 instances.
+- `make pnr` has finished fence only on the current RTL. link_tx and slot_ctl (with the registered history write) stopped in the router's first detailed-routing pass, and commit was still routing when these figures were written, so the slot_ctl fast-corner hold fix has no layout figure. link_rx, xbar, credit, csr, req_track, weight and auction were not started. On the shared machine about an hour passed from synthesis to detailed routing for 7,500 instances.
 - link_tx at 30% utilization, 0.42 placement density and pins three tracks apart still had 434 first-pass router violations at 30% of the pass, against 380 at 40% utilization. They sit in M1 and M2 in the cell rows, and global routing shows no overflow, so what limits the unit is run time and memory (3.9 GB at 30% of the first pass).
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
-- The gate-level runs were taken on netlists of earlier RTL of this round (see the table above); neither has the final auction, weight and req_track RTL. `make gate-test` runs one test case, not the whole `test_top_datapath`.
+- The gate-level runs were taken on netlists of earlier RTL (see the table above); neither has the final auction, weight and req_track RTL. `make gate-test` runs one test case, not the whole `test_top_datapath`.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
 - The slot_ctl in-flight counter proof (`slot_ctl_count`) covers L = 2 to 8 only, while the answer proof covers every L from 2 to 64. An L-independent counter invariant left the induction step undecided after more than 10 minutes with Yices, Boolector and Bitwuzla, and ABC PDR ran out of memory.
 - The auction ownership proof covers NPORTS = 8. The 32-port build is checked for the same property in simulation by `chx_auction_formal_checker` only.
