@@ -103,7 +103,7 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run and of the 8-port auction unit test | `make test` |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 45 rows, 22 in control logic and 23 in data. Rows 25 and 16 left the table because their lines are gone, and ten rows were drawn from the lines changed by the latest RTL changes. Before the last full run, 30 rows had been run on this round's RTL and caught, among them every row of commit, credit, csr and link_rx | `make mutants` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 45 rows, 22 in control logic and 23 in data. Rows 25 and 16 left the table because their lines are gone, and ten rows were drawn from the lines changed by the latest RTL changes. Before the last full run, 30 rows had been run on the changed RTL and caught, among them every row of commit, credit, csr and link_rx | `make mutants` |
 | Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the latest timing changes to the auction, weight, req_track, slot_ctl and crossbar: 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs. `make coverage` runs again in CI on every landing | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
