@@ -3,7 +3,9 @@
 Usage: python3 dv/mutants/run.py [--jobs N] [--baseline-only] [ID ...]
 A mutant is killed when its test fails, the testbench's cycle watchdog included. A build error is no kill,
 and no row counts as killed when its test already fails on the unmodified RTL.
-Exits 1 when a mutant survives that the table does not waive, or when a row cannot be applied."""
+A survivor is waived only when waivers.tsv names it and eqy proves the mutated module equal to the RTL
+at every parameter set the waiver gives. Exits 1 when a mutant survives that is not waived so, or when a
+row cannot be applied."""
 
 import argparse
 import csv
@@ -58,6 +60,33 @@ def run_baseline(test):
     return test, code == 0
 
 
+def prove_equivalent(row, waiver, root):
+    """Prove with eqy that the mutated copy under root equals the RTL; return True and the log, or False."""
+    top = waiver["top"]
+    logs = []
+    for index, parameters in enumerate(waiver["parameters"].split(";")):
+        overrides = " ".join(f"-G {item}" for item in parameters.split())
+
+        def read(base):
+            files = " ".join(str(base / name) for name in waiver["files"].split())
+            return f"read_slang --top {top} {overrides} {files}\nprep -top {top}\n"
+
+        # Leave the nets the mutated line drives unmatched, so only the module's outputs and registers are compared
+        nomatch = "".join(f"gold-nomatch {name}\n" for name in waiver["nomatch"].split())
+        config = root / f"equivalence_{index}.eqy"
+        config.write_text(f"[gold]\n{read(REPO)}\n[gate]\n{read(root)}\n[match *]\n{nomatch}\n"
+                          "[strategy sat]\nuse sat\ndepth 2\n")
+        result = subprocess.run(["eqy", "-f", str(config), "-d", str(root / f"equivalence_{index}")],
+                                cwd=root, env=dict(os.environ, TMPDIR="/tmp"), capture_output=True, text=True)
+        log = result.stdout + result.stderr
+        logs.append(log)
+        print(f"mutant {row['id']:>3} equivalence at {parameters}: "
+              f"{'proved' if result.returncode == 0 and 'DONE (PASS' in log else 'NOT proved'}", flush=True)
+        if result.returncode != 0 or "DONE (PASS" not in log:
+            return False, "".join(logs)
+    return True, "".join(logs)
+
+
 def run_one(row):
     root = WORK / f"m{row['id']}"
     if not apply(row, root):
@@ -79,7 +108,9 @@ def main():
         rows = [row for row in rows if row["id"] in args.ids]
     waived = {}
     if WAIVERS.exists():
-        waived = {row["id"]: row["reason"] for row in csv.DictReader(WAIVERS.open(), delimiter="\t")}
+        waived = {row["id"]: row for row in csv.DictReader(WAIVERS.open(), delimiter="\t")}
+    if len(waived) > 2:
+        sys.exit(f"mutants: {len(waived)} waivers, at most two are allowed")
     WORK.mkdir(parents=True, exist_ok=True)
     failures = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -96,7 +127,12 @@ def main():
                 verdict = "unknown, test fails without the fault"
             note = ""
             if verdict == "survived" and row["id"] in waived:
-                note = f" (waived: {waived[row['id']]})"
+                proved, _ = prove_equivalent(row, waived[row["id"]], WORK / f"m{row['id']}")
+                if proved:
+                    note = f" (waived, proved equivalent: {waived[row['id']]['reason']})"
+                else:
+                    note = " (waiver refused: equivalence not proved)"
+                    failures += 1
             elif verdict != "killed":
                 failures += 1
             print(f"mutant {row['id']:>3} {row['unit']:<10} {row['kind']:<8} {verdict}{note}: "
