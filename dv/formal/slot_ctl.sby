@@ -11,11 +11,12 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang chx_pkg.sv chx_rf_1r1w.sv chx_slot_ctl.sv slot_ctl_props.sv --top chx_slot_ctl_props
+read_slang chx_pkg.sv chx_rf_1r1w.sv chx_slot_ctl.sv slot_ctl_env.sv slot_ctl_props.sv --top chx_slot_ctl_props
 prep -top chx_slot_ctl_props
 
 [files]
 chx_pkg.sv ../../rtl/pkg/chx_pkg.sv
 chx_rf_1r1w.sv ../../rtl/common/chx_rf_1r1w.sv
 chx_slot_ctl.sv ../../rtl/slot_ctl/chx_slot_ctl.sv
+slot_ctl_env.sv
 slot_ctl_props.sv

@@ -15,7 +15,6 @@ module chx_slot_ctl_count_props
 );
 
   localparam phase_t PHASE_ANSWER = 2'd1;
-  localparam phase_t PHASE_STROBE = 2'd3;
   localparam int unsigned SLOT_CYCLES = 2 ** PHASE_W;
   // A grant strobed in cycle c is answered in cycle c + 4L + 2 and leaves the counters then
   localparam int unsigned DRAIN_CYCLES_MAX = SLOT_CYCLES * L_PROOF_MAX + 3;
@@ -23,90 +22,41 @@ module chx_slot_ctl_count_props
 
   typedef logic [QUIET_W-1:0] quiet_t;
 
-  // Reset in the first cycle only
-  // The proof starts from the initial value of this flop.
-  logic rst_n = 1'b0;
+  logic                  rst_n;
+  phase_t                slot_phase;
+  slot_t                 slot_count;
+  logic                  commit_grant_strobe;
+  answer_t  [NPORTS-1:0] slot_answer;
+  logic                  slot_answer_strobe;
+  logic                  slot_none_in_flight;
+  latency_t              loop_latency_q;
 
-  always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
-  end
-
-  phase_t                    slot_phase;
-  slot_t                     slot_count;
-  logic                      commit_grant_strobe;
-  route_t       [NPORTS-1:0] slot_xbar_route;
-  logic         [NPORTS-1:0] slot_xbar_forward;
-  answer_t      [NPORTS-1:0] slot_answer;
-  logic                      slot_answer_strobe;
-  slot_events_t [NPORTS-1:0] slot_csr_events;
-  logic         [NPORTS-1:0] slot_fence_idle_in;
-  logic         [NPORTS-1:0] slot_fence_idle_out;
-  logic                      slot_none_in_flight;
-
-  // Commit strobes every slot in phase 3
-  always_comb begin
-    commit_grant_strobe = rst_n && slot_phase == PHASE_STROBE;
-  end
-
-  chx_slot_ctl #(
-      .NPORTS(NPORTS)
-  ) u_slot_ctl (
+  chx_slot_ctl_env #(
+      .NPORTS (NPORTS),
+      .L_LIMIT(L_PROOF_MAX)
+  ) u_env (
       .clk                (clk),
-      .rst_n              (rst_n),
       .cfg                (cfg),
-      .cfg_latency_apply  (1'b0),
-      .slot_phase         (slot_phase),
-      .slot_count         (slot_count),
       .rx_slot_cell       (rx_slot_cell),
       .commit_slot_grant  (commit_slot_grant),
-      .commit_grant_strobe(commit_grant_strobe),
       .fence_scheduled    (fence_scheduled),
-      .slot_xbar_route    (slot_xbar_route),
-      .slot_xbar_forward  (slot_xbar_forward),
+      .rst_n              (rst_n),
+      .slot_phase         (slot_phase),
+      .slot_count         (slot_count),
+      .commit_grant_strobe(commit_grant_strobe),
       .slot_answer        (slot_answer),
       .slot_answer_strobe (slot_answer_strobe),
-      .slot_csr_events    (slot_csr_events),
-      .slot_fence_idle_in (slot_fence_idle_in),
-      .slot_fence_idle_out(slot_fence_idle_out),
-      .slot_none_in_flight(slot_none_in_flight)
+      .slot_none_in_flight(slot_none_in_flight),
+      .loop_latency_q     (loop_latency_q)
   );
 
-  // Loop latency fixed from reset
-  latency_t loop_latency_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      loop_latency_q <= cfg.loop_latency;
-    end
-  end
-
-  // Grants per output, [output][input]
-  logic [NPORTS-1:0][NPORTS-1:0] grant_to_output;
-  logic                          grant_any;
+  // Any grant in the strobed set
+  logic grant_any;
 
   always_comb begin
     grant_any = 1'b0;
-    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        grant_to_output[output_port][input_port] = commit_slot_grant[input_port].valid
-            && commit_slot_grant[input_port].port == port_t'(output_port);
-      end
-    end
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       grant_any = grant_any || commit_slot_grant[input_port].valid;
-    end
-  end
-
-  // Environment: commit's grant sets and a fixed latency
-  always_comb begin
-    if (rst_n) begin
-      assume (cfg.loop_latency == loop_latency_q);
-      assume (loop_latency_q >= latency_t'(L_MIN));
-      assume (loop_latency_q <= latency_t'(L_PROOF_MAX));
-      for (int unsigned port = 0; port < NPORTS; port++) begin
-        assume ((grant_to_output[port] & (grant_to_output[port] - 1'b1)) == '0);
-        assume (!commit_slot_grant[port].valid || int'(commit_slot_grant[port].port) < NPORTS);
-      end
     end
   end
 
@@ -187,8 +137,8 @@ module chx_slot_ctl_count_props
   always_comb begin
     if (rst_n) begin
       for (int unsigned port = 0; port < NPORTS; port++) begin
-        assert (u_slot_ctl.inflight_in_q[port] == in_flight_input_count[port]);
-        assert (u_slot_ctl.inflight_out_q[port] == in_flight_output_count[port]);
+        assert (u_env.u_slot_ctl.inflight_in_q[port] == in_flight_input_count[port]);
+        assert (u_env.u_slot_ctl.inflight_out_q[port] == in_flight_output_count[port]);
       end
     end
   end
@@ -197,10 +147,12 @@ module chx_slot_ctl_count_props
   always_comb begin
     if (rst_n) begin
       for (int unsigned port = 0; port < NPORTS; port++) begin
-        assert (!(u_slot_ctl.inflight_in_dec[port] && !u_slot_ctl.inflight_in_inc[port]
-                  && u_slot_ctl.inflight_in_q[port] == '0));
-        assert (!(u_slot_ctl.inflight_out_dec[port] && !u_slot_ctl.inflight_out_inc[port]
-                  && u_slot_ctl.inflight_out_q[port] == '0));
+        assert (!(u_env.u_slot_ctl.inflight_in_dec[port]
+                  && !u_env.u_slot_ctl.inflight_in_inc[port]
+                  && u_env.u_slot_ctl.inflight_in_q[port] == '0));
+        assert (!(u_env.u_slot_ctl.inflight_out_dec[port]
+                  && !u_env.u_slot_ctl.inflight_out_inc[port]
+                  && u_env.u_slot_ctl.inflight_out_q[port] == '0));
       end
     end
   end

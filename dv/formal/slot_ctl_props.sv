@@ -18,87 +18,33 @@ module chx_slot_ctl_props
 
   typedef logic [HIST_ADDR_W-1:0] row_t;
 
-  // Reset in the first cycle only
-  // The proof starts from the initial value of this flop.
-  logic rst_n = 1'b0;
+  logic                  rst_n;
+  phase_t                slot_phase;
+  slot_t                 slot_count;
+  logic                  commit_grant_strobe;
+  answer_t  [NPORTS-1:0] slot_answer;
+  logic                  slot_answer_strobe;
+  logic                  slot_none_in_flight;
+  latency_t              loop_latency_q;
 
-  always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
-  end
-
-  phase_t                    slot_phase;
-  slot_t                     slot_count;
-  logic                      commit_grant_strobe;
-  route_t       [NPORTS-1:0] slot_xbar_route;
-  logic         [NPORTS-1:0] slot_xbar_forward;
-  answer_t      [NPORTS-1:0] slot_answer;
-  logic                      slot_answer_strobe;
-  slot_events_t [NPORTS-1:0] slot_csr_events;
-  logic         [NPORTS-1:0] slot_fence_idle_in;
-  logic         [NPORTS-1:0] slot_fence_idle_out;
-  logic                      slot_none_in_flight;
-
-  // Commit strobes every slot in phase 3
-  always_comb begin
-    commit_grant_strobe = rst_n && slot_phase == PHASE_STROBE;
-  end
-
-  chx_slot_ctl #(
-      .NPORTS(NPORTS)
-  ) u_slot_ctl (
+  chx_slot_ctl_env #(
+      .NPORTS (NPORTS),
+      .L_LIMIT(L_MAX)
+  ) u_env (
       .clk                (clk),
-      .rst_n              (rst_n),
       .cfg                (cfg),
-      .cfg_latency_apply  (1'b0),
-      .slot_phase         (slot_phase),
-      .slot_count         (slot_count),
       .rx_slot_cell       (rx_slot_cell),
       .commit_slot_grant  (commit_slot_grant),
-      .commit_grant_strobe(commit_grant_strobe),
       .fence_scheduled    (fence_scheduled),
-      .slot_xbar_route    (slot_xbar_route),
-      .slot_xbar_forward  (slot_xbar_forward),
+      .rst_n              (rst_n),
+      .slot_phase         (slot_phase),
+      .slot_count         (slot_count),
+      .commit_grant_strobe(commit_grant_strobe),
       .slot_answer        (slot_answer),
       .slot_answer_strobe (slot_answer_strobe),
-      .slot_csr_events    (slot_csr_events),
-      .slot_fence_idle_in (slot_fence_idle_in),
-      .slot_fence_idle_out(slot_fence_idle_out),
-      .slot_none_in_flight(slot_none_in_flight)
+      .slot_none_in_flight(slot_none_in_flight),
+      .loop_latency_q     (loop_latency_q)
   );
-
-  // Loop latency fixed from reset
-  latency_t loop_latency_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      loop_latency_q <= cfg.loop_latency;
-    end
-  end
-
-  // Grants per output, [output][input]
-  logic [NPORTS-1:0][NPORTS-1:0] grant_to_output;
-
-  always_comb begin
-    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        grant_to_output[output_port][input_port] = commit_slot_grant[input_port].valid
-            && commit_slot_grant[input_port].port == port_t'(output_port);
-      end
-    end
-  end
-
-  // Environment: commit's grant sets and any fixed latency of the specification
-  always_comb begin
-    if (rst_n) begin
-      assume (cfg.loop_latency == loop_latency_q);
-      assume (loop_latency_q >= latency_t'(L_MIN));
-      assume (loop_latency_q <= latency_t'(L_MAX));
-      for (int unsigned port = 0; port < NPORTS; port++) begin
-        assume ((grant_to_output[port] & (grant_to_output[port] - 1'b1)) == '0);
-        assume (!commit_slot_grant[port].valid || int'(commit_slot_grant[port].port) < NPORTS);
-      end
-    end
-  end
 
   // Reference table, one row of grants per answer slot modulo the history depth
   // The strobe of slot t writes the row of answer slot t + L + 1, and the answer strobe of slot
@@ -206,15 +152,15 @@ module chx_slot_ctl_props
   always_comb begin
     if (rst_n) begin
       assert (slot_answer_strobe == (slot_phase == PHASE_ANSWER));
-      assert (u_slot_ctl.hist_read_addr == read_row);
+      assert (u_env.u_slot_ctl.hist_read_addr == read_row);
       if (slot_phase == PHASE_STROBE) begin
-        assert (u_slot_ctl.hist_write_addr == strobe_row);
+        assert (u_env.u_slot_ctl.hist_write_addr == strobe_row);
       end
-      assert (u_slot_ctl.hist_write_enable == write_pending);
+      assert (u_env.u_slot_ctl.hist_write_enable == write_pending);
       assert (!write_pending || slot_phase == '0);
       if (write_pending) begin
-        assert (u_slot_ctl.hist_write_addr == write_row);
-        assert (grants_match(u_slot_ctl.hist_write_row, expected_q[write_row]));
+        assert (u_env.u_slot_ctl.hist_write_addr == write_row);
+        assert (grants_match(u_env.u_slot_ctl.hist_write_row, expected_q[write_row]));
       end
     end
   end
@@ -231,10 +177,12 @@ module chx_slot_ctl_props
         // The registered write fills the row of slot s + L at the end of phase 0
         if (!(write_pending && row_t'(row) == write_row)) begin
           if (read_already) begin
-            assert (!u_slot_ctl.hist_row_valid_q[row]);
-          end else if (u_slot_ctl.hist_row_valid_q[row]) begin
+            assert (!u_env.u_slot_ctl.hist_row_valid_q[row]);
+          end else if (u_env.u_slot_ctl.hist_row_valid_q[row]) begin
             // One history bank holds both ports at NPORTS = 2
-            assert (grants_match(u_slot_ctl.g_hist_bank[0].u_history.mem[row], expected_q[row]));
+            assert (grants_match(
+                u_env.u_slot_ctl.g_hist_bank[0].u_history.mem[row], expected_q[row]
+            ));
           end else begin
             assert (grants_none(expected_q[row]));
           end
@@ -247,11 +195,11 @@ module chx_slot_ctl_props
   always_comb begin
     if (rst_n) begin
       if (slot_phase == PHASE_STROBE) begin
-        assert (grants_match(u_slot_ctl.hist_read_grant, expected_q[read_row]));
+        assert (grants_match(u_env.u_slot_ctl.hist_read_grant, expected_q[read_row]));
       end
-      assert (grants_match(u_slot_ctl.grant_next_q, expected_q[next_row]));
+      assert (grants_match(u_env.u_slot_ctl.grant_next_q, expected_q[next_row]));
       if (slot_phase == '0) begin
-        assert (grants_match(u_slot_ctl.grant_answer_q, expected_q[slot_row]));
+        assert (grants_match(u_env.u_slot_ctl.grant_answer_q, expected_q[slot_row]));
       end
     end
   end
