@@ -13,6 +13,9 @@ smtbmc yices
 [script]
 read_slang chx_pkg.sv chx_rf_1r1w.sv chx_slot_ctl.sv slot_ctl_env.sv slot_ctl_count_props.sv --top chx_slot_ctl_count_props
 prep -top chx_slot_ctl_count_props
+# Map the history register files to flops. Kept as SMT arrays, the eight row groups slow every
+# induction step, and the proof no longer finishes within its time limit.
+memory_map
 
 [files]
 chx_pkg.sv ../../rtl/pkg/chx_pkg.sv

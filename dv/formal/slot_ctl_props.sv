@@ -165,6 +165,21 @@ module chx_slot_ctl_props
     end
   end
 
+  // Gather the row groups of the first bank, which holds both ports at NPORTS = 2
+  localparam int unsigned HIST_GROUP_ROWS = 16;
+  localparam int unsigned HIST_GROUPS = HIST_DEPTH / HIST_GROUP_ROWS;
+
+  grant_t [HIST_DEPTH-1:0][NPORTS-1:0] hist_mem;
+
+  for (genvar group = 0; group < HIST_GROUPS; group++) begin : g_group
+    for (genvar row = 0; row < HIST_GROUP_ROWS; row++) begin : g_row
+      always_comb begin
+        hist_mem[group*HIST_GROUP_ROWS+row] =
+            u_env.u_slot_ctl.g_hist_bank[0].g_group[group].u_history.mem[row];
+      end
+    end
+  end
+
   // Check the history rows: a row the unit has already read is marked empty, any other row
   // marked valid holds its reference row, and any other row has no reference grant
   always_comb begin
@@ -179,10 +194,7 @@ module chx_slot_ctl_props
           if (read_already) begin
             assert (!u_env.u_slot_ctl.hist_row_valid_q[row]);
           end else if (u_env.u_slot_ctl.hist_row_valid_q[row]) begin
-            // One history bank holds both ports at NPORTS = 2
-            assert (grants_match(
-                u_env.u_slot_ctl.g_hist_bank[0].u_history.mem[row], expected_q[row]
-            ));
+            assert (grants_match(hist_mem[row], expected_q[row]));
           end else begin
             assert (grants_none(expected_q[row]));
           end

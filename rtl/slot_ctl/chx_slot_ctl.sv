@@ -31,20 +31,28 @@ module chx_slot_ctl
     output logic                      slot_none_in_flight
 );
 
-  // The history is split into banks of input ports, one register file each
+  // The history is split into banks of input ports, and each bank into row
+  // groups of one register file each
   localparam int unsigned HIST_BANK_PORTS = 16;
   localparam int unsigned HIST_BANKS = (NPORTS + HIST_BANK_PORTS - 1) / HIST_BANK_PORTS;
+  localparam int unsigned HIST_GROUP_ROWS = 16;
+  localparam int unsigned HIST_GROUPS = HIST_DEPTH / HIST_GROUP_ROWS;
+  localparam int unsigned HIST_ROW_W = $clog2(HIST_GROUP_ROWS);
 
-  // Cycles of the slot: the history row of answer slot s is read in the
-  // second-to-last phase of slot s-2 and turned into routes in its last phase
+  // Cycles of the slot: the history row of answer slot s is fetched from every
+  // group in the second phase of slot s-2, selected in its third phase and
+  // turned into routes in its last phase
   localparam phase_t PHASE_FIRST = '0;
   localparam phase_t PHASE_LAST = phase_t'(CELL_WORDS - 1);
+  localparam phase_t PHASE_HIST_FETCH = phase_t'(CELL_WORDS - 3);
   localparam phase_t PHASE_HIST_READ = phase_t'(CELL_WORDS - 2);
   localparam int unsigned HIST_READ_AHEAD = 2;
   localparam int unsigned GRANT_TX_AHEAD = 1;
 
   typedef logic [INFLIGHT_W-1:0] inflight_t;
   typedef logic [HIST_ADDR_W-1:0] hist_addr_t;
+  typedef logic [HIST_ROW_W-1:0] hist_row_t;
+  typedef logic [HIST_ADDR_W-HIST_ROW_W-1:0] hist_group_t;
 
   // Slot counter
   always_ff @(posedge clk or negedge rst_n) begin
@@ -100,6 +108,7 @@ module chx_slot_ctl
   // History read, two slots ahead of the answer slot, its address registered
   // in the last phase of the slot before
   hist_addr_t              hist_read_addr;
+  logic                    hist_fetch_enable;
   logic                    hist_read_enable;
   grant_t     [NPORTS-1:0] hist_read_row;
 
@@ -112,7 +121,17 @@ module chx_slot_ctl
   end
 
   always_comb begin
-    hist_read_enable = slot_phase == PHASE_HIST_READ;
+    hist_fetch_enable = slot_phase == PHASE_HIST_FETCH;
+    hist_read_enable  = slot_phase == PHASE_HIST_READ;
+  end
+
+  // Split the write address into group and row
+  hist_group_t hist_write_group;
+  hist_row_t   hist_write_group_row;
+
+  always_comb begin
+    hist_write_group = hist_write_addr[HIST_ADDR_W-1:HIST_ROW_W];
+    hist_write_group_row = hist_write_addr[HIST_ROW_W-1:0];
   end
 
   // Give each bank its own read address register so that a row select drives
@@ -123,9 +142,10 @@ module chx_slot_ctl
     localparam int unsigned BANK_PORTS =
         NPORTS - FIRST_PORT < HIST_BANK_PORTS ? NPORTS - FIRST_PORT : HIST_BANK_PORTS;
 
-    hist_addr_t                  bank_read_addr;
-    grant_t     [BANK_PORTS-1:0] bank_write_row;
-    grant_t     [BANK_PORTS-1:0] bank_read_row;
+    hist_addr_t                                   bank_read_addr;
+    grant_t     [ BANK_PORTS-1:0]                 bank_write_row;
+    grant_t     [HIST_GROUPS-1:0][BANK_PORTS-1:0] group_read_row;
+    grant_t     [ BANK_PORTS-1:0]                 bank_read_row_q;
 
     if (bank == 0) begin : g_first
       always_comb begin
@@ -143,21 +163,39 @@ module chx_slot_ctl
 
     always_comb begin
       bank_write_row = hist_write_row[FIRST_PORT+:BANK_PORTS];
-      hist_read_row[FIRST_PORT+:BANK_PORTS] = bank_read_row;
+      hist_read_row[FIRST_PORT+:BANK_PORTS] = bank_read_row_q;
     end
 
-    chx_rf_1r1w #(
-        .DEPTH(HIST_DEPTH),
-        .WIDTH(BANK_PORTS * $bits(grant_t))
-    ) u_history (
-        .clk         (clk),
-        .write_enable(hist_write_enable),
-        .write_addr  (hist_write_addr),
-        .write_data  (bank_write_row),
-        .read_enable (hist_read_enable),
-        .read_addr   (bank_read_addr),
-        .read_data   (bank_read_row)
-    );
+    // Fetch the row from every group a cycle ahead of the row valid bits. A
+    // row is written in the first phase only, so the fetch at L = 2 already
+    // sees the row written in the same slot.
+    for (genvar group = 0; group < HIST_GROUPS; group++) begin : g_group
+      logic group_write_enable;
+
+      always_comb begin
+        group_write_enable = hist_write_enable && hist_write_group == hist_group_t'(group);
+      end
+
+      chx_rf_1r1w #(
+          .DEPTH(HIST_GROUP_ROWS),
+          .WIDTH(BANK_PORTS * $bits(grant_t))
+      ) u_history (
+          .clk         (clk),
+          .write_enable(group_write_enable),
+          .write_addr  (hist_write_group_row),
+          .write_data  (bank_write_row),
+          .read_enable (hist_fetch_enable),
+          .read_addr   (bank_read_addr[HIST_ROW_W-1:0]),
+          .read_data   (group_read_row[group])
+      );
+    end
+
+    // Select the group
+    always_ff @(posedge clk) begin
+      if (hist_read_enable) begin
+        bank_read_row_q <= group_read_row[bank_read_addr[HIST_ADDR_W-1:HIST_ROW_W]];
+      end
+    end
   end
 
   // Row valid bits: set by a write, cleared by the read that consumes the
