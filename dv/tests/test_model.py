@@ -75,6 +75,57 @@ def test_auction_lone_output_and_unscheduled_floor():
     expect("negative lone value prices", negative["prices"], [0, 2, 0, 0])
 
 
+# Largest weight plus largest epsilon: a bid leaves a price at most this above the cheapest other output
+PRICE_SPREAD_MAX = 2 * WEIGHT_MAX
+
+
+def test_auction_prices_bounded_with_fixed_scheduled_set():
+    """Every port scheduled from reset and epsilon 8191. A bid leaves a price at most 8191 + eps above the
+    cheapest other scheduled output, the minimum rises by at most four such spreads in one matching, and the
+    next matching's renormalization takes that rise off. No price after an iteration can then pass five
+    spreads, far below 2^18 - 1, so nothing saturates. Checked on 300 matchings at 8 ports and 60 at 32
+    ports of random 0/8191, random and single-column weights."""
+    rng = np.random.default_rng(11)
+    for n, matchings in ((8, 300), (32, 60)):
+        prices = [0] * n
+        peak = 0
+        for index in range(matchings):
+            if index % 3 == 0:
+                weights = rng.integers(0, 2, (n, n)) * WEIGHT_MAX
+            elif index % 3 == 1:
+                weights = rng.integers(0, WEIGHT_MAX + 1, (n, n))
+            else:
+                weights = np.zeros((n, n), dtype=np.int64)
+                weights[:, rng.integers(0, n)] = WEIGHT_MAX
+            result = run_matching(weights.tolist(), WEIGHT_MAX, (1 << n) - 1, prices, index % n, n)
+            expect(f"{n} ports matching {index} saturations", result["saturations"], 0)
+            peak = max([peak] + [max(step["prices"]) for step in result["iterations"]])
+            prices = result["prices"]
+        print(f"{n} ports: highest price after an iteration {peak} in {matchings} matchings")
+        assert peak <= 5 * PRICE_SPREAD_MAX, f"{n} ports: price {peak} above {5 * PRICE_SPREAD_MAX}"
+
+
+def test_auction_saturates_when_scheduled_set_moves():
+    """Renormalization bounds prices only while the scheduled set holds still. At 32 ports with epsilon
+    8191, matching t schedules ports t and t + 1 only, both inputs weigh output t + 1 at 8191 and
+    everything else at 0, and port t + 1 enters at price 0, so the start minimum is 0 and nothing is taken
+    off. Both prices end the matching at (t + 1) x 16382, which first passes 2^18 - 1 in matching 16."""
+    n = 32
+    prices = [0] * n
+    for index in range(17):
+        weights = [[0] * n for _ in range(n)]
+        weights[index][index + 1] = WEIGHT_MAX
+        weights[index + 1][index + 1] = WEIGHT_MAX
+        result = run_matching(weights, WEIGHT_MAX, 0b11 << index, prices, index, n)
+        prices = result["prices"]
+        level = (index + 1) * PRICE_SPREAD_MAX
+        if level <= PRICE_MAX:
+            expect(f"matching {index} saturations", result["saturations"], 0)
+            expect(f"matching {index} prices", prices[index : index + 2], [level, level])
+        else:
+            assert result["saturations"] >= 1, f"matching {index}: no saturation at prices {prices[index : index + 2]}"
+            expect(f"matching {index} highest price", max(prices), PRICE_MAX)
+
 def test_auction_staggered_ties():
     """All weights equal, pointer 2: input i starts its tie order at (2 + i) mod 4, so the first iteration
     gives the perfect matching 0-2, 1-3, 2-0, 3-1 and every price rises by eps."""
