@@ -65,6 +65,28 @@ def record_freed(card):
     return seen
 
 
+def send_freed_ahead(card, slot, ahead_by):
+    """Make `card` send, in the uplink cell of `slot` only, freed counts that are `ahead_by` (class 0,
+    class 1) ahead of its true ones, and return the counts it will send."""
+    honest = card.freed()
+    ahead = tuple((count + extra) & crc.COUNT_MASK for count, extra in zip(honest, ahead_by))
+    honest_freed = card.freed
+    build = card.build_cell
+    state = {"ahead": False}
+
+    # Switch the freed counts while the chosen slot's cell is built
+    def build_cell(cell_slot):
+        state["ahead"] = cell_slot == slot
+        try:
+            return build(cell_slot)
+        finally:
+            state["ahead"] = False
+
+    card.freed = lambda: ahead if state["ahead"] else honest_freed()
+    card.build_cell = build_cell
+    return ahead
+
+
 async def check_protocol_errors(env, expected, where):
     """PROTOCOL_ERRORS of every port equals `expected` ({port: count}, zero elsewhere), and IRQ_STATUS has
     protocol_error set exactly when one was counted."""
@@ -127,23 +149,8 @@ async def freed_ahead_refused(dut):
     await env.bring_up()
     await env.apb.write_reg("IRQ_STATUS", 0xF)
     honest = card.freed()
-    ahead = ((honest[0] + FREED_AHEAD) & crc.COUNT_MASK, honest[1])
     slot = env.slot + 4
-
-    # Send the bad count in one cell only
-    honest_freed = card.freed
-    build = card.build_cell
-    state = {"ahead": False}
-
-    def build_cell(cell_slot):
-        state["ahead"] = cell_slot == slot
-        try:
-            return build(cell_slot)
-        finally:
-            state["ahead"] = False
-
-    card.freed = lambda: ahead if state["ahead"] else honest_freed()
-    card.build_cell = build_cell
+    ahead = send_freed_ahead(card, slot, (FREED_AHEAD, 0))
     env.log.info(f"slot {env.slot}: port {FREED_PORT} sends freed {ahead} in slot {slot}, granted {honest}")
     await env.wait_slot(slot + SETTLE_SLOTS)
     await check_protocol_errors(env, {FREED_PORT: 1}, "one freed count ahead of granted")
@@ -190,25 +197,11 @@ async def three_protocol_errors_in_one_cell(dut):
     await env.bring_up(registers={"VOQ_LIMIT": CLAMPED_LIMIT})
     await env.apb.write_reg("IRQ_STATUS", 0xF)
     slot = env.slot + 4
-    honest = card.freed()
-    ahead = ((honest[0] + FREED_AHEAD) & crc.COUNT_MASK, honest[1])
 
     # Load one cell with every protocol error
     over = crc.Report(1, CLAMPED_OUTPUT, 0, CLAMPED_LIMIT + 1, card.grant_count[2 * CLAMPED_OUTPUT])
     card.report_override[slot] = (over, crc.Report(1, OUT_OF_RANGE_PORT, 0, 3, 0))
-    honest_freed = card.freed
-    build = card.build_cell
-    state = {"ahead": False}
-
-    def build_cell(cell_slot):
-        state["ahead"] = cell_slot == slot
-        try:
-            return build(cell_slot)
-        finally:
-            state["ahead"] = False
-
-    card.freed = lambda: ahead if state["ahead"] else honest_freed()
-    card.build_cell = build_cell
+    send_freed_ahead(card, slot, (FREED_AHEAD, 0))
     env.log.info(f"slot {env.slot}: input {card.port} sends three protocol errors in slot {slot}")
     await env.wait_slot(slot + SETTLE_SLOTS)
     await check_protocol_errors(env, {OUT_OF_RANGE_INPUT: 3}, "three protocol errors in one uplink cell")
