@@ -28,7 +28,8 @@ from model import loop_model, mwm_model, weight_model
 from model.auction_model import run_matching, scheduled_ports
 from model.credit_model import CreditModel
 from model.params import (
-    AGE_MOD, NCLASSES, NCONTEXTS, NITER, OCC_MOD, PAIR_CELLS_MAX, PRICE_W, SLOT_MOD, STAGES, WEIGHT_MAX, WEIGHT_W,
+    AGE_MOD, NCLASSES, NCONTEXTS, NITER, OCC_MOD, PAIR_CELLS_MAX, PRICE_MAX, PRICE_W, SLOT_MOD, STAGES, WEIGHT_MAX,
+    WEIGHT_W,
 )
 from model.tracker_model import TrackerModel
 from tb import crc
@@ -137,6 +138,9 @@ class SchedMonitor:
         self.weight_checks = {
             "exact": 0, "within window": 0, "nonzero": 0, "unknown": 0, "starts": 0, "starts_without_window": 0
         }
+        self.saturation_log = []
+        self.renormalized = [0] * NCONTEXTS
+        self.price_peak = 0
         self.enabled = False
         for card in env.cards:
             self._wrap_card(card)
@@ -197,6 +201,12 @@ class SchedMonitor:
             result = run_matching(
                 snapshot, epsilons[context], masks[context], self.prices[context], self.started[context] % n, n
             )
+
+            # Keep what renormalization removed and the saturations, for the price checks
+            ports = scheduled_ports(masks[context], n)
+            self.renormalized[context] += min((self.prices[context][j] for j in ports), default=0)
+            self.saturation_log.append((cycle, result["saturations"]))
+            self.price_peak = max([self.price_peak] + [max(step["prices"]) for step in result["iterations"]])
             self.started[context] += 1
             self.prices[context] = list(result["prices"])
             if self.enabled:
@@ -562,6 +572,16 @@ THROUGHPUT_FLOOR = 0.99
 OCCUPANCY_ALLOWANCE = 1.5
 EQUAL_SLOTS = 10000
 SETTLE_SLOTS = 64
+MODEL_LOAD = 0.9
+MODEL_SLOTS = int(os.environ.get("CHX_MODEL_SLOTS", "600"))
+MODEL_WARMUP_SLOTS = 100
+MODEL_PERMUTATION_LOAD = 0.98
+MODEL_SHIFT = 3
+# Constant mode with eps_const 8191, the largest epsilon, so every bid raises a price by at least 8191
+RENORM_EPSILON = 1 | WEIGHT_MAX << 16
+RENORM_SLOTS = 400
+# A matching's last write-back is 16 cycles after its start; the rest covers the APB read
+SATURATION_SETTLED_CYCLES = 24
 
 
 def arrival_seed():
@@ -879,6 +899,94 @@ async def grant_count_wrap(dut):
     finish(env, monitor, extra)
 
 
+def shifted_rates(nports, load, shift):
+    """Rates of a permutation: input i sends `load` to output (i + shift) mod nports, class 0 only."""
+    rates = np.zeros((nports, nports, 2))
+    for port in range(nports):
+        rates[port, (port + shift) % nports, 0] = load
+    return rates
+
+
+@cocotb.test()
+async def matchings_against_model(dut):
+    """On either build, 100 warm-up slots and half of CHX_MODEL_SLOTS (default 600) measured slots of the
+    diagonal pattern at load 0.9, then the other half of a permutation (input i to output i + 3) at load
+    0.98. At 32 ports few diagonal matchings converge in four iterations, and the permutation is there so
+    that most of its matchings do. Every matching equals the auction model, Lemma 2 holds on every
+    converged one, every snapshot weight agrees with the tracker, credit and weight models, every grant
+    set is a partial permutation within commit's estimates, credit and the cards' cells, and every cell
+    is delivered once. The run must check Lemma 2 on at least one converged matching."""
+    env, monitor = await start_sched(dut, MODEL_WARMUP_SLOTS + MODEL_SLOTS + 4000)
+    first = env.slot + 1
+    middle = first + MODEL_WARMUP_SLOTS + MODEL_SLOTS // 2
+    last = first + MODEL_WARMUP_SLOTS + MODEL_SLOTS
+    env.set_load(diagonal_rates(env.nports, MODEL_LOAD), first, middle)
+    await env.wait_slot(first + MODEL_WARMUP_SLOTS)
+    monitor.enabled = True
+    await env.wait_slot(middle)
+    diagonal = dict(monitor.counts)
+    env.log.info(f"slot {env.slot}: diagonal phase {diagonal['matchings']} matchings, {diagonal['converged']} converged")
+    env.set_load(shifted_rates(env.nports, MODEL_PERMUTATION_LOAD, MODEL_SHIFT), middle, last)
+    await env.wait_slot(last)
+    monitor.enabled = False
+    await env.drain()
+    await env.check_accounting()
+
+    # Require a check on every measured slot and at least one Lemma 2 check
+    counts = monitor.counts
+    margin = min(monitor.lemma2_margin) if monitor.lemma2_margin else None
+    env.log.info(
+        f"{env.nports} ports: {counts['matchings']} matchings, {counts['converged']} converged "
+        f"({counts['converged'] - diagonal['converged']} in the permutation phase), Lemma 2 checked on "
+        f"{counts['lemma2']}, smallest margin {margin}, {counts['grants']} grants"
+    )
+    extra = []
+    if counts["matchings"] < MODEL_SLOTS - NCONTEXTS:
+        extra.append(f"{counts['matchings']} matchings checked in {MODEL_SLOTS} slots")
+    if not counts["lemma2"]:
+        extra.append(f"no converged matching checked against Lemma 2 ({counts['converged']} converged)")
+    if not monitor.weight_checks["exact"]:
+        extra.append(f"no snapshot weight checked exactly: {monitor.weight_checks}")
+    finish(env, monitor, extra)
+
+
+@cocotb.test()
+async def price_renormalization(dut):
+    """Constant epsilon 8191 on every port with the diagonal pattern at load 0.9 for 400 slots. Every bid
+    raises a price by at least 8191, so without renormalization each context's prices would pass
+    2^18 - 1 within a few dozen matchings. Renormalization keeps a context's scheduled prices within
+    8191 + epsilon of each other and takes off their common rise, so no price saturates while the
+    scheduled set holds still. Every carried price equals the auction model at every start, the
+    minimums that renormalization removed add up to more than 2^18 - 1 in every context, and
+    PRICE_SATURATIONS equals the model's count of iterations with a saturated price."""
+    env, monitor = await start_sched(dut, RENORM_SLOTS + 4000, registers={"EPSILON": RENORM_EPSILON})
+    monitor.enabled = True
+    first = env.slot + 1
+    env.set_load(diagonal_rates(env.nports, MODEL_LOAD), first, first + RENORM_SLOTS)
+    await env.wait_slot(first + RENORM_SLOTS)
+    await env.drain()
+    await env.check_accounting()
+
+    # Read the counter between two model totals: matchings settled before the read and all started
+    before = env.cycle
+    saturations = await env.apb.read_reg("PRICE_SATURATIONS")
+    settled = sum(count for cycle, count in monitor.saturation_log if cycle < before - SATURATION_SETTLED_CYCLES)
+    started = sum(count for _, count in monitor.saturation_log)
+    monitor.enabled = False
+    env.log.info(
+        f"slot {env.slot}: {len(monitor.saturation_log)} matchings, PRICE_SATURATIONS {saturations}, model "
+        f"{settled} to {started}; renormalization removed {monitor.renormalized} per context, highest model "
+        f"price after an iteration {monitor.price_peak}"
+    )
+    extra = []
+    if not settled <= saturations <= started:
+        extra.append(f"PRICE_SATURATIONS {saturations}, model {settled} to {started}")
+    short = [context for context, removed in enumerate(monitor.renormalized) if removed <= PRICE_MAX]
+    if short:
+        extra.append(f"renormalization removed only {monitor.renormalized} in contexts {short}, not past {PRICE_MAX}")
+    finish(env, monitor, extra)
+
+
 async def credit_probe(env, monitor, limit, cells=24):
     """With every egress holding its cells, offer `cells` cells from each input to each output's class 0.
     Each output must take exactly `limit` cells: fewer means leaked credit, more means invented credit."""
@@ -1050,3 +1158,15 @@ def test_top_sched_occupancy(load):
 )
 def test_top_sched(testcase):
     run_top(__file__, 8, testcase)
+
+
+@pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
+def test_top_sched_renormalization(nports):
+    """Carried prices and PRICE_SATURATIONS against the auction model with renormalization at work."""
+    run_top(__file__, nports, "price_renormalization")
+
+
+@pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
+def test_top_sched_model(nports):
+    """Every matching against the auction model, with Lemma 2 on converged ones, on both builds."""
+    run_top(__file__, nports, "matchings_against_model")
