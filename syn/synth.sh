@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Full-build synthesis and timing
-# Usage: syn/synth.sh TOP OUT_DIR [--fresh] [--reuse-from EARLIER_OUT_DIR]...   (TOP is chx_top_8p or chx_top_32p)
+# Usage: syn/synth.sh TOP OUT_DIR [--fresh] [--netlists-only] [--reuse-from EARLIER_OUT_DIR]...   (TOP is chx_top_8p or chx_top_32p)
 set -euo pipefail
 export TMPDIR=/tmp
 
@@ -8,10 +8,12 @@ top=$1
 out=$2
 shift 2
 fresh=0
+netlists_only=0
 reuse_dirs=()
 while [ $# -gt 0 ]; do
   case $1 in
     --fresh) fresh=1; shift ;;
+    --netlists-only) netlists_only=1; shift ;;
     --reuse-from)
       if [ -d "$2" ]; then reuse_dirs+=("$(cd "$2" && pwd)"); else echo "synth: no earlier run in $2"; fi
       shift 2
@@ -317,6 +319,10 @@ for unit in "${planned[@]}"; do
     "${unit_contains[$unit]}"
 done
 synthesize_glue
+if [ $netlists_only -eq 1 ]; then
+  echo "synth: netlists of $top written, not timed (--netlists-only)"
+  exit 0
+fi
 
 # Write one timing script for a netlist and its top. The reset tree is one unbuffered net before
 # placement (over 17,000 loads at 8 ports), so paths from the reset synchronizer and recovery checks

@@ -18,8 +18,8 @@ mkdir -p "$synth"
 rm -f "$synth/glue.v" "$out/$top.v"
 echo "gate netlist: synthesizing $top in $synth"
 status=0
-"$repo/syn/synth.sh" "$top" "$synth" "$@" | tee "$out/synth.out" || status=$?
-[ -s "$synth/glue.v" ] && grep -q "^synth: timing the assembled" "$out/synth.out" || {
+"$repo/syn/synth.sh" "$top" "$synth" --netlists-only "$@" | tee "$out/synth.out" || status=$?
+[ $status -eq 0 ] && [ -s "$synth/glue.v" ] && grep -q "^synth: netlists of $top written" "$out/synth.out" || {
   echo "gate netlist: FAIL, synthesis of $top stopped before its netlists were complete"
   exit 1
 }
@@ -31,7 +31,5 @@ cat "${files[@]}" > "$out/$top.v.part"
 mv "$out/$top.v.part" "$out/$top.v"
 echo "gate netlist: wrote $out/$top.v from ${#files[@]} netlists"
 
-# Timing is the concern of make synth; a miss is reported here and does not stop a functional run
-if [ $status -ne 0 ]; then
-  echo "gate netlist: note, syn/synth.sh exited $status on timing, see $out/synth.out"
-fi
+# Timing is left to make synth
+echo "gate netlist: not timed here, make synth times the same unit netlists"
