@@ -22,6 +22,7 @@ while [ $# -gt 0 ]; do
   esac
 done
 period=${CHX_PERIOD_PS:-2083}
+max_fanout=${CHX_MAX_FANOUT:-16}
 repo=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -324,15 +325,11 @@ if [ $netlists_only -eq 1 ]; then
   exit 0
 fi
 
-# Write one timing script for a netlist and its top. The reset tree is one unbuffered net before
-# placement (over 17,000 loads at 8 ports), so paths from the reset synchronizer and recovery checks
-# are left to layout, and only data pins are timed here.
-sta_script() {
-  local design=$1 netlists=$2 report=$3
+# Write the clock and delays of a netlist. The reset tree is one unbuffered net before placement
+# (over 17,000 loads at 8 ports), so paths from the reset synchronizer and recovery checks are left
+# to layout, and only data pins are timed here.
+sta_constraints() {
   cat <<TCL
-foreach lib {${libs[*]}} { read_liberty \$lib }
-foreach netlist {$netlists} { read_verilog \$netlist }
-link_design $design
 set sta_recovery_removal_checks_enabled 0
 create_clock -name clk -period $period [get_ports clk]
 set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
@@ -340,6 +337,98 @@ set_output_delay 0 -clock clk [all_outputs]
 set_false_path -from [get_ports rst_n]
 set reset_sync [get_cells -quiet u_top/u_reset_sync/*]
 if {[llength \$reset_sync] > 0} { set_false_path -from \$reset_sync }
+TCL
+}
+
+# Write one OpenSTA script for a netlist and its top
+sta_script() {
+  local design=$1 netlists=$2 report=$3
+  cat <<TCL
+foreach lib {${libs[*]}} { read_liberty \$lib }
+foreach netlist {$netlists} { read_verilog \$netlist }
+link_design $design
+TCL
+  sta_constraints
+  cat <<TCL
+report_checks -path_delay max -digits 1 -group_path_count 1 -fields {fanout} > $report
+report_wns >> $report
+TCL
+}
+
+# Write the OpenROAD script that buffers and times the assembled build. Nets between unit netlists
+# are top-level nets, which a chip flow buffers at assembly, so only they are opened to
+# repair_design. Every net inside one unit netlist is held, and only buffers may be used, so a
+# driver of a net between units can at most be swapped for a stronger buffer.
+assembly_script() {
+  local netlists=$1 report=$2 buffers=$3
+  cat <<TCL
+foreach lib {${libs[*]}} { read_liberty \$lib }
+read_lef $lef_dir/asap7_tech_1x_201209.lef
+read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
+foreach netlist {$netlists} { read_verilog \$netlist }
+link_design $top
+set block [ord::get_db_block]
+
+# Hold nets whose pins all sit in one scope
+set held 0
+set open 0
+set scopes [dict create]
+foreach net [\$block getNets] {
+  set net_scopes [dict create]
+  foreach iterm [\$net getITerms] {
+    set name [[\$iterm getInst] getName]
+    dict set net_scopes [string range \$name 0 [string last / \$name]] 1
+  }
+  set scopes [dict merge \$scopes \$net_scopes]
+  if {[llength [\$net getBTerms]] == 0 && [dict size \$net_scopes] < 2} {
+    \$net setDoNotTouch 1
+    incr held
+  } else {
+    incr open
+  }
+}
+puts "assembly: [dict size \$scopes] scopes, \$held nets held inside them, \$open nets between them"
+
+# Note every existing cell, and leave only buffers to the repair
+set last_id 0
+foreach inst [\$block getInsts] {
+  set master([\$inst getId]) [[\$inst getMaster] getName]
+  if {[\$inst getId] > \$last_id} { set last_id [\$inst getId] }
+}
+puts "assembly: [array size master] cells before the repair"
+foreach cell [get_lib_cells */*] {
+  if {![string match BUF* [get_name \$cell]] && ![string match HB* [get_name \$cell]]} { set_dont_use \$cell }
+}
+TCL
+  sta_constraints
+  cat <<TCL
+set_max_fanout $max_fanout [current_design]
+
+# Buffer the nets between units
+repair_design -pre_placement -verbose
+
+# List the buffers inserted and the cells resized
+set list [open $buffers w]
+set added 0
+set resized 0
+foreach inst [\$block getInsts] {
+  if {[\$inst getId] <= \$last_id} {
+    if {\$master([\$inst getId]) ne [[\$inst getMaster] getName]} {
+      puts "assembly: resized [\$inst getName] from \$master([\$inst getId]) to [[\$inst getMaster] getName]"
+      incr resized
+    }
+  } else {
+    set nets {}
+    foreach iterm [\$inst getITerms] {
+      if {[\$iterm isOutputSignal]} { lappend nets [[\$iterm getNet] getName] }
+    }
+    puts \$list "[\$inst getName] [[\$inst getMaster] getName] \$nets"
+    incr added
+  }
+}
+close \$list
+puts "assembly: \$added cells added, \$resized cells resized"
+
 report_checks -path_delay max -digits 1 -group_path_count 1 -fields {fanout} > $report
 report_wns >> $report
 TCL
@@ -377,18 +466,46 @@ for unit in "${planned[@]}"; do
   fi
 done
 
-# Time the assembled build
-echo "synth: timing the assembled $top"
-rm -f "$out/top.timing"
-sta_script "$top" "$netlists $out/glue.v" "$out/top.timing" > "$out/top.tcl"
-sta -no_init -no_splash -exit "$out/top.tcl" > "$out/top.sta.log" 2>&1 || true
+# Buffer and time the assembled build
+echo "synth: timing the assembled $top after buffering the nets between unit netlists (max fanout $max_fanout)"
+rm -f "$out/top.timing" "$out/top.buffers"
+assembly_script "$netlists $out/glue.v" "$out/top.timing" "$out/top.buffers" > "$out/top.tcl"
+openroad -no_init -no_splash -exit "$out/top.tcl" > "$out/top.sta.log" 2>&1 || true
 glue_cells=$(own_cells "$out/glue.stat")
 total=$((total + glue_cells))
+
+# Read what the repair did; a line that is missing or unread fails the run
+scopes_line=$(grep "^assembly: .* scopes, .* nets held inside them, .* nets between them$" "$out/top.sta.log" || true)
+added=$(awk '/^assembly: [0-9]+ cells added, [0-9]+ cells resized$/ {print $2}' "$out/top.sta.log")
+resized=$(awk '/^assembly: [0-9]+ cells added, [0-9]+ cells resized$/ {print $5}' "$out/top.sta.log")
+inserted=$(sed -nE 's/.*RSZ-0038\] Inserted ([0-9]+) buffers in ([0-9]+) nets\./\1 \2/p' "$out/top.sta.log")
+if [ -z "$scopes_line" ] || [ -z "$added" ] || [ ! -f "$out/top.buffers" ]; then
+  echo "synth: FAIL, the buffering of the assembled $top did not finish, see $out/top.sta.log"
+  exit 1
+fi
+echo "synth: ${scopes_line#assembly: }"
+if [ "$added" -gt 0 ] && [ -z "$inserted" ]; then
+  echo "synth: FAIL, $added cells were added but the repair's buffer count was not found, see $out/top.sta.log"
+  exit 1
+fi
+set -- ${inserted:-0 0}
+[ "$1" -eq "$added" ] ||
+  { echo "synth: FAIL, the repair reports $1 buffers but $added cells were added, see $out/top.buffers"; exit 1; }
+if awk '$2 !~ /^(BUF|HB[0-9])/' "$out/top.buffers" | grep -q .; then
+  echo "synth: FAIL, the repair added cells that are not buffers, see $out/top.buffers"
+  exit 1
+fi
+echo "synth: $1 buffers inserted on $2 nets between unit netlists, $resized cells of the unit netlists resized"
+sed -n 's/^assembly: resized /synth:   resized /p' "$out/top.sta.log"
+awk '{print $2}' "$out/top.buffers" | sort | uniq -c | awk '{printf "synth:   %s %s\n", $1, $2}'
+total=$((total + added))
+
 slack=$([ -f "$out/top.timing" ] && worst_slack "$out/top.timing" || true)
 printf '%-14s %9s %10s %13s\n' glue 1 "$glue_cells" ""
+printf '%-14s %9s %10s %13s\n' buffers 1 "$added" ""
 printf '%-14s %9s %10s %13s\n' "$top" 1 "$total" "${slack:-missing}"
 [ -n "$slack" ] || { echo "synth: FAIL, no timing report for the assembled $top, see $out/top.sta.log"; exit 1; }
 grep -E "Startpoint|Endpoint" "$out/top.timing" | head -2
 [ $status -eq 0 ] || { echo "synth: FAIL, a unit has negative slack or no report at $period ps"; exit 1; }
 awk -v w="$slack" 'BEGIN { exit (w < 0) }' || { echo "synth: FAIL, $top worst slack $slack ps at $period ps"; exit 1; }
-echo "synth: PASS, $top worst slack $slack ps at $period ps (synthesized, unplaced, ideal clock, data pins)"
+echo "synth: PASS, $top worst slack $slack ps at $period ps (synthesized, nets between units buffered, unplaced, ideal clock, data pins)"
