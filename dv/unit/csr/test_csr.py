@@ -383,6 +383,26 @@ async def test_version(dut):
 
 
 @cocotb.test()
+async def test_id(dut):
+    """ID reads "CHX" and the build's port count through the header's field masks, and a write to it is refused."""
+    bench = Bench(dut, seed=29)
+    await bench.start(400)
+    header = read_header()
+    transfer = await bench.read(global_addr("ID"))
+    assert not transfer.error, "read of ID ended with PSLVERR"
+    magic = (transfer.rdata & header["ID_MAGIC_MASK"]) >> header["ID_MAGIC_SHIFT"]
+    nports = (transfer.rdata & header["ID_NPORTS_MASK"]) >> header["ID_NPORTS_SHIFT"]
+    assert magic == header["ID_MAGIC"] == 0x434858, f"ID 0x{transfer.rdata:08X} carries magic 0x{magic:06X}"
+    assert bytes.fromhex(f"{magic:06X}") == b"CHX", f"magic 0x{magic:06X} is not CHX in ASCII"
+    assert nports == bench.nports, f"ID 0x{transfer.rdata:08X} names {nports} ports, build has {bench.nports}"
+    refused = await bench.write(global_addr("ID"), 0, strobe=0xF)
+    assert refused.error, "write to ID without PSLVERR"
+    again = await bench.read(global_addr("ID"))
+    assert again.rdata == transfer.rdata and not again.error, f"ID 0x{again.rdata:08X} after a refused write"
+    dut._log.info(f"test_id: ID reads magic {bytes.fromhex(f'{magic:06X}').decode()}, {nports} ports")
+
+
+@cocotb.test()
 async def test_write_strobes(dut):
     """Random writes with random strobes to every writable register read back as merged byte lanes."""
     bench = Bench(dut, seed=22)
