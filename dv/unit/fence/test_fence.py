@@ -410,6 +410,69 @@ async def random_links(dut):
 
 
 @cocotb.test()
+async def conditions_at_one_boundary(dut):
+    """Where several rows apply at one slot boundary, a DOWN condition wins, an UP port goes no further than
+    DEGRADED, a DEGRADED port stays on a bad window without fence-on-degrade, and good headers seen before the
+    admin enable count toward RESYNC."""
+    bench = FenceBench(dut)
+    await bench.start()
+    for port in range(5):
+        await bring_up(bench, port)
+
+    # Put ports 1, 2 and 4 in DEGRADED
+    for port in (1, 2, 4):
+        bench.inputs[port].window_bad = 1
+    await bench.run_slots(1)
+    for port in (1, 2, 4):
+        bench.inputs[port].window_bad = 0
+        assert bench.state(port) == DEGRADED, f"port {port}: {STATE_NAMES[bench.state(port)]}, expected DEGRADED"
+
+    # Meet a DOWN condition with a window end on ports 0 and 1, and a fence-on-degrade window on port 3
+    bench.fence_on_degrade = 1
+    bench.inputs[0].link_up = 0
+    bench.inputs[0].window_bad = 1
+    bench.inputs[1].admin = 0
+    bench.inputs[1].window_good = 1
+    bench.inputs[3].window_bad = 1
+    await bench.run_slots(1)
+    assert bench.state(0) == DOWN, f"port 0: link down with a bad window gave {STATE_NAMES[bench.state(0)]}"
+    assert bench.state(1) == DOWN, f"port 1: admin off with a good window gave {STATE_NAMES[bench.state(1)]}"
+    assert bench.state(3) == DEGRADED, f"port 3: UP with fence-on-degrade gave {STATE_NAMES[bench.state(3)]}"
+    dut._log.info("conditions_at_one_boundary: DOWN wins over window ends, UP stops at DEGRADED")
+
+    # Hold a DEGRADED port on a bad window with fence-on-degrade clear
+    bench.fence_on_degrade = 0
+    bench.inputs[3].window_bad = 0
+    bench.inputs[4].window_bad = 1
+    await bench.run_slots(1)
+    bench.inputs[4].window_bad = 0
+    assert bench.state(4) == DEGRADED, f"port 4: bad window in DEGRADED gave {STATE_NAMES[bench.state(4)]}"
+
+    # Meet a ready RESYNC port with a framing loss
+    pin = bench.inputs[2]
+    pin.framing_lost = 1
+    await bench.run_until(2, DOWN, limit=1)
+    pin.framing_lost = 0
+    pin.round_done = 0
+    await bench.run_until(2, RESYNC, limit=4)
+    pin.round_done = 1
+    pin.framing_lost = 1
+    await bench.run_slots(1)
+    assert bench.state(2) == DOWN, f"port 2: ready RESYNC with framing loss gave {STATE_NAMES[bench.state(2)]}"
+
+    # Count good headers before the admin enable
+    pin = bench.inputs[5]
+    healthy(pin)
+    pin.admin = 0
+    await bench.run_slots(3)
+    assert bench.state(5) == DOWN, f"port 5 left DOWN without admin enable: {STATE_NAMES[bench.state(5)]}"
+    pin.admin = 1
+    await bench.run_slots(1)
+    assert bench.state(5) == RESYNC, f"port 5: {STATE_NAMES[bench.state(5)]} one slot after the admin enable"
+    dut._log.info("conditions_at_one_boundary: headers before the admin enable count toward RESYNC")
+
+
+@cocotb.test()
 async def reset_mid_slot(dut):
     """Asserts reset mid-traffic with every port UP or DEGRADED: every port is DOWN after reset, and a port
     readmitted from the first slot after reset follows the model."""
