@@ -147,7 +147,7 @@ class CreditBench:
         return counts
 
     async def run_slot(self, slot, freed_valid_rate=0.8, bogus_rate=0.02, forward_rate=0.8,
-                       grant_rate=0.9, hot_pair=None, limits=None):
+                       grant_rate=0.9, hot_pair=None, limits=None, freed_offsets=None):
         dut = self.dut
         rng = self.rng
         model = self.model
@@ -160,6 +160,12 @@ class CreditBench:
         for out in range(self.outputs):
             if rng.random() < freed_valid_rate:
                 freed_valid |= 1 << out
+
+        # Set chosen outputs' counts relative to granted, which no answer of this slot may change
+        for out, offsets in (freed_offsets or {}).items():
+            assert forward_rate == 1.0, "freed offsets need every answer forwarded"
+            freed_counts[out] = [(model.granted[out][cls] + offsets[cls]) & CREDIT_MASK for cls in range(NCLASSES)]
+            freed_valid |= 1 << out
         dut.rx_credit_freed_valid.value = freed_valid
         dut.rx_credit_freed.value = pack_counts(freed_counts)
         if limits is not None:
@@ -297,6 +303,35 @@ async def counter_wrap(dut):
             dut._log.info("counter_wrap: slot %d, granted %d, freed %d", slot, bench.model.granted[0][0],
                           bench.model.freed[0][0])
     assert wrapped, f"output 0 class 0 granted count {bench.model.granted[0][0]} did not wrap in 68,000 slots"
+
+
+@cocotb.test()
+async def freed_against_granted(dut):
+    """A freed count equal to granted is taken, one to 32,767 ahead of it is refused, 32,768 ahead counts as
+    behind and is taken, and the two classes of one header are judged apart with one refusal pulse."""
+    bench = CreditBench(dut, seed=61, limit=64)
+    await bench.start()
+    for slot in range(1, 41):
+        await bench.run_slot(slot, bogus_rate=0.0, forward_rate=1.0)
+
+    # Offsets from granted per class, and whether each class is taken
+    cases = {0: ((0, 0), (True, True)), 1: ((1, 0), (False, True)), 2: ((32767, 32767), (False, False)),
+             3: ((32768, 0), (True, True))}
+    granted = [bench.model.granted[out][:] for out in range(NPORTS)]
+    freed_before = [bench.model.freed[out][:] for out in range(NPORTS)]
+    # Grant nothing in this slot, because the grants were chosen from the credit before a count taken as
+    # behind raised the outstanding count to 32,768
+    await bench.run_slot(41, bogus_rate=0.0, forward_rate=1.0, grant_rate=0.0,
+                         freed_offsets={out: offsets for out, (offsets, _) in cases.items()})
+    freed = unpack_counts(int(dut.credit_tx_freed.value.to_unsigned()))
+    for out, (offsets, taken) in cases.items():
+        for cls in range(NCLASSES):
+            want = (granted[out][cls] + offsets[cls]) & CREDIT_MASK if taken[cls] else freed_before[out][cls]
+            assert freed[out][cls] == want, (
+                f"output {out} class {cls}: freed {freed[out][cls]} for a count {offsets[cls]} ahead of granted "
+                f"{granted[out][cls]}, expected {want}")
+    dut._log.info("freed_against_granted: equal taken, 1 and 32,767 ahead refused, 32,768 ahead taken")
+    await bench.run_slot(42, bogus_rate=0.0, forward_rate=1.0)
 
 
 @cocotb.test()
