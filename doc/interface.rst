@@ -319,6 +319,19 @@ The fabric looks at the cell that enters the crossbar in each slot on each input
      - Dropped; credit returned. The grant is written off unless the header is good and its destination, class and stamp match the grant, because the card then served it
      - fenced
 
+Every granted slot has exactly one fate, taken from the first of these that applies:
+
+#. fenced, when the input or the granted output is not scheduled,
+#. empty slot, when no cell entered,
+#. header error,
+#. empty slot, when the cell is idle,
+#. forwarded, when the data cell matches the grant,
+#. mismatch.
+
+A slot without a grant counts a data cell with a good header as unexpected, or as fenced when the input is not scheduled. The fate of answer slot ``s`` uses the fence states of cycle ``4s``, so a fence transition at the start of slot ``s`` applies from slot ``s + 1``. For example, a data cell with no grant from a port that is not scheduled is fenced, and an idle cell, no cell, a header error or a mismatch in a reclaimed slot are fenced too, with the grant written off.
+
+The fate counters (``FORWARDED``, ``EMPTY_SLOTS``, ``MISMATCHES``, ``UNEXPECTED`` and ``FENCED``) count at most one fate a slot. ``CELLS_RX``, ``HEADER_ERRORS``, ``PAYLOAD_ERRORS``, ``FRAMING_ERRORS`` and ``PCS_ERRORS`` count at the receive link whatever the fate. A header error in a reclaimed slot is therefore counted as a header error and as fenced, and a data cell with a good header and a payload error counts as a payload error whether it is forwarded, mismatched, unexpected or fenced.
+
 Reports whose port is at or above ``NPORTS``, reports with an occupancy above the VOQ limit, and freed counts that would put freed ahead of granted are protocol errors. An occupancy above the limit is clamped to the limit and used; the other two are refused.
 
 Scheduling
@@ -336,6 +349,12 @@ For every VOQ ``(input i, output o, class c)`` the fabric keeps ``Q`` (the last 
 * Reports A and B may name the same VOQ. B is then applied to the record that A left, so the pair reconciles at most once.
 * A port's events fall in consecutive cycles, and the grant of slot ``s`` is followed in the next cycle by the answer of slot ``s + 1``, so one VOQ can see an event in every cycle. Every event reads the record as all earlier events left it.
 * ``T`` is set to the current slot when the estimate rises from zero and when the VOQ is granted. The current slot is the slot of the cycle in which the event is applied, so report B and the grant of slot ``s`` use slot ``s + 1``. At every event on the VOQ, the boost flag is set if the estimate is nonzero and ``(now - T) mod 4096`` is at least the age threshold, and it is cleared when ``T`` is set.
+
+Reports are applied whatever the fence state of the port, so the tracker is current when a port enters RESYNC. A reset clears every VOQ record, so after a reset the first accepted report of a VOQ with a nonzero grant count counts one reconcile, also on a port that is DOWN.
+
+When a port enters RESYNC at the start of slot ``s``, every VOQ of that input counts as unreported from cycle ``4s + 1``. Until the VOQ's next accepted report (report A of slot ``s`` at the earliest), every event on it takes the estimate as zero, and the record itself is kept. The first such report that leaves a nonzero estimate therefore sets ``T``.
+
+A new VOQ limit clamps the reports that are applied from the first cycle of the new configuration on. If the new configuration is live from cycle ``4s``, report A of slot ``s - 1`` (applied in ``4s - 1``) is clamped to the old limit and report B of slot ``s - 1`` (applied in ``4s``) to the new one. A ``Q`` held above the new limit is kept until the VOQ's next report.
 
 The estimate and boost flag that an event leaves are the live values from three cycles after the cycle in which the event is applied. For example, report A of slot ``s`` is live from cycle ``4s + 6`` and the grant that commit issues in slot ``s`` from cycle ``4s + 8``. The boost flag changes only at events on the VOQ.
 
@@ -368,6 +387,8 @@ One iteration of context ``k`` with rotation pointer ``r`` works as follows. Eve
 
 In the first iteration of a matching, the minimum price over the scheduled outputs at the start of the matching (zero if there are none) is subtracted from every output's price after step 4, with a floor at zero. A matching has converged when every scheduled input holds an output after the fourth iteration. A context's pointer ``r`` is the number of matchings it started since reset before this one, mod ``NPORTS``, so its first matching uses ``r = 0``. Prices reset to zero.
 
+While the scheduled set holds still, renormalization keeps every price far below saturation: an output's price can stand at most a few bid steps of 8,191 plus epsilon above the lowest scheduled price, and the next matching's renormalization takes the lowest price's rise off again. A price saturates only when the scheduled set changes between a context's matchings, so you should not expect ``PRICE_SATURATIONS`` to count in normal operation.
+
 When every port is scheduled, every pair weighs the same and a context's prices are equal at the start of a matching, input ``i`` bids for output ``(r + i) mod NPORTS`` in the first iteration. Every output then takes one bid of increment ``epsilon``, the matching converges in that iteration with input ``i`` on output ``(r + i) mod NPORTS``, and the renormalization takes the common rise off again, so the prices stay equal. Each pair is then matched in exactly one of any ``NPORTS`` consecutive matchings of a context. With every pair eligible at commit, each pair is granted exactly four times in any ``4 NPORTS`` consecutive tx slots. Prices that differ when the weights become equal can stay apart, and the matchings then need not converge.
 
 Finished matchings are delivered to commit at phase 3, one a slot, in the order in which they finish. A matching that starts in cycle ``s`` is delivered in the first phase-3 cycle at or after ``s + 16``. It carries the context, the converged flag, the latched epsilon and its weight, the sum of the snapshot weights of its assigned pairs. An input that holds no output is delivered with output 0.
@@ -386,6 +407,8 @@ Credit
 ~~~~~~
 
 Per output and class the fabric keeps 16-bit wrapping counts ``granted``, ``delivered`` and ``freed``, and a configured limit. Available credit is ``limit - ((granted - freed) mod 65536)``; a class has credit while it is positive. ``granted`` rises at every grant and falls when a granted cell is not forwarded. ``delivered`` rises at every forwarded cell. ``freed`` takes the count from every good uplink header of the egress card unless that would put it ahead of ``granted``. ``granted`` is never restarted. In a slot the answers are applied first, the freed counts of the slot's uplink headers a cycle later, and commit's grants last, each in its own cycle. A freed count is therefore compared with ``granted`` as the slot's answers left it and before the slot's grants.
+
+For slot ``s`` the answers are counted at the end of cycle ``4s + 1``, the freed counts of the uplink cells that entered in slot ``s`` are checked in cycle ``4s + 2``, and the grants that commit issues in slot ``s`` are counted at the end of cycle ``4s + 3``. A freed count is ahead of ``granted`` when ``(freed - granted) mod 65536`` is between 1 and 32767, so a count equal to ``granted`` is taken, and a count is never refused for being lower than the last freed count. The two classes are checked separately, so a class that is ahead is refused while the other class is taken. A header with one or both classes refused counts one protocol error. Freed counts are taken whatever the fence state of the egress port.
 
 Path of a cell
 ~~~~~~~~~~~~~~
@@ -471,6 +494,10 @@ Every port has a state: DOWN, RESYNC, UP or DEGRADED. Reset puts every port in D
    * - any
      - DOWN
      - Admin enable cleared, ``pcs_rx_link_up`` low, no start-of-cell where one is due for two slots, or three consecutive cells with header errors
+
+The fence decides in the first cycle of every slot and shows the new state from the next cycle, so a transition at the start of slot ``s`` is decided in cycle ``4s`` and seen from ``4s + 1``. A port makes at most one transition at a slot boundary, chosen from its state at that boundary. The row "any to DOWN" is tried first, then DEGRADED to DOWN through fence-on-degrade, then the one other row that leaves the state. A port therefore never enters RESYNC, UP or DEGRADED at a boundary at which a DOWN condition holds.
+
+An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
 An errored cell is one with a header error, a payload error or a framing error. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
 
