@@ -387,7 +387,7 @@ One iteration of context ``k`` with rotation pointer ``r`` works as follows. Eve
 
 In the first iteration of a matching, the minimum price over the scheduled outputs at the start of the matching (zero if there are none) is subtracted from every output's price after step 4, with a floor at zero. A matching has converged when every scheduled input holds an output after the fourth iteration. A context's pointer ``r`` is the number of matchings it started since reset before this one, mod ``NPORTS``, so its first matching uses ``r = 0``. Prices reset to zero.
 
-While the scheduled set holds still, renormalization keeps every price far below saturation: an output's price can stand at most a few bid steps of 8,191 plus epsilon above the lowest scheduled price, and the next matching's renormalization takes the lowest price's rise off again. A price saturates only when the scheduled set changes between a context's matchings, so you should not expect ``PRICE_SATURATIONS`` to count in normal operation.
+While the scheduled set holds still, renormalization keeps every price below 114,674, which is seven bid steps of 16,382 (the largest weight plus the largest epsilon), because the next matching takes the lowest price's rise off again. A price saturates only when the scheduled set changes between a context's matchings, so you should not expect ``PRICE_SATURATIONS`` to count in normal operation.
 
 When every port is scheduled, every pair weighs the same and a context's prices are equal at the start of a matching, input ``i`` bids for output ``(r + i) mod NPORTS`` in the first iteration. Every output then takes one bid of increment ``epsilon``, the matching converges in that iteration with input ``i`` on output ``(r + i) mod NPORTS``, and the renormalization takes the common rise off again, so the prices stay equal. Each pair is then matched in exactly one of any ``NPORTS`` consecutive matchings of a context. With every pair eligible at commit, each pair is granted exactly four times in any ``4 NPORTS`` consecutive tx slots. Prices that differ when the weights become equal can stay apart, and the matchings then need not converge.
 
