@@ -6,7 +6,7 @@ module chx_req_track
     parameter int unsigned NPORTS = 8
 ) (
     input  logic                       clk,
-    // The bound checker samples rst_n in its disable condition.
+    // The port copies of the configuration load in reset, and the bound checker samples rst_n.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                       rst_n,
     /* verilator lint_on SYNCASYNCNET */
@@ -100,8 +100,9 @@ module chx_req_track
 
   // Per-port views for the bound checker
   logic      [NPORTS-1:0] answer_in_compute;
-  logic      [NPORTS-1:0] report_in_issue;
-  occ_t      [NPORTS-1:0] report_occupancy_issue;
+  logic      [NPORTS-1:0] report_in_compute;
+  occ_t      [NPORTS-1:0] report_occupancy_compute;
+  occ_t      [NPORTS-1:0] voq_limit_compute;
   inflight_t [NPORTS-1:0] in_flight_current;
   occ_t      [NPORTS-1:0] occupancy_written;
   logic      [NPORTS-1:0] event_port_in_range;
@@ -117,8 +118,6 @@ module chx_req_track
     logic bad_port_q;
     logic report_good;
     logic report_bad_port;
-    logic report_clamp;
-    occ_t report_occupancy;
     track_event_t event_issue;
     port_t event_port;
     class_t event_cls;
@@ -128,13 +127,19 @@ module chx_req_track
     logic [VOQS-1:0] reported_q;
     logic [VOQS-1:0] reported_next;
 
+    age_t age_threshold_q;
+    logic age_threshold_zero_q;
+    occ_t voq_limit_q;
+
     track_event_t event_s1;
-    logic report_clamp_s1;
     logic report_bad_port_s1;
     logic bypass_newer_s1;
     logic bypass_older_s1;
     track_record_t record_read_s1;
     track_record_t record_current;
+    logic report_s1;
+    logic report_clamp_s1;
+    occ_t report_occupancy_s1;
     track_record_t record_counted;
     track_record_t record_next;
     occ_t charged_outstanding_current;
@@ -211,12 +216,9 @@ module chx_req_track
       end
     end
 
-    // Clamp the report
     always_comb begin
       report_good = pending_q.valid && pending_q.kind == EVENT_REPORT;
       report_bad_port = bad_port_q;
-      report_clamp = report_good && (pending_q.occupancy > cfg.voq_limit);
-      report_occupancy = report_clamp ? cfg.voq_limit : pending_q.occupancy;
     end
 
     // Event issue
@@ -227,7 +229,7 @@ module chx_req_track
       event_issue.valid = pending_q.valid;
       event_issue.kind = pending_q.kind;
       event_issue.now = slot_count[AGE_W-1:0];
-      event_issue.occupancy = report_occupancy;
+      event_issue.occupancy = pending_q.occupancy;
       event_issue.grant_count = pending_q.grant_count;
       event_issue.write_off = pending_q.write_off;
       event_issue.port = event_port;
@@ -275,11 +277,27 @@ module chx_req_track
     // Issue to compute
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        report_clamp_s1 <= 1'b0;
         report_bad_port_s1 <= 1'b0;
       end else begin
-        report_clamp_s1 <= report_clamp;
         report_bad_port_s1 <= report_bad_port;
+      end
+    end
+
+    // Keep a port copy of the age threshold, its zero decode and the VOQ limit, so that no
+    // configuration net spans the ports in the compute stage. A copy loads in reset and whenever it
+    // differs from the field. The enable reads the port's own copy, which keeps synthesis from merging
+    // the copies into one register. The live fields change only at a slot boundary, so in the compute
+    // stage the copy holds the value of the cycle in which the event was applied.
+    always_ff @(posedge clk) begin
+      if (!rst_n || age_threshold_q != cfg.age_threshold) begin
+        age_threshold_q <= cfg.age_threshold;
+        age_threshold_zero_q <= cfg.age_threshold == '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || voq_limit_q != cfg.voq_limit) begin
+        voq_limit_q <= cfg.voq_limit;
       end
     end
 
@@ -333,6 +351,13 @@ module chx_req_track
       end
     end
 
+    // Clamp the report
+    always_comb begin
+      report_s1 = event_s1.valid && event_s1.kind == EVENT_REPORT;
+      report_clamp_s1 = report_s1 && event_s1.occupancy > voq_limit_q;
+      report_occupancy_s1 = report_clamp_s1 ? voq_limit_q : event_s1.occupancy;
+    end
+
     // Count update
     always_comb begin
       record_counted = record_current;
@@ -350,7 +375,7 @@ module chx_req_track
           record_counted.charged   = record_current.charged + 1'b1;
         end
         default: begin
-          record_counted.occupancy = event_s1.occupancy;
+          record_counted.occupancy = report_occupancy_s1;
           record_counted.grant_count = event_s1.grant_count;
           record_counted.charged = reconciled_charge;
           reconcile = record_current.charged != reconciled_charge;
@@ -375,9 +400,9 @@ module chx_req_track
 
     // Age stamp and boost
     always_comb begin
-      age_reached = (event_s1.now - record_current.age_stamp) >= cfg.age_threshold;
+      age_reached = (event_s1.now - record_current.age_stamp) >= age_threshold_q;
       stamp_age = (event_s1.kind == EVENT_GRANT) || (estimate_current == '0 && estimate_next != '0);
-      boost_next = (estimate_next != '0) && (stamp_age ? (cfg.age_threshold == '0) : age_reached);
+      boost_next = (estimate_next != '0) && (stamp_age ? age_threshold_zero_q : age_reached);
     end
 
     always_comb begin
@@ -424,8 +449,9 @@ module chx_req_track
     assign answer_in_compute[port] = event_s1.valid && event_s1.kind == EVENT_ANSWER;
     assign in_flight_current[port] = record_current.in_flight;
     assign occupancy_written[port] = record_s2.occupancy;
-    assign report_in_issue[port] = report_good;
-    assign report_occupancy_issue[port] = report_occupancy;
+    assign report_in_compute[port] = report_s1;
+    assign report_occupancy_compute[port] = report_occupancy_s1;
+    assign voq_limit_compute[port] = voq_limit_q;
     assign event_port_in_range[port] = !event_issue.valid || ($bits(
         port_t
     ) + 1)'(event_port) < ($bits(

@@ -7,13 +7,13 @@ module chx_req_track_checker
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
-    input occ_t                                     voq_limit,
+    input occ_t        [NPORTS-1:0]                 voq_limit_compute,
     input est_update_t [NPORTS-1:0]                 track_weight_update,
     input logic        [NPORTS-1:0]                 answer_in_compute,
     input logic        [NPORTS-1:0][INFLIGHT_W-1:0] in_flight_current,
     input occ_t        [NPORTS-1:0]                 occupancy_written,
-    input logic        [NPORTS-1:0]                 report_in_issue,
-    input occ_t        [NPORTS-1:0]                 report_occupancy_issue,
+    input logic        [NPORTS-1:0]                 report_in_compute,
+    input occ_t        [NPORTS-1:0]                 report_occupancy_compute,
     input logic        [NPORTS-1:0]                 event_port_in_range
 );
 
@@ -26,13 +26,13 @@ module chx_req_track_checker
 
     // Estimate bounds
     assert property (@(posedge clk) disable iff (!rst_n)
-        report_in_issue[port] |-> report_occupancy_issue[port] <= voq_limit)
+        report_in_compute[port] |-> report_occupancy_compute[port] <= voq_limit_compute[port])
     else
       $error(
           "req_track port %0d: occupancy %0d above limit %0d",
           port,
-          report_occupancy_issue[port],
-          voq_limit
+          report_occupancy_compute[port],
+          voq_limit_compute[port]
       );
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -62,14 +62,14 @@ endmodule
 bind chx_req_track chx_req_track_checker #(
     .NPORTS(NPORTS)
 ) u_req_track_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .voq_limit             (cfg.voq_limit),
-    .track_weight_update   (track_weight_update),
-    .answer_in_compute     (answer_in_compute),
-    .in_flight_current     (in_flight_current),
-    .occupancy_written     (occupancy_written),
-    .report_in_issue       (report_in_issue),
-    .report_occupancy_issue(report_occupancy_issue),
-    .event_port_in_range   (event_port_in_range)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .voq_limit_compute       (voq_limit_compute),
+    .track_weight_update     (track_weight_update),
+    .answer_in_compute       (answer_in_compute),
+    .in_flight_current       (in_flight_current),
+    .occupancy_written       (occupancy_written),
+    .report_in_compute       (report_in_compute),
+    .report_occupancy_compute(report_occupancy_compute),
+    .event_port_in_range     (event_port_in_range)
 );

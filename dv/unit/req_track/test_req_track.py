@@ -209,6 +209,40 @@ async def occupancy_clamp(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def config_apply_at_slot_boundary(dut):
+    """An apply at a slot boundary reaches report B and the grant of the slot before, never report A."""
+    bench = await started_bench(dut, cfg={"age_threshold": 100})
+    table = {}
+    # Age test: stamped in slot 1, age 7 at report A of slot 8 and 8 at its report B
+    plan_at(table, 1).reports_a[1] = (3, 0, 5, 0)
+    plan_at(table, 8).reports_a[1] = (3, 0, 5, 0)
+    plan_at(table, 8).reports_b[1] = (3, 0, 5, 0)
+    # Clamp: report A of slot 8 under the old limit, report B under the new one
+    plan_at(table, 8).reports_a[2] = (4, 1, 50, 0)
+    plan_at(table, 8).reports_b[2] = (5, 1, 50, 0)
+    plan_at(table, 9).cfg.update({"age_threshold": 4, "voq_limit": 20})
+    # Zero threshold: rises from zero on both sides of the boundary, then a grant
+    plan_at(table, 11).reports_a[3] = (6, 0, 3, 0)
+    plan_at(table, 11).reports_b[3] = (7, 0, 3, 0)
+    plan_at(table, 11).grants[3] = (6, 0)
+    plan_at(table, 12).cfg.update({"age_threshold": 0})
+    await bench.run(15, plans_from(table))
+
+    def updates(port, output, cls):
+        return [(update.estimate, int(update.boost)) for (p, update) in bench.history
+                if p == port and (update.port, update.cls) == (output, cls)]
+
+    dut._log.info("checking the hand-computed updates around each apply")
+    assert updates(1, 3, 0) == [(5, 0), (5, 0), (5, 1)], f"port 1 VOQ 3/0: {updates(1, 3, 0)}"
+    assert updates(2, 4, 1) == [(50, 0)], f"port 2 VOQ 4/1: {updates(2, 4, 1)}"
+    assert updates(2, 5, 1) == [(20, 0)], f"port 2 VOQ 5/1: {updates(2, 5, 1)}"
+    assert updates(3, 6, 0) == [(3, 0), (2, 1)], f"port 3 VOQ 6/0: {updates(3, 6, 0)}"
+    assert updates(3, 7, 0) == [(3, 1)], f"port 3 VOQ 7/0: {updates(3, 7, 0)}"
+    assert bench.model.clamps == 1, f"model clamps {bench.model.clamps}, expected 1"
+    assert bench.checked_events == 1, f"clamp events seen {bench.checked_events}, expected 1"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def bad_report_port(dut):
     """A report naming a port at or above NPORTS is refused and counted; port NPORTS-1 is accepted."""
     bench = await started_bench(dut)

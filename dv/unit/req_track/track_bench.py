@@ -62,7 +62,8 @@ class SlotPlan:
     answers: port -> (output, class, fate) for the answer of this slot (granted).
     reports_a, reports_b: port -> (output, class, occupancy, grant_count), valid reports.
     grants: port -> (output, class), strobed in phase 3 of this slot for the next tx slot.
-    resync: port -> phase of the fence_resync_start pulse in this slot."""
+    resync: port -> phase of the fence_resync_start pulse in this slot.
+    cfg: configuration fields that an apply makes live from phase 0 of this slot."""
 
     def __init__(self):
         self.answers = {}
@@ -70,6 +71,7 @@ class SlotPlan:
         self.reports_b = {}
         self.grants = {}
         self.resync = {}
+        self.cfg = {}
 
 
 class TrackBench:
@@ -168,6 +170,9 @@ class TrackBench:
             if phase == 0:
                 self._plans[slot] = plan_of_slot(slot)
                 self._plans.pop(slot - 3, None)
+                if self._plans[slot].cfg:
+                    self.cfg.update(self._plans[slot].cfg)
+                    self.dut._log.info(f"slot {slot}: configuration applied {self._plans[slot].cfg}")
             self._check_outputs(cycle)
             self._drive(cycle, phase, slot)
             self._apply_model(cycle, phase, slot)
