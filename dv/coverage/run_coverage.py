@@ -24,7 +24,8 @@ from tb.funcov import POINTS  # noqa: E402
 from tb.runner import FUNCOV_FILE  # noqa: E402
 
 TARGET_PERCENT = 90.0
-EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
+# Read from the tested copy, so an edit to the work tree during a run does not change its report
+EXCLUSIONS = Path("dv") / "coverage" / "exclusions.txt"
 COVER_POINTS = "rtl/coverage/chx_*_cover.sv"
 UNIT_TESTS = ["dv/unit"]
 TOP_TESTS = ["dv/tests"]
@@ -62,7 +63,7 @@ def function_span(root, path, name):
 def read_exclusions(root):
     """Return (entry, pattern, line span or None, reason) per exclusion; one without a reason or a target is an error."""
     exclusions = []
-    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+    for number, text in enumerate((root / EXCLUSIONS).read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t", 1)
