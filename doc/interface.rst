@@ -354,7 +354,7 @@ Reports are applied whatever the fence state of the port, so the tracker is curr
 
 When a port enters RESYNC at the start of slot ``s``, every VOQ of that input counts as unreported from cycle ``4s + 1``. Until the VOQ's next accepted report (report A of slot ``s`` at the earliest), every event on it takes the estimate as zero, and the record itself is kept. The first such report that leaves a nonzero estimate therefore sets ``T``.
 
-A new VOQ limit clamps the reports that are applied from the first cycle of the new configuration on. If the new configuration is live from cycle ``4s``, report A of slot ``s - 1`` (applied in ``4s - 1``) is clamped to the old limit and report B of slot ``s - 1`` (applied in ``4s``) to the new one. A ``Q`` held above the new limit is kept until the VOQ's next report.
+An event uses the age threshold and the VOQ limit that are live in the cycle in which it is applied. If the new configuration is live from cycle ``4s``, report A of slot ``s - 1`` (applied in ``4s - 1``) is clamped to the old limit and judged against the old threshold, and report B and the grant of slot ``s - 1`` take the new ones. A ``Q`` held above the new limit is kept until the VOQ's next report.
 
 The estimate and boost flag that an event leaves are the live values from three cycles after the cycle in which the event is applied. For example, report A of slot ``s`` is live from cycle ``4s + 6`` and the grant that commit issues in slot ``s`` from cycle ``4s + 8``. The boost flag changes only at events on the VOQ.
 

@@ -111,6 +111,9 @@ def main():
         waived = {row["id"]: row for row in csv.DictReader(WAIVERS.open(), delimiter="\t")}
     if len(waived) > 2:
         sys.exit(f"mutants: {len(waived)} waivers, at most two are allowed")
+    unexplained = [row_id for row_id, waiver in waived.items() if not (waiver["reason"] or "").strip()]
+    if unexplained:
+        sys.exit(f"mutants: waived rows without a reason: {', '.join(unexplained)}")
     WORK.mkdir(parents=True, exist_ok=True)
     failures = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
