@@ -11,4 +11,4 @@ A row that survives must be answered in one of two ways:
 - You add a test that fails on the planted fault and passes on the RTL. The row stays in the table and is killed from then on.
 - You prove the mutated copy equivalent to the RTL with eqy, the Yosys equivalence checker, and waive the row.
 
-At most two rows may be waived. Each waived row is listed in `waivers.tsv` (columns `id` and `reason`) with the reason that it is equivalent. A survivor without a kill or a proof is a failure, never a waiver. Note that `run.py` reports every row listed in `waivers.tsv` as waived without counting them, so the limit of two is checked when you add a row to that file.
+At most two rows may be waived. Each waived row is listed in `waivers.tsv` with the module, the parameter sets and the files that eqy reads, the nets the mutated line drives (left unmatched, so that only the module's outputs and registers are compared) and the reason that it is equivalent. `run.py` runs the eqy proof for a waived row that survives and fails the row when the proof does not pass, and it refuses a table with more than two waivers or a waiver without a reason.
