@@ -95,27 +95,34 @@ module chx_auction_reduce
     end
   end
 
-  // Winner group, one-hot
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+  // Winner group, and the runner-up for each group that may win, one-hot
+  // Every group is assumed to be the winner in parallel and the real winner selects the result
+  // at the end, so the runner-up decision no longer waits for the winner.
+  if (NGROUPS > RANK_MAX) begin : g_rank_width
+    $error("chx_auction_reduce: NGROUPS %0d exceeds RANK_MAX %0d", NGROUPS, RANK_MAX);
+  end
+
+  for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_rank_row
+    rank_matrix_t row_beats;
+
+    always_comb begin
+      row_beats = '0;
       for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
-        winner[input_index][group_index] = &(beats[input_index][group_index]
-            | group_mask_t'(group_mask_t'(1) << group_index));
+        row_beats[group_index] = rank_mask_t'(beats[input_index][group_index]);
+      end
+      winner[input_index] = group_mask_t'(rank_winner(row_beats, NGROUPS));
+      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+        rank_mask_t held;
+        held = rank_mask_t'(1) << holder;
+        runner_up_if[input_index][holder] = group_mask_t'(rank_runner_up(row_beats, held, NGROUPS));
       end
     end
   end
 
-  // Runner-up and second key source for each group that may win
-  // Every group is assumed to be the winner in parallel and the real winner selects the result
-  // at the end, so the runner-up decision no longer waits for the winner.
+  // Second key source for each group that may win
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
-          runner_up_if[input_index][holder][group_index] = holder != group_index
-              && &(beats[input_index][group_index] | group_mask_t'(group_mask_t'(1) << holder)
-              | group_mask_t'(group_mask_t'(1) << group_index));
-        end
         take_second_if[input_index][holder] = |(second_holds[input_index][holder]
             & runner_up_if[input_index][holder]);
         take_best_if[input_index][holder] = runner_up_if[input_index][holder]
