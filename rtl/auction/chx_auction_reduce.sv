@@ -28,12 +28,10 @@ module chx_auction_reduce
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] take_best_if;
   group_mask_t [NPORTS-1:0] take_second_if;
   key_t [NPORTS-1:0][NGROUPS-1:0] second_key_if;
+  value_t [NPORTS-1:0][NGROUPS-1:0] second_value_if;
   increment_t [NPORTS-1:0][NGROUPS-1:0] increment_if;
   port_t [NPORTS-1:0] choice;
   weight_t [NPORTS-1:0] best_weight;
-  key_t [NPORTS-1:0] best_key;
-  key_t [NPORTS-1:0] second_key;
-  value_t [NPORTS-1:0] best_value;
   value_t [NPORTS-1:0] second_value;
   increment_t [NPORTS-1:0][NGROUPS-1:0] own_increment;
   increment_t [NPORTS-1:0][NGROUPS-1:0][NGROUPS-1:0] cross_increment;
@@ -131,10 +129,14 @@ module chx_auction_reduce
     end
   end
 
-  // Second key and increment for each group that may win
+  // Second value and increment for each group that may win
+  // A lone candidate prices against zero, so its second value becomes min(v, 0). The lone case
+  // is settled here for every group, so the winner's value sign no longer steers a late mux.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+        value_t best_value;
+
         if (take_second_if[input_index][holder]) begin
           second_key_if[input_index][holder] = s2_group[input_index][holder].second;
           increment_if[input_index][holder]  = own_increment[input_index][holder];
@@ -150,6 +152,17 @@ module chx_auction_reduce
                 | cross_increment[input_index][holder][other];
           end
         end
+
+        best_value = value_t'(s2_group[input_index][holder].best >>> 1);
+        if (!s2_lone) begin
+          second_value_if[input_index][holder] = value_t'(second_key_if[input_index][holder] >>> 1);
+        end else if (best_value[VALUE_W-1]) begin
+          second_value_if[input_index][holder] = best_value;
+          increment_if[input_index][holder] = '0;
+        end else begin
+          second_value_if[input_index][holder] = '0;
+          increment_if[input_index][holder] = increment_t'(best_value);
+        end
       end
     end
   end
@@ -159,42 +172,27 @@ module chx_auction_reduce
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       choice[input_index] = '0;
       best_weight[input_index] = '0;
-      best_key[input_index] = '0;
-      second_key[input_index] = '0;
+      second_value[input_index] = '0;
       increment[input_index] = '0;
       for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
         if (winner[input_index][group_index]) begin
           choice[input_index] = choice[input_index] | s2_group[input_index][group_index].choice;
           best_weight[input_index] = best_weight[input_index]
               | s2_group[input_index][group_index].weight;
-          best_key[input_index] = best_key[input_index] | s2_group[input_index][group_index].best;
-          second_key[input_index] = second_key[input_index]
-              | second_key_if[input_index][group_index];
+          second_value[input_index] = second_value[input_index]
+              | second_value_if[input_index][group_index];
           increment[input_index] = increment[input_index] | increment_if[input_index][group_index];
         end
       end
-      best_value[input_index]   = value_t'(best_key[input_index] >>> 1);
-      second_value[input_index] = value_t'(second_key[input_index] >>> 1);
     end
   end
 
   // Stage 3 registers
-  // A lone candidate prices against zero, so its second value becomes min(v, 0).
   always_ff @(posedge clk) begin
     s3_choice <= choice;
     s3_best_weight <= best_weight;
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      if (!s2_lone) begin
-        s3_second_value[input_index] <= second_value[input_index];
-        s3_increment[input_index] <= increment[input_index];
-      end else if (best_value[input_index][VALUE_W-1]) begin
-        s3_second_value[input_index] <= best_value[input_index];
-        s3_increment[input_index] <= '0;
-      end else begin
-        s3_second_value[input_index] <= '0;
-        s3_increment[input_index] <= increment_t'(best_value[input_index]);
-      end
-    end
+    s3_second_value <= second_value;
+    s3_increment <= increment;
     s3_bidder <= s2_bidder;
   end
 
