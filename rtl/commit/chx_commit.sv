@@ -43,7 +43,7 @@ module chx_commit
   // Pipeline phases, from the matching strobe to the cycle before the grant strobe
   localparam phase_t CAPTURE_PHASE = 2'd3;
   localparam phase_t EDGE_PHASE = 2'd0;
-  localparam phase_t FIRST_FILL_PHASE = 2'd1;
+  localparam phase_t FIRST_ACCEPT_PHASE = 2'd1;
   localparam phase_t SECOND_FILL_PHASE = 2'd2;
 
   typedef logic [NPORTS-1:0] port_mask_t;
@@ -61,20 +61,63 @@ module chx_commit
     return covered;
   endfunction
 
-  function automatic port_mask_t lowest_set(input port_mask_t request);
-    return request & ~(at_or_above(request) << 1);
+  // Round-robin picks work on groups of four ports. Synthesis folds a prefix
+  // OR across the ports into a ripple of 5-input gates, so the group flags of
+  // every pick are held in kept nets and the prefix stays two levels deep.
+  localparam int unsigned PICK_GROUP_W = 4;
+  localparam int unsigned PICK_GROUPS = (NPORTS + PICK_GROUP_W - 1) / PICK_GROUP_W;
+
+  typedef logic [PICK_GROUPS-1:0] pick_group_mask_t;
+  typedef struct packed {
+    pick_group_mask_t preferred;
+    pick_group_mask_t request;
+  } pick_groups_t;
+
+  // Groups with a request, and with one at or after the pointer
+  function automatic pick_groups_t pick_group_flags(input port_mask_t request,
+                                                    input port_mask_t from_pointer);
+    pick_groups_t flags;
+    flags = '0;
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      flags.preferred[port/PICK_GROUP_W] = flags.preferred[port/PICK_GROUP_W]
+          | (request[port] & from_pointer[port]);
+      flags.request[port/PICK_GROUP_W] = flags.request[port/PICK_GROUP_W] | request[port];
+    end
+    return flags;
+  endfunction
+
+  // Flags of the groups below each group
+  function automatic pick_groups_t pick_groups_below(input pick_groups_t flags);
+    pick_groups_t below;
+    below = '0;
+    for (int unsigned group = 0; group < PICK_GROUPS; group++) begin
+      for (int unsigned lower = 0; lower < group; lower++) begin
+        below.preferred[group] = below.preferred[group] | flags.preferred[lower];
+        below.request[group]   = below.request[group] | flags.request[lower];
+      end
+    end
+    return below;
   endfunction
 
   // Round-robin pick: first request at or after the pointer, which is held as
-  // the mask of ports at or after it
-  function automatic port_mask_t first_at_or_after(input port_mask_t request,
-                                                   input port_mask_t from_pointer);
+  // the mask of ports at or after it, else the first request
+  function automatic port_mask_t first_at_or_after(
+      input port_mask_t request, input port_mask_t from_pointer,
+      input pick_group_mask_t preferred_groups, input pick_groups_t below);
     port_mask_t preferred;
+    port_mask_t preferred_below;
+    port_mask_t request_below;
     preferred = request & from_pointer;
-    if (|preferred) begin
-      return lowest_set(preferred);
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      preferred_below[port] = below.preferred[port/PICK_GROUP_W];
+      request_below[port]   = below.request[port/PICK_GROUP_W];
+      for (int unsigned lower = (port / PICK_GROUP_W) * PICK_GROUP_W; lower < port; lower++) begin
+        preferred_below[port] = preferred_below[port] | preferred[lower];
+        request_below[port]   = request_below[port] | request[lower];
+      end
     end
-    return lowest_set(request);
+    return request & ~preferred_below
+        & (from_pointer | ~request_below & {NPORTS{!(|preferred_groups)}});
   endfunction
 
   function automatic port_t onehot_index(input port_mask_t onehot);
@@ -176,6 +219,7 @@ module chx_commit
   port_mask_t                                         match_assigned_q;
   port_t       [NPORTS-1:0]                           match_output_q;
   slot_t                                              match_tx_slot_q;
+  port_mask_t  [NPORTS-1:0]                           edge_onehot_q;
   logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_open_q;
   logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_boost_q;
 
@@ -195,6 +239,21 @@ module chx_commit
       match_assigned_q <= auction_commit_assigned;
       match_output_q   <= auction_commit_output;
       match_tx_slot_q  <= slot_count + slot_t'(TX_SLOT_AHEAD);
+    end
+  end
+
+  // Decode matching edges, [input][output]
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_onehot_q <= '0;
+    end else if (capture) begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+          edge_onehot_q[input_port][output_port] <= auction_commit_info.valid
+              && auction_commit_assigned[input_port]
+              && auction_commit_output[input_port] == port_t'(output_port);
+        end
+      end
     end
   end
 
@@ -219,25 +278,31 @@ module chx_commit
     end
   end
 
-  // Edge check: pair eligibility with credit and fence, matching edges
+  // Edge check and first grant: pair eligibility with credit and fence,
+  // matching edges kept, fill requests and the first output grants
 
-  logic                                 edge_stage;
-  class_mask_t [NPORTS-1:0][NPORTS-1:0] pair_class_ok;
-  port_mask_t  [NPORTS-1:0]             pair_eligible;
-  class_t      [NPORTS-1:0][NPORTS-1:0] pair_class;
-  port_mask_t  [NPORTS-1:0]             edge_onehot;
-  port_mask_t  [NPORTS-1:0]             edge_kept_onehot;
-  port_mask_t                           edge_kept;
-  class_t      [NPORTS-1:0]             edge_class;
-  port_mask_t                           output_taken;
+  logic                                  edge_stage;
+  class_mask_t  [NPORTS-1:0][NPORTS-1:0] pair_class_ok;
+  port_mask_t   [NPORTS-1:0]             pair_eligible;
+  class_t       [NPORTS-1:0][NPORTS-1:0] pair_class;
+  port_mask_t   [NPORTS-1:0]             edge_kept_onehot;
+  port_mask_t                            edge_kept;
+  class_t       [NPORTS-1:0]             edge_class;
+  port_mask_t                            output_taken;
+  port_mask_t   [NPORTS-1:0]             fill_request;
+  port_mask_t   [NPORTS-1:0]             fill_request_by_output;
+  port_mask_t   [NPORTS-1:0]             first_grant_by_output;
+  port_mask_t   [NPORTS-1:0]             first_offer;
+  port_mask_t   [NPORTS-1:0]             grant_from_q;
+  (* keep *)pick_groups_t [NPORTS-1:0]             first_grant_groups;
+  (* keep *)pick_groups_t [NPORTS-1:0]             first_grant_groups_below;
 
-  port_mask_t  [NPORTS-1:0]             pair_eligible_q;
-  class_t      [NPORTS-1:0][NPORTS-1:0] pair_class_q;
-  port_mask_t  [NPORTS-1:0]             edge_kept_onehot_q;
-  class_t      [NPORTS-1:0]             edge_class_q;
-  port_mask_t                           edge_dropped_q;
-  port_mask_t                           input_idle_q;
-  port_mask_t                           output_idle_q;
+  class_t       [NPORTS-1:0][NPORTS-1:0] pair_class_q;
+  port_mask_t   [NPORTS-1:0]             edge_kept_onehot_q;
+  class_t       [NPORTS-1:0]             edge_class_q;
+  port_mask_t                            edge_dropped_q;
+  port_mask_t   [NPORTS-1:0]             fill_request_q;
+  port_mask_t   [NPORTS-1:0]             first_offer_q;
 
   assign edge_stage = slot_phase == EDGE_PHASE;
 
@@ -261,9 +326,7 @@ module chx_commit
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       edge_class[input_port] = '0;
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        edge_onehot[input_port][output_port] = match_present_q && match_assigned_q[input_port]
-            && match_output_q[input_port] == port_t'(output_port);
-        edge_kept_onehot[input_port][output_port] = edge_onehot[input_port][output_port]
+        edge_kept_onehot[input_port][output_port] = edge_onehot_q[input_port][output_port]
             && pair_eligible[input_port][output_port];
         if (edge_kept_onehot[input_port][output_port]) begin
           edge_class[input_port] = edge_class[input_port] | pair_class[input_port][output_port];
@@ -275,11 +338,52 @@ module chx_commit
     end
   end
 
+  // Fill requests over idle ports, [input][output]
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      fill_request[input_port] = pair_eligible[input_port] & ~output_taken
+          & {NPORTS{match_present_q && !edge_kept[input_port]}};
+    end
+  end
+
+  // First iteration, output grants
+  // Each pick is its own generate instance, so the 32-port build stays under
+  // the synthesis front end's unroll limit.
+  always_comb begin
+    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        fill_request_by_output[output_port][input_port] = fill_request[input_port][output_port];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        first_offer[input_port][output_port] = first_grant_by_output[output_port][input_port];
+      end
+    end
+  end
+
+  for (genvar output_port = 0; output_port < NPORTS; output_port++) begin : g_first_grant
+    assign first_grant_groups[output_port] = pick_group_flags(
+        fill_request_by_output[output_port], grant_from_q[output_port]
+    );
+    assign first_grant_groups_below[output_port] = pick_groups_below(
+        first_grant_groups[output_port]
+    );
+    assign first_grant_by_output[output_port] = first_at_or_after(
+        fill_request_by_output[output_port],
+        grant_from_q[output_port],
+        first_grant_groups[output_port].preferred,
+        first_grant_groups_below[output_port]
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (edge_stage) begin
-      pair_eligible_q <= pair_eligible;
-      pair_class_q    <= pair_class;
-      edge_class_q    <= edge_class;
+      pair_class_q <= pair_class;
+      edge_class_q <= edge_class;
     end
   end
 
@@ -287,99 +391,132 @@ module chx_commit
     if (!rst_n) begin
       edge_kept_onehot_q <= '0;
       edge_dropped_q     <= '0;
-      input_idle_q       <= '0;
-      output_idle_q      <= '0;
+      fill_request_q     <= '0;
+      first_offer_q      <= '0;
     end else if (edge_stage) begin
       edge_kept_onehot_q <= edge_kept_onehot;
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        edge_dropped_q[input_port] <= |edge_onehot[input_port] && !edge_kept[input_port];
+        edge_dropped_q[input_port] <= |edge_onehot_q[input_port] && !edge_kept[input_port];
       end
-      input_idle_q  <= {NPORTS{match_present_q}} & ~edge_kept;
-      output_idle_q <= {NPORTS{match_present_q}} & ~output_taken;
+      fill_request_q <= fill_request;
+      first_offer_q  <= first_offer;
     end
   end
 
-  // Fill: two request, grant and accept iterations over idle eligible pairs
+  // First accept and second grant
 
-  port_mask_t [NPORTS-1:0] grant_from_q;
-  port_mask_t [NPORTS-1:0] accept_from_q;
-  port_mask_t [NPORTS-1:0] fill_request;
-  port_mask_t [NPORTS-1:0] first_offer;
-  port_mask_t [NPORTS-1:0] first_accept;
-  port_mask_t [NPORTS-1:0] first_accept_q;
-  port_mask_t [NPORTS-1:0] second_request_q;
-  port_mask_t              output_matched_first;
-  port_mask_t [NPORTS-1:0] first_accept_by_output;
-  port_mask_t [NPORTS-1:0] second_offer;
-  port_mask_t [NPORTS-1:0] second_accept;
+  port_mask_t   [NPORTS-1:0] accept_from_q;
+  port_mask_t   [NPORTS-1:0] first_accept;
+  port_mask_t                output_matched_first;
+  port_mask_t   [NPORTS-1:0] second_request;
+  port_mask_t   [NPORTS-1:0] second_request_by_output;
+  port_mask_t   [NPORTS-1:0] second_grant_by_output;
+  port_mask_t   [NPORTS-1:0] second_grant;
+  (* keep *)pick_groups_t [NPORTS-1:0] first_accept_groups;
+  (* keep *)pick_groups_t [NPORTS-1:0] first_accept_groups_below;
+  (* keep *)pick_groups_t [NPORTS-1:0] second_grant_groups;
+  (* keep *)pick_groups_t [NPORTS-1:0] second_grant_groups_below;
 
-  // Requests, [input][output]
+  port_mask_t   [NPORTS-1:0] first_accept_q;
+  port_mask_t                output_matched_first_q;
+  port_mask_t   [NPORTS-1:0] second_grant_q;
+
+  // First iteration, input accepts
+  for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_first_accept
+    assign first_accept_groups[input_port] = pick_group_flags(
+        first_offer_q[input_port], accept_from_q[input_port]
+    );
+    assign first_accept_groups_below[input_port] = pick_groups_below(
+        first_accept_groups[input_port]
+    );
+    assign first_accept[input_port] = first_at_or_after(
+        first_offer_q[input_port],
+        accept_from_q[input_port],
+        first_accept_groups[input_port].preferred,
+        first_accept_groups_below[input_port]
+    );
+  end
+
   always_comb begin
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      fill_request[input_port] = pair_eligible_q[input_port] & output_idle_q
-          & {NPORTS{input_idle_q[input_port]}};
-    end
-  end
-
-  // First iteration
-  always_comb begin
-    port_mask_t column;
-    port_mask_t output_grant;
-    first_offer = '0;
-    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        column[input_port] = fill_request[input_port][output_port];
-      end
-      output_grant = first_at_or_after(column, grant_from_q[output_port]);
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        first_offer[input_port][output_port] = output_grant[input_port];
-      end
-    end
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      first_accept[input_port] =
-          first_at_or_after(first_offer[input_port], accept_from_q[input_port]);
-    end
-  end
-
-  // Second-iteration requests
-  // An input that was offered an output in the first iteration accepted one,
-  // so the offer flag is its matched flag without waiting for the accept tree.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_accept_q   <= '0;
-      second_request_q <= '0;
-    end else if (slot_phase == FIRST_FILL_PHASE) begin
-      first_accept_q <= first_accept;
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        second_request_q[input_port] <=
-            fill_request[input_port] & {NPORTS{!(|first_offer[input_port])}};
-      end
-    end
-  end
-
-  // Second iteration
-  always_comb begin
-    port_mask_t column;
-    port_mask_t output_grant;
     output_matched_first = '0;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      output_matched_first = output_matched_first | first_accept_q[input_port];
+      output_matched_first = output_matched_first | first_accept[input_port];
     end
-    second_offer = '0;
+  end
+
+  // Second iteration, output grants before the first-iteration match mask
+  // An input that was offered an output in the first iteration accepted one,
+  // so the offer flag is its matched flag without waiting for the accept tree.
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      second_request[input_port] = fill_request_q[input_port]
+          & {NPORTS{!(|first_offer_q[input_port])}};
+    end
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        column[input_port] = second_request_q[input_port][output_port];
-      end
-      output_grant = first_at_or_after(column, grant_from_q[output_port]) &
-          {NPORTS{!output_matched_first[output_port]}};
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        second_offer[input_port][output_port] = output_grant[input_port];
+        second_request_by_output[output_port][input_port] = second_request[input_port][output_port];
       end
     end
+  end
+
+  always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      second_accept[input_port] =
-          first_at_or_after(second_offer[input_port], accept_from_q[input_port]);
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        second_grant[input_port][output_port] = second_grant_by_output[output_port][input_port];
+      end
     end
+  end
+
+  for (genvar output_port = 0; output_port < NPORTS; output_port++) begin : g_second_grant
+    assign second_grant_groups[output_port] = pick_group_flags(
+        second_request_by_output[output_port], grant_from_q[output_port]
+    );
+    assign second_grant_groups_below[output_port] = pick_groups_below(
+        second_grant_groups[output_port]
+    );
+    assign second_grant_by_output[output_port] = first_at_or_after(
+        second_request_by_output[output_port],
+        grant_from_q[output_port],
+        second_grant_groups[output_port].preferred,
+        second_grant_groups_below[output_port]
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_accept_q         <= '0;
+      output_matched_first_q <= '0;
+      second_grant_q         <= '0;
+    end else if (slot_phase == FIRST_ACCEPT_PHASE) begin
+      first_accept_q         <= first_accept;
+      output_matched_first_q <= output_matched_first;
+      second_grant_q         <= second_grant;
+    end
+  end
+
+  // Second accept and pointers
+
+  port_mask_t   [NPORTS-1:0] second_offer;
+  port_mask_t   [NPORTS-1:0] second_accept;
+  (* keep *)pick_groups_t [NPORTS-1:0] second_accept_groups;
+  (* keep *)pick_groups_t [NPORTS-1:0] second_accept_groups_below;
+  port_mask_t   [NPORTS-1:0] first_accept_by_output;
+
+  // Second iteration, input accepts
+  for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_second_accept
+    assign second_offer[input_port] = second_grant_q[input_port] & ~output_matched_first_q;
+    assign second_accept_groups[input_port] = pick_group_flags(
+        second_offer[input_port], accept_from_q[input_port]
+    );
+    assign second_accept_groups_below[input_port] = pick_groups_below(
+        second_accept_groups[input_port]
+    );
+    assign second_accept[input_port] = first_at_or_after(
+        second_offer[input_port],
+        accept_from_q[input_port],
+        second_accept_groups[input_port].preferred,
+        second_accept_groups_below[input_port]
+    );
   end
 
   // Pointers move on first-iteration accepts only
@@ -408,7 +545,7 @@ module chx_commit
       grant_from_q <= {NPORTS{port_mask_t'('1)}};
     end else if (issue) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        if (output_matched_first[output_port]) begin
+        if (output_matched_first_q[output_port]) begin
           grant_from_q[output_port] <= from_after(first_accept_by_output[output_port]);
         end
       end
