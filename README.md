@@ -100,11 +100,14 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Reports above VOQ_LIMIT clamped and used, freed count ahead refused, report naming a port outside the build, three protocol errors in one cell | each protocol error counted, state unharmed | passed on both builds (port range and three in one cell on 8 ports only) | `make test` (`test_top_protocol_errors`, `test_top_protocol_errors_small_build`) |
 | Epsilon in fraction mode (eps_shift 0 to 15) and constant mode | max(1, Q* >> eps_shift), max(1, eps_const) | passed on both builds | `make test` (`test_top_epsilon`) |
 | Starvation boost of a low-class cell behind a high-class backlog | granted 40 to 40 + two report rounds + 16 slots after arrival | passed on both builds | `make test` (`test_top_boost`) |
-| Auction against the bit-exact model | equal | every matching of every top-level scheduling run and of the 8-port auction unit test | `make test` |
+| Auction against the bit-exact model | equal | every matching of every top-level scheduling run on the 8-port build and of the 8-port auction unit test | `make test` |
+| Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports: see the known issues | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
+| Price renormalization, constant epsilon 8191, diagonal load 0.9 for 400 slots | carried prices and PRICE_SATURATIONS equal to the model | 8 ports: 562 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 1,000,286 to 1,122,955 per context, highest price after an iteration 24,581. 32 ports: see the known issues | `make test` (`test_top_sched_renormalization[8]`), `make test-full` (`test_top_sched_renormalization[32]`) |
+| Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
 | Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 45 rows, 22 in control logic and 23 in data. Rows 25 and 16 left the table because their lines are gone, and ten rows were drawn from the lines changed by the latest RTL changes. Before the last full run, 30 rows had been run on the changed RTL and caught, among them every row of commit, credit, csr and link_rx | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the latest timing changes to the auction, weight, req_track, slot_ctl and crossbar: 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, lowest unit weight at 91.2% of branches; 25 of 25 cover properties and 30 of 30 functional bins hit; 661 s on 8 jobs. `make coverage` runs again in CI on every landing | `make coverage` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the slot_ctl two-step read, the req_track configuration copies and the commit and auction stage-2 changes: 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, every unit at 92.1% or more (lowest weight branches, 35 of 38); 25 of 25 cover properties and 30 of 30 functional bins hit; 5,755 s with 2 jobs on the loaded machine. `make coverage` runs again in CI on every landing | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
 
@@ -127,23 +130,23 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | link_tx | per port | +1,340.8 ps | 10,492 | `link_tx` | |
 | xbar | 8 ports | +1,162.5 ps | 27,479 | `xbar8` | placed at 10% utilization so that its 8,364 pins fit |
 | xbar | 32 ports, one output | +1,087.6 ps | 13,095 | `xbar_output32` | `chx_xbar_output`, the 32:1 mux, select registers and restamp of one output; the whole 32-port crossbar was not placed |
-| slot_ctl | 32 ports | -57.2 ps, missed | 150,183 | `slot_ctl32` | grant history built as flops in two banks of 16 inputs; +57.1 ps before the fast-corner hold fix registered the history write, -114.3 ps right after it |
+| slot_ctl | 32 ports | +513.0 ps | 145,536 | `slot_ctl32` | grant history read in two registered steps, through eight row groups of 16 rows per bank and a registered group select; -57.2 ps with one read step |
 | commit | 32 ports | -1,697.1 ps, missed | 97,834 | `commit32` | first figure from this script; the earlier +230 ps came from a script variant that let ABC buffer before placement |
 | credit | 32 ports | +473.8 ps | 48,167 | `credit32` | |
 | csr | 32 ports | +420.1 ps | 92,225 | `csr32` | measured earlier on the same csr RTL |
 | fence | 32 ports | +1,628.6 ps | 1,536 | `fence32` | |
-| req_track | 8 ports | +155.8 ps | 39,881 | `req_track8` | register file built as flops |
+| req_track | 8 ports | +0.8 ps | 40,562 | `req_track8` | per-port copies of the age threshold, its zero flag and the VOQ limit, report clamp in the compute stage; +155.8 ps before the copies |
 | req_track | 32 ports | -683.6 ps, missed | 472,489 | `req_track32` | the zero-threshold decode of `AGE_THRESHOLD`, built once for every port, crosses 2.2 ns of wire buffers into the boost flags; the first attempt measured -304.5 ps and the RTL before either -442.7 ps |
 | weight | 8 ports | +597.9 ps | 29,777 | `weight8` | one copy of the shift and boost configuration per row |
-| weight | 32 ports | -534.7 ps, missed | 443,212 | `weight32` | measured before the per-row configuration copies were kept apart in synthesis; not timed since |
+| weight | 32 ports | +202.6 ps | 443,878 | `weight32` | one copy of the shift and boost configuration per row; -534.7 ps while synthesis merged the copies |
 | auction | 8 ports | +278.2 ps | 57,246 | `auction8` | a flop of fanout 21, 9 wire buffers, the pair compare and the select fanout |
-| auction | 32 ports, stage 1 alone | +81.8 ps | 372,363 | stage 1 | stage wrapper, pair ranks by the sign carry alone; -331.7 ps (380,594 cells) before
+| auction | 32 ports, stage 1 alone | +81.8 ps | 372,363 | stage 1 | stage wrapper, pair ranks by the sign carry alone; -331.7 ps (380,594 cells) before |
 | auction | 32 ports, stage 2 alone | -942.7 ps, missed | 354,002 | stage 2 | stage wrapper, measured before the parallel runner-up; not timed after it, because a run takes about an hour |
 | auction | 32 ports, stage 3 alone | +202.8 ps | 52,348 | stage 3 | a separate registered weight select; -12.4 ps while the winner flag also selected the matching-weight terms |
 | auction | 32 ports, stage 4 alone | +212.2 ps | 30,857 | stage 4 | weight terms selected in stage 4 and summed by a carry-save tree; -423.2 ps before the change |
 | auction | 32 ports, whole unit | not measured | | `auction32` | a run takes more than 95 minutes and 4 GB and was not made |
 
-`make synth` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares; the crossbar is one netlist per output (`chx_xbar_output`). Each unit netlist and the assembled netlist are timed unplaced and without wires at the slow ASAP7 corner against 2,083 ps, data pins only. At 8 ports, on the RTL before the last auction stage 3 change:
+`make synth` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares. The crossbar is one netlist per output (`chx_xbar_output`). Each unit netlist is timed alone. The assembled netlist is then buffered by OpenROAD `repair_design -pre_placement` (maximum fanout 16, the slew and capacitance limits of the ASAP7 library), which may insert buffer cells only and only on nets between unit netlists, and is timed by OpenSTA. All of it is unplaced and without wires at the slow ASAP7 corner against 2,083 ps, data pins only. At 8 ports, on the RTL before the slot_ctl two-step read, the req_track configuration copies and the commit and auction stage-2 changes:
 
 | unit | instances | cells each | worst slack alone |
 |---|---|---|---|
@@ -155,12 +158,13 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | csr | 1 | 25,812 | +1,128.4 ps |
 | req_track | 1 | 43,815 | +718.6 ps |
 | weight | 1 | 30,562 | +986.7 ps |
-| auction | 1 | 60,966 | +801.7 ps |
+| auction | 1 | 60,895 | +827.2 ps |
 | commit | 1 | 7,015 | +1,243.5 ps |
 | credit | 1 | 10,847 | +1,110.0 ps |
-| chx_top_8p, assembled | | 488,307 | -443.4 ps, missed |
+| buffers between units | | 8,647 | |
+| chx_top_8p, assembled | | 496,883 | +718.6 ps |
 
-The assembled 8-port netlist misses because a slot_ctl output inverter, sized in slot_ctl's own synthesis for one load, drives 160 loads in the other units (1.28 ns), and no step buffers the nets between unit netlists. The 32-port run has not completed (see the known issues).
+The assembled worst path lies inside req_track and is the path that limits req_track alone. Without the buffering step the assembled netlist missed by 443.4 ps, on a slot_ctl output inverter that drives 160 loads in other units. The step inserted 8,647 buffers on 7,043 nets and swapped one slot_ctl HB1xp67 driver for a BUFx2, in about 5 minutes and 3.7 GB. The 32-port run has not completed (see the known issues).
 
 Layout, each unit alone through the OpenROAD flow on ASAP7, WC and BC corners, 2,083 ps, after routing and RC extraction with a propagated clock (`make pnr`; slack in ps):
 
@@ -175,7 +179,7 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 | check | result | target |
 |---|---|---|
 | 8-port netlist (485,716 cells, RTL before the slot_ctl history-write change) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed 408 | `make gate-reset` |
-| bring-up and traffic on every port of the 8-port netlist (486,171 cells, RTL before the latest auction, weight and req_track timing changes), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 92 s of simulation after about an hour of library builds | `make gate-test` |
+| bring-up and traffic on every port of the 8-port netlist (488,236 cells, unit netlists of the `make synth` run above, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 152 s of simulation | `make gate-test` |
 | link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
 | link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
 
