@@ -189,29 +189,32 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 
 - Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
-- The sustained figures were not rerun after the latest auction, weight and req_track timing changes. The short top-level scheduling runs of `make test` compare every matching and snapshot weight with the models on the changed RTL.
+- The sustained figures were not rerun after the latest auction, weight, req_track, commit and slot_ctl timing changes. The short top-level scheduling runs of `make test` compare every matching and snapshot weight with the models on the changed RTL.
 - Tracker events still wait for their phase. Moving every event one cycle earlier needs commit's scoreboard depth (GRANT_EST_MAX) cut from 6 to 4 in the same change and was not made.
 - The staggered tie order converges on equal weights only when a context's prices are equal. Prices left apart by earlier unequal weights stay apart (loop model, constant epsilon 1: 651 of 1,302 equal-weight matchings converged). `all_weights_equal` loads its cells before the ports come up.
 - The 32-port auction unit case `dominant_row` (`make test-full`) finds no converged matching in 60 slots under the staggered tie order (55 matchings, none converged), so its floor of one converged matching fails. Every matching equals the bit-exact model, and the other eight 32-port cases pass.
 - A data cell lost after the card served it stays in the estimate until the VOQ's next report, and each write-off of a grant on it restores it, so it is granted again once a loop. On the 32-port build one late cell at L = 3 cost five extra empty slots (`test_top_loop[32-late_answer_reconciled_once]`). The specification allows this.
 - The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it.
-- The 32-port build has no top-level run that compares matchings with the auction model, checks Lemma 2 or checks every grant against the tracker and credit models. These checks run on the 8-port build. At 32 ports grants are checked for finding a cell (`test_top_grant_bounds`) and for credit with the egress held.
-- PRICE_SATURATIONS is never nonzero at the top level. Price saturation is checked in the auction unit test and the model tests only.
-- The specification does not give the outcome where two fate-table rows apply to one cell (for example a data cell with no grant from a port that is not scheduled), where two fence transitions meet at one slot boundary, or the cycle in which MATCHINGS and CONVERGED count. The tests do not cover these combinations, and the counter test allows 12 cycles at each end of its window.
-- The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 3 and 4 meet (+202.8 and +212.2 ps), stage 1 meets with +81.8 ps after its redesign, and stage 2 missed by 942.7 ps before its redesign and has not been timed after it. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
-- req_track misses 2,083 ps at 32 ports by 683.6 ps (`make timing-req_track32`, 472,489 cells, 11 failing endpoints). Every failing path runs from the `AGE_THRESHOLD` input through the zero-threshold decode, which synthesis builds once for every port, to the boost flags of distant ports. This is after two attempts: a per-port event enable (-304.5 ps, on the phase decode) and events selected one cycle before issue. Before either it missed by 442.7 ps.
-- The 32-port weight unit misses 2,083 ps by 534.7 ps (`make timing-weight32`, 443,212 cells) in its last measurement, in which synthesis had merged the per-row copies of the shift configuration into one register that drives every row. The copies are now kept (checked at 8 ports, one copy a row), but the 32-port unit has not been timed since, because a run takes more than 95 minutes and 4 GB.
-- slot_ctl misses 2,083 ps at 32 ports by 57.2 ps (`make timing-slot_ctl32`, 150,183 cells). The grant history's 128:1 read, built as flops when the unit is timed alone, spends about 1.4 ns in placement buffers on its row selects. It met with +57.1 ps before the fast-corner hold fix registered the history write; two attempts after it (a held read row, then banks of 16 inputs) took it from -114.3 ps to -57.2 ps. A third design, read in two registered steps through row groups of 16 rows, met with +280.5 ps (145,625 cells) but made the in-flight counter proof run past its 600 s limit, and its row groups fall below the register-file macro size, so it is not in the RTL.
-- commit misses 2,083 ps at 32 ports by 1,697.1 ps (`make timing-commit32`, 97,834 cells). Its worst path crosses about 25 gates, many of them five-input, and about 50 wire and slew buffers between two flops. The netlist names are anonymous, so the RTL signals on it were not identified, and no RTL fix has been tried. The earlier +230 ps came from a script variant that let ABC buffer before placement.
+- The 32-port runs that compare every matching with the auction model and check Lemma 2 (`test_top_sched_model[32]`) and renormalization (`test_top_sched_renormalization[32]`) are marked long (`make test-full`). @T32@ At 32 ports few diagonal matchings converge in four iterations, so the run adds a permutation half in which most do.
+- PRICE_SATURATIONS is never nonzero at the top level. While the scheduled set holds still, renormalization keeps every price far below 2^18 - 1, and a price saturates only when the scheduled set changes between two matchings of a context. The model saturates at 32 ports when the set moves every matching (`test_auction_saturates_when_scheduled_set_moves`), and no top-level test moves the fence that fast. The top level checks the counter against the model's count (zero) under renormalization.
+- The top-level tests do not check the fate precedence, the fence priority at one slot boundary or a VOQ limit that changes between report A and report B of one slot, which the specification states. The slot_ctl and fence unit tests compare every cycle with models that follow the stated order, and no test changes the VOQ limit under traffic. The counter test still allows 12 cycles at each end of its window.
+- A good header whose freed count moves freed back is taken, because only a count ahead of granted is refused. It can raise an output's outstanding count above its limit after commit has chosen that slot's grants, and the credit checker's grant-within-limit assertion then fails. Only a card that reports a lower freed count than before can cause it, and no top-level test sends one.
+- The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps). @S2@ The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
+@RT32@
+- req_track at 8 ports meets by only 0.8 ps (`make timing-req_track8`), against 155.8 ps before the per-port configuration copies. Its worst path runs from a compute-stage flop of fanout 33 through about 380 ps of wire buffers and the estimate arithmetic into the age-stamp register.
+- In `make pnr` at 8 ports the slot_ctl history is built as 7,168 bits of flops, because each of its row groups (16 rows of 56 bits) is below the 4,096-bit register-file macro size. The RTL before the two-step read used one 128x64 macro.
+- The slot_ctl in-flight counter proof maps the history register files to flops (`memory_map`) before the solver sees them. With the eight row groups kept as SMT arrays its last induction step did not finish in 1,500 s, and mapped it passes in 96 to 268 s against its 600 s limit.
+@C32@
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
-- `make synth` fails at 8 ports: the assembled netlist misses by 443.4 ps because nothing buffers the nets between unit netlists, and a slot_ctl output inverter sized for one load drives 160 loads in the other units (the slot phase). Every unit meets alone. Registering a copy of such a signal per unit, or a buffering step on the assembled netlist, is the expected fix.
-- `make synth` at 32 ports has not completed. A run with a 9.5 GB limit synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction to free memory. The assembled 32-port netlist (about 3 million cells) has never been timed by OpenSTA.
-- `make pnr` has finished fence only on the current RTL. link_tx and slot_ctl (with the registered history write) stopped in the router's first detailed-routing pass, and commit was still routing when these figures were written, so the slot_ctl fast-corner hold fix has no layout figure. link_rx, xbar, credit, csr, req_track, weight and auction were not started. On the shared machine about an hour passed from synthesis to detailed routing for 7,500 instances.
+- `make synth` at 32 ports has not completed after two runs, both stopped for memory. The second, with a 9.5 GB limit, synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction. The whole auction at 32 ports needs about four times the 2.9 GB of one stage in one Yosys process, so it must be synthesized as its own stage netlists, as the crossbar is per output; that split is not built. The buffering step that closes the 8-port assembly loads the flat netlist into one OpenROAD process (3.7 GB at 8 ports) and would need about 20 GB for the 32-port netlist of about 3 million cells, so the 32-port assembly needs another method, for example buffering the glue against timing models of the units.
+@PNR@
 - link_tx at 30% utilization, 0.42 placement density and pins three tracks apart still had 434 first-pass router violations at 30% of the pass, against 380 at 40% utilization. They sit in M1 and M2 in the cell rows, and global routing shows no overflow, so what limits the unit is run time and memory (3.9 GB at 30% of the first pass).
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
-- The gate-level runs were taken on netlists of earlier RTL (see the table above); neither has the final auction, weight and req_track RTL. `make gate-test` runs one test case, not the whole `test_top_datapath`.
+- The gate-level runs were taken on netlists of earlier RTL (see the table above). `make gate-reset` was not rerun after the last changes, because it needs 6.3 GB. `make gate-test` runs one test case, not the whole `test_top_datapath`, and simulates the unit netlists and glue without the assembly buffers, which change no logic.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
 - The slot_ctl in-flight counter proof (`slot_ctl_count`) covers L = 2 to 8 only, while the answer proof covers every L from 2 to 64. An L-independent counter invariant left the induction step undecided after more than 10 minutes with Yices, Boolector and Bitwuzla, and ABC PDR ran out of memory.
 - The auction ownership proof covers NPORTS = 8. The 32-port build is checked for the same property in simulation by `chx_auction_formal_checker` only.
 - The counter-saturation interrupt is tested at the unit level only; the top-level tests cannot reach 2^32 events.
+- Verilator 5.052 line coverage gives no count to a `return` inside an `if` of a function, so the saturating returns of the weight, commit and csr helper functions read as uncovered although their unit tests check the saturated results. They are counted as missed, not excluded.
+- The answer fate FENCED_SERVED has no cover property in `rtl/coverage`, so the coverage report does not show it reached. The slot_ctl, credit and req_track unit tests drive it directly.
 - Building the 32-port simulator took about 25 to 42 minutes on the loaded machine, so the long 32-port runs of `make test-full` need that time on top of their own.
