@@ -106,7 +106,7 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught | 45 rows, 22 in control logic and 23 in data. Rows 25 and 16 left the table because their lines are gone, and ten rows were drawn from the lines changed by the latest RTL changes. Before the last full run, 30 rows had been run on the changed RTL and caught, among them every row of commit, credit, csr and link_rx | `make mutants` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data. Five rows were drawn from the lines changed by the latest commit, auction, req_track and slot_ctl changes; a sixth drawn row left the table because its fault turns an elaboration-time group-count check into an error at every build. Row 48 survives its test and is waived: eqy proves the mutated stage-2 module equal to the RTL at 8 ports, because the bit it sets is masked by a zero diagonal. @MUT@ | `make mutants` |
 | Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the slot_ctl two-step read, the req_track configuration copies and the commit and auction stage-2 changes: 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, every unit at 92.1% or more (lowest weight branches, 35 of 38); 25 of 25 cover properties and 30 of 30 functional bins hit; 5,755 s with 2 jobs on the loaded machine. `make coverage` runs again in CI on every landing | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
@@ -141,7 +141,7 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | weight | 32 ports | +202.6 ps | 443,878 | `weight32` | one copy of the shift and boost configuration per row; -534.7 ps while synthesis merged the copies |
 | auction | 8 ports | +278.2 ps | 57,246 | `auction8` | a flop of fanout 21, 9 wire buffers, the pair compare and the select fanout |
 | auction | 32 ports, stage 1 alone | +81.8 ps | 372,363 | stage 1 | stage wrapper, pair ranks by the sign carry alone; -331.7 ps (380,594 cells) before |
-| auction | 32 ports, stage 2 alone | -942.7 ps, missed | 354,002 | stage 2 | stage wrapper, measured before the parallel runner-up; not timed after it, because a run takes about an hour |
+| auction | 32 ports, stage 2 alone | -942.7 ps, missed | 354,002 | stage 2 | stage wrapper, measured before the parallel runner-up and the per-group lone case; the redesigned stage was not timed at 32 ports (see the known issues) |
 | auction | 32 ports, stage 3 alone | +202.8 ps | 52,348 | stage 3 | a separate registered weight select; -12.4 ps while the winner flag also selected the matching-weight terms |
 | auction | 32 ports, stage 4 alone | +212.2 ps | 30,857 | stage 4 | weight terms selected in stage 4 and summed by a carry-save tree; -423.2 ps before the change |
 | auction | 32 ports, whole unit | not measured | | `auction32` | a run takes more than 95 minutes and 4 GB and was not made |
@@ -195,11 +195,11 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The 32-port auction unit case `dominant_row` (`make test-full`) finds no converged matching in 60 slots under the staggered tie order (55 matchings, none converged), so its floor of one converged matching fails. Every matching equals the bit-exact model, and the other eight 32-port cases pass.
 - A data cell lost after the card served it stays in the estimate until the VOQ's next report, and each write-off of a grant on it restores it, so it is granted again once a loop. On the 32-port build one late cell at L = 3 cost five extra empty slots (`test_top_loop[32-late_answer_reconciled_once]`). The specification allows this.
 - The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it.
-- The 32-port runs that compare every matching with the auction model and check Lemma 2 (`test_top_sched_model[32]`) and renormalization (`test_top_sched_renormalization[32]`) are marked long (`make test-full`). @T32@ At 32 ports few diagonal matchings converge in four iterations, so the run adds a permutation half in which most do.
+- The 32-port runs that compare every matching with the auction model and check Lemma 2 (`test_top_sched_model[32]`) and renormalization (`test_top_sched_renormalization[32]`) are marked long (`make test-full`). Neither has been run, because the 32-port simulator could not be built on the loaded machine in the time available, so their run time is not known. Until they run, 32-port grants are checked for finding a cell (`test_top_grant_bounds`) and for credit with the egress held. At 32 ports few diagonal matchings converge in four iterations, so the run adds a permutation half in which most do.
 - PRICE_SATURATIONS is never nonzero at the top level. While the scheduled set holds still, renormalization keeps every price far below 2^18 - 1, and a price saturates only when the scheduled set changes between two matchings of a context. The model saturates at 32 ports when the set moves every matching (`test_auction_saturates_when_scheduled_set_moves`), and no top-level test moves the fence that fast. The top level checks the counter against the model's count (zero) under renormalization.
 - The top-level tests do not check the fate precedence, the fence priority at one slot boundary or a VOQ limit that changes between report A and report B of one slot, which the specification states. The slot_ctl and fence unit tests compare every cycle with models that follow the stated order, and no test changes the VOQ limit under traffic. The counter test still allows 12 cycles at each end of its window.
 - A good header whose freed count moves freed back is taken, because only a count ahead of granted is refused. It can raise an output's outstanding count above its limit after commit has chosen that slot's grants, and the credit checker's grant-within-limit assertion then fails. Only a card that reports a lower freed count than before can cause it, and no top-level test sends one.
-- The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps). @S2@ The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
+- The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps). Stage 2 (`chx_auction_reduce`) misses after two redesigns, the runner-up formed in parallel for every group that may win and the lone-candidate case settled per group. Its last 32-port figure, before both, is -942.7 ps (stage 2 of `make timing-auction-stages`). Its 32-port runs on the redesigned RTL were stopped by memory on the shared machine, so the miss is measured on a stand-in of 8 input rows of the same 8 groups (`syn/unit_timing.sh chx_auction_iter_wrap` with `-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2`, not a make target): -401.4 ps after the first redesign and -214.8 ps (121,205 cells) after the second. Its worst path is the group compare (about 970 ps), the winner AND and two buffered one-hot selects of about 400 ps each into the stage-3 flops. The 32-port die is larger, so the full-size figure can only be worse. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
 @RT32@
 - req_track at 8 ports meets by only 0.8 ps (`make timing-req_track8`), against 155.8 ps before the per-port configuration copies. Its worst path runs from a compute-stage flop of fanout 33 through about 380 ps of wire buffers and the estimate arithmetic into the age-stamp register.
 - In `make pnr` at 8 ports the slot_ctl history is built as 7,168 bits of flops, because each of its row groups (16 rows of 56 bits) is below the 4,096-bit register-file macro size. The RTL before the two-step read used one 128x64 macro.
@@ -207,7 +207,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 @C32@
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
 - `make synth` at 32 ports has not completed after two runs, both stopped for memory. The second, with a 9.5 GB limit, synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction. The whole auction at 32 ports needs about four times the 2.9 GB of one stage in one Yosys process, so it must be synthesized as its own stage netlists, as the crossbar is per output; that split is not built. The buffering step that closes the 8-port assembly loads the flat netlist into one OpenROAD process (3.7 GB at 8 ports) and would need about 20 GB for the 32-port netlist of about 3 million cells, so the 32-port assembly needs another method, for example buffering the glue against timing models of the units.
-@PNR@
+- `make pnr` has finished fence only. In the last runs credit at 8 ports (13,333 instances) ended its first detailed-routing pass with 3,569 violations after 24 minutes and 4.2 GB, and slot_ctl on the two-step-read RTL reached global routing. Both were stopped when the shared machine ran out of memory, as were earlier link_tx and slot_ctl in their first detailed-routing pass and commit in its third. csr, link_rx, xbar, req_track, weight and auction have never reached routing, so the slot_ctl fast-corner hold fix has no layout figure and no unit but fence has WC and BC figures after routing. On this machine a detailed-routing pass of a unit of 7,000 to 13,000 instances takes 25 to 35 minutes and 4 GB, and several passes are needed.
 - link_tx at 30% utilization, 0.42 placement density and pins three tracks apart still had 434 first-pass router violations at 30% of the pass, against 380 at 40% utilization. They sit in M1 and M2 in the cell rows, and global routing shows no overflow, so what limits the unit is run time and memory (3.9 GB at 30% of the first pass).
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
 - The gate-level runs were taken on netlists of earlier RTL (see the table above). `make gate-reset` was not rerun after the last changes, because it needs 6.3 GB. `make gate-test` runs one test case, not the whole `test_top_datapath`, and simulates the unit netlists and glue without the assembly buffers, which change no logic.
