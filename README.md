@@ -146,25 +146,25 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | auction | 32 ports, stage 4 alone | +212.2 ps | 30,857 | stage 4 | weight terms selected in stage 4 and summed by a carry-save tree; -423.2 ps before the change |
 | auction | 32 ports, whole unit | not measured | | `auction32` | a run takes more than 95 minutes and 4 GB and was not made |
 
-`make synth` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares. The crossbar is one netlist per output (`chx_xbar_output`). Each unit netlist is timed alone. The assembled netlist is then buffered by OpenROAD `repair_design -pre_placement` (maximum fanout 16, the slew and capacitance limits of the ASAP7 library), which may insert buffer cells only and only on nets between unit netlists, and is timed by OpenSTA. All of it is unplaced and without wires at the slow ASAP7 corner against 2,083 ps, data pins only. At 8 ports, on the RTL before the slot_ctl two-step read, the req_track configuration copies and the commit and auction stage-2 changes:
+`make synth` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares. The crossbar is one netlist per output (`chx_xbar_output`). Each unit netlist is timed alone. The assembled netlist is then buffered by OpenROAD `repair_design -pre_placement` (maximum fanout 16, the slew and capacitance limits of the ASAP7 library), which may insert buffer cells only and only on nets between unit netlists, and is timed by OpenSTA. All of it is unplaced and without wires at the slow ASAP7 corner against 2,083 ps, data pins only. At 8 ports, on the RTL as it stands:
 
 | unit | instances | cells each | worst slack alone |
 |---|---|---|---|
 | link_rx | 8 | 19,418 | +963.8 ps |
 | link_tx | 8 | 11,211 | +1,536.6 ps |
 | xbar_output | 8 | 3,880 | +1,550.9 ps |
-| slot_ctl | 1 | 32,804 | +1,262.0 ps |
+| slot_ctl | 1 | 33,731 | +1,281.0 ps |
 | fence | 1 | 401 | +1,684.8 ps |
 | csr | 1 | 25,812 | +1,128.4 ps |
-| req_track | 1 | 43,815 | +718.6 ps |
+| req_track | 1 | 44,573 | +736.6 ps |
 | weight | 1 | 30,562 | +986.7 ps |
-| auction | 1 | 60,895 | +827.2 ps |
-| commit | 1 | 7,015 | +1,243.5 ps |
+| auction | 1 | 61,176 | +830.5 ps |
+| commit | 1 | 7,101 | +1,316.5 ps |
 | credit | 1 | 10,847 | +1,110.0 ps |
-| buffers between units | | 8,647 | |
-| chx_top_8p, assembled | | 496,883 | +718.6 ps |
+| buffers between units | | 8,665 | |
+| chx_top_8p, assembled | | 498,953 | +736.6 ps |
 
-The assembled worst path lies inside req_track and is the path that limits req_track alone. Without the buffering step the assembled netlist missed by 443.4 ps, on a slot_ctl output inverter that drives 160 loads in other units. The step inserted 8,647 buffers on 7,043 nets and swapped one slot_ctl HB1xp67 driver for a BUFx2, in about 5 minutes and 3.7 GB. The 32-port run has not completed (see the known issues).
+The assembled worst path lies inside req_track and is the path that limits req_track alone. Without the buffering step the assembled netlist missed by 443.4 ps, on a slot_ctl output inverter that drives 160 loads in other units. The step inserted 8,665 buffers on 7,038 nets and swapped one slot_ctl HB1xp67 driver for a BUFx2, in about 5 minutes and 3.7 GB. The 32-port run has not completed (see the known issues).
 
 Layout, each unit alone through the OpenROAD flow on ASAP7, WC and BC corners, 2,083 ps, after routing and RC extraction with a propagated clock (`make pnr`; slack in ps):
 
@@ -179,7 +179,7 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 | check | result | target |
 |---|---|---|
 | 8-port netlist (485,716 cells, RTL before the slot_ctl history-write change) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed 408 | `make gate-reset` |
-| bring-up and traffic on every port of the 8-port netlist (488,236 cells, unit netlists of the `make synth` run above, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 152 s of simulation | `make gate-test` |
+| bring-up and traffic on every port of the 8-port netlist (488,236 cells, unit netlists of a `make synth` run on the RTL before the slot_ctl two-step read, the req_track configuration copies and the commit and auction stage-2 changes, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 152 s of simulation | `make gate-test` |
 | link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
 | link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
 
