@@ -136,7 +136,7 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | csr | 32 ports | +420.1 ps | 92,225 | `csr32` | measured earlier on the same csr RTL |
 | fence | 32 ports | +1,628.6 ps | 1,536 | `fence32` | |
 | req_track | 8 ports | +0.8 ps | 40,562 | `req_track8` | per-port copies of the age threshold, its zero flag and the VOQ limit, report clamp in the compute stage; +155.8 ps before the copies |
-| req_track | 32 ports | -683.6 ps, missed | 472,489 | `req_track32` | the zero-threshold decode of `AGE_THRESHOLD`, built once for every port, crosses 2.2 ns of wire buffers into the boost flags; the first attempt measured -304.5 ps and the RTL before either -442.7 ps |
+| req_track | 32 ports | -363.6 ps, missed | 474,743 | `req_track32` | per-port configuration copies; a `cfg` bit of fanout 52 crosses a copy's equality compare and about 1.5 ns of wire buffers; -683.6 ps with one shared zero-threshold decode, -304.5 ps after the first attempt, -442.7 ps before any |
 | weight | 8 ports | +597.9 ps | 29,777 | `weight8` | one copy of the shift and boost configuration per row |
 | weight | 32 ports | +202.6 ps | 443,878 | `weight32` | one copy of the shift and boost configuration per row; -534.7 ps while synthesis merged the copies |
 | auction | 8 ports | +278.2 ps | 57,246 | `auction8` | a flop of fanout 21, 9 wire buffers, the pair compare and the select fanout |
@@ -200,7 +200,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The top-level tests do not check the fate precedence, the fence priority at one slot boundary or a VOQ limit that changes between report A and report B of one slot, which the specification states. The slot_ctl and fence unit tests compare every cycle with models that follow the stated order, and no test changes the VOQ limit under traffic. The counter test still allows 12 cycles at each end of its window.
 - A good header whose freed count moves freed back is taken, because only a count ahead of granted is refused. It can raise an output's outstanding count above its limit after commit has chosen that slot's grants, and the credit checker's grant-within-limit assertion then fails. Only a card that reports a lower freed count than before can cause it, and no top-level test sends one.
 - The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps). Stage 2 (`chx_auction_reduce`) misses after two redesigns, the runner-up formed in parallel for every group that may win and the lone-candidate case settled per group. Its last 32-port figure, before both, is -942.7 ps (stage 2 of `make timing-auction-stages`). Its 32-port runs on the redesigned RTL were stopped by memory on the shared machine, so the miss is measured on a stand-in of 8 input rows of the same 8 groups (`syn/unit_timing.sh chx_auction_iter_wrap` with `-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2`, not a make target): -401.4 ps after the first redesign and -214.8 ps (121,205 cells) after the second. Its worst path is the group compare (about 970 ps), the winner AND and two buffered one-hot selects of about 400 ps each into the stage-3 flops. The 32-port die is larger, so the full-size figure can only be worse. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
-@RT32@
+- req_track misses 2,083 ps at 32 ports by 363.6 ps (`make timing-req_track32`, 474,743 cells) after three attempts: a per-port event enable (-304.5 ps), events selected one cycle before issue (-683.6 ps, with every failing path on the zero-threshold decode of `AGE_THRESHOLD` that synthesis built once for every port), and per-port copies of the age threshold, its zero flag and the VOQ limit, each loaded when it differs from the live field. The worst path now starts at a `cfg` input bit of fanout 52, crosses one equality compare of a per-port copy and about 1.5 ns of wire buffers to a distant port's flop. A two-level copy tree, with one register per group of ports ahead of the per-port copies, is the next step and is not built.
 - req_track at 8 ports meets by only 0.8 ps (`make timing-req_track8`), against 155.8 ps before the per-port configuration copies. Its worst path runs from a compute-stage flop of fanout 33 through about 380 ps of wire buffers and the estimate arithmetic into the age-stamp register.
 - In `make pnr` at 8 ports the slot_ctl history is built as 7,168 bits of flops, because each of its row groups (16 rows of 56 bits) is below the 4,096-bit register-file macro size. The RTL before the two-step read used one 128x64 macro.
 - The slot_ctl in-flight counter proof maps the history register files to flops (`memory_map`) before the solver sees them. With the eight row groups kept as SMT arrays its last induction step did not finish in 1,500 s, and mapped it passes in 96 to 268 s against its 600 s limit.
