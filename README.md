@@ -131,7 +131,7 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | xbar | 8 ports | +1,162.5 ps | 27,479 | `xbar8` | placed at 10% utilization so that its 8,364 pins fit |
 | xbar | 32 ports, one output | +1,087.6 ps | 13,095 | `xbar_output32` | `chx_xbar_output`, the 32:1 mux, select registers and restamp of one output; the whole 32-port crossbar was not placed |
 | slot_ctl | 32 ports | +513.0 ps | 145,536 | `slot_ctl32` | grant history read in two registered steps, through eight row groups of 16 rows per bank and a registered group select; -57.2 ps with one read step |
-| commit | 32 ports | -1,697.1 ps, missed | 97,834 | `commit32` | first figure from this script; the earlier +230 ps came from a script variant that let ABC buffer before placement |
+| commit | 32 ports | -1,463.3 ps, missed | 102,561 | `commit32` | fill spread over three cycles with grouped round-robin picks; -1,697.1 ps (97,834 cells) before |
 | credit | 32 ports | +473.8 ps | 48,167 | `credit32` | |
 | csr | 32 ports | +420.1 ps | 92,225 | `csr32` | measured earlier on the same csr RTL |
 | fence | 32 ports | +1,628.6 ps | 1,536 | `fence32` | |
@@ -204,7 +204,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - req_track at 8 ports meets by only 0.8 ps (`make timing-req_track8`), against 155.8 ps before the per-port configuration copies. Its worst path runs from a compute-stage flop of fanout 33 through about 380 ps of wire buffers and the estimate arithmetic into the age-stamp register.
 - In `make pnr` at 8 ports the slot_ctl history is built as 7,168 bits of flops, because each of its row groups (16 rows of 56 bits) is below the 4,096-bit register-file macro size. The RTL before the two-step read used one 128x64 macro.
 - The slot_ctl in-flight counter proof maps the history register files to flops (`memory_map`) before the solver sees them. With the eight row groups kept as SMT arrays its last induction step did not finish in 1,500 s, and mapped it passes in 96 to 268 s against its 600 s limit.
-@C32@
+- commit misses 2,083 ps at 32 ports by 1,463.3 ps (`make timing-commit32`, 102,561 cells) after its second attempt, against 1,697.1 ps (97,834 cells) before. The first attempt, one round-robin pick per cycle over three cycles, was stopped in synthesis on the loaded machine and has no figure; the second added picks on groups of four ports with kept group flags. The worst path now crosses about 17 gates, several of them five-input, and about 90 wire buffers from a plain flop to a reset flop, which fits the round-robin pointer update (`from_after`, still a plain prefix over 32 ports) or the grant encode; the netlist names are anonymous, so this was not confirmed. The placed wires, not the logic depth, take most of the time.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
 - `make synth` at 32 ports has not completed after two runs, both stopped for memory. The second, with a 9.5 GB limit, synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction. The whole auction at 32 ports needs about four times the 2.9 GB of one stage in one Yosys process, so it must be synthesized as its own stage netlists, as the crossbar is per output; that split is not built. The buffering step that closes the 8-port assembly loads the flat netlist into one OpenROAD process (3.7 GB at 8 ports) and would need about 20 GB for the 32-port netlist of about 3 million cells, so the 32-port assembly needs another method, for example buffering the glue against timing models of the units.
 - `make pnr` has finished fence only. In the last runs credit at 8 ports (13,333 instances) ended its first detailed-routing pass with 3,569 violations after 24 minutes and 4.2 GB, and slot_ctl on the two-step-read RTL reached global routing. Both were stopped when the shared machine ran out of memory, as were earlier link_tx and slot_ctl in their first detailed-routing pass and commit in its third. csr, link_rx, xbar, req_track, weight and auction have never reached routing, so the slot_ctl fast-corner hold fix has no layout figure and no unit but fence has WC and BC figures after routing. On this machine a detailed-routing pass of a unit of 7,000 to 13,000 instances takes 25 to 35 minutes and 4 GB, and several passes are needed.
