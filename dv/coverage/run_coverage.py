@@ -37,7 +37,7 @@ TOP_BUILD_TEST = "dv/tests/test_top_reset.py::test_top_reset[8-reset_alone]"
 BUILD_MARKER = ".coverage_build"
 SNAPSHOT = "tree"
 # The run builds and tests a copy of these, so edits to the work tree during the run change nothing
-SNAPSHOT_PARTS = ("rtl", "dv", "sw", "pytest.ini")
+SNAPSHOT_PARTS = ("rtl", "dv", "doc", "sw", "pytest.ini")
 RESULTS_GLOB = "*_results.xml"
 
 
