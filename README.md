@@ -178,14 +178,14 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 
 | check | result | target |
 |---|---|---|
-| 8-port netlist (485,716 cells, RTL before the slot_ctl history-write change) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed 408 | `make gate-reset` |
+| 8-port netlist (the unit netlists of the `make synth` run above, on the current RTL, without the assembly buffers) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed unknown outputs first | `make gate-reset` |
 | bring-up and traffic on every port of the 8-port netlist (488,236 cells, unit netlists of a `make synth` run on the RTL before the slot_ctl two-step read, the req_track configuration copies and the commit and auction stage-2 changes, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 152 s of simulation | `make gate-test` |
 | link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
 | link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Version 1.0 of the register map and RTL is not yet released: the 32-port timing misses, full-size synthesis and the layouts below are open.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished one unit, auction stage 2, req_track and commit miss 2,083 ps at 32 ports, and `make synth` has not completed at 32 ports.
 
 - Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
@@ -210,7 +210,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - `make pnr` has finished fence only. In the last runs credit at 8 ports (13,333 instances) ended its first detailed-routing pass with 3,569 violations after 24 minutes and 4.2 GB, and slot_ctl on the two-step-read RTL reached global routing. Both were stopped when the shared machine ran out of memory, as were earlier link_tx and slot_ctl in their first detailed-routing pass and commit in its third. csr, link_rx, xbar, req_track, weight and auction have never reached routing, so the slot_ctl fast-corner hold fix has no layout figure and no unit but fence has WC and BC figures after routing. On this machine a detailed-routing pass of a unit of 7,000 to 13,000 instances takes 25 to 35 minutes and 4 GB, and several passes are needed.
 - link_tx at 30% utilization, 0.42 placement density and pins three tracks apart still had 434 first-pass router violations at 30% of the pass, against 380 at 40% utilization. They sit in M1 and M2 in the cell rows, and global routing shows no overflow, so what limits the unit is run time and memory (3.9 GB at 30% of the first pass).
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
-- The gate-level runs were taken on netlists of earlier RTL (see the table above). `make gate-reset` was not rerun after the last changes, because it needs 6.3 GB. `make gate-test` runs one test case, not the whole `test_top_datapath`, and simulates the unit netlists and glue without the assembly buffers, which change no logic.
+- `make gate-test` was last run on a netlist of earlier RTL (see the table above); its rerun on the current netlist was stopped while it rebuilt the unit libraries, to keep the machine for the landing checks. `make gate-test` runs one test case, not the whole `test_top_datapath`, and simulates the unit netlists and glue without the assembly buffers, which change no logic.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
 - The slot_ctl in-flight counter proof (`slot_ctl_count`) covers L = 2 to 8 only, while the answer proof covers every L from 2 to 64. An L-independent counter invariant left the induction step undecided after more than 10 minutes with Yices, Boolector and Bitwuzla, and ABC PDR ran out of memory.
 - The auction ownership proof covers NPORTS = 8. The 32-port build is checked for the same property in simulation by `chx_auction_formal_checker` only.
