@@ -73,7 +73,7 @@ On 8 cores, in the last run on a clean clone, `make test` alone took 30 minutes 
 
 ## Measured results
 
-Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken before the latest auction, weight and req_track timing changes, which keep every matching equal to the bit-exact model, and were not rerun after them.
+Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken before the latest auction, weight, req_track, commit and slot_ctl timing changes and were not rerun after them. The auction changes were proved equal to the earlier RTL, and the short scheduling runs of `make test` compare every matching with the bit-exact model on the current RTL.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
