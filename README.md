@@ -49,7 +49,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-In the last runs on a clean clone, on a machine shared with other builds, `make test` took 57 minutes with 6 jobs (145 passed, 1 known failure), and `make coverage` took 11 minutes on 8 jobs on a quiet machine, so `.ci/run` takes over an hour. That is well past the half hour that CI aims at, and within its 120-minute limit.
+In the last runs on a clean clone, on a machine shared with other builds, `make test` took 57 minutes with 6 jobs (145 passed, 1 known failure), and `make coverage` took 30 minutes with 5 jobs, so `.ci/run` takes over an hour. That is well past the half hour that CI aims at, and within its 120-minute limit.
 
 | target | what it runs |
 |---|---|
@@ -107,7 +107,7 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
 | Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data. Five rows were drawn from the lines changed by the latest commit, auction, req_track and slot_ctl changes; a sixth drawn row left the table because its fault turns an elaboration-time group-count check into an error at every build. Row 48 survives its test and is waived: eqy proves the mutated stage-2 module equal to the RTL at 8 ports, because the bit it sets is masked by a zero diagonal. On the current RTL, rows 1 to 8, 10 to 15, 17 to 19, 48, 51, 52 and 54 to 56 were run before the landing run: every one was caught except row 48, which is waived on its proof. The other rows were caught on the RTL before the latest changes. | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the slot_ctl two-step read, the req_track configuration copies and the commit and auction stage-2 changes: 99.7% of source lines, 99.9% of line points and 98.9% of branch points in total, every unit at 92.1% or more (lowest weight branches, 35 of 38); 25 of 25 cover properties and 30 of 30 functional bins hit; 5,755 s with 2 jobs on the loaded machine. `make coverage` runs again in CI on every landing | `make coverage` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on the current RTL: 99.8% of source lines, 99.9% of line points and 99.2% of branch points in total, every unit at 92.1% or more (lowest weight branches, 35 of 38); 25 of 25 cover properties and 30 of 30 functional bins hit; 1,806 s with 5 jobs on a machine shared with other builds | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
 
