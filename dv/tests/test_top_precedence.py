@@ -51,6 +51,10 @@ UP_COINCIDENCE_PORT = 2
 DEGRADED_COINCIDENCE_PORT = 3
 THRESHOLD_OVERLAP_PORT = 4
 ADMIN_ALONE_PORT = 6
+RESYNC_COINCIDENCE_PORT = 5
+RESYNC_LIMIT_SLOTS = 48
+# Every port outside the error windows shares one phase, so their RESYNC to UP times agree
+PRIORITY_PHASES = (1, 1, 2, 3, 0, 1, 1, 1)
 APPLY_LEAD_SLOTS = 8
 FIRST_WINDOW_LIMIT_SLOTS = 3 * WINDOW_CELLS
 
@@ -416,28 +420,57 @@ async def fate_precedence(dut):
 @cocotb.test()
 async def fence_priority(dut):
     """Two fence conditions at one slot boundary, with degrade threshold 2, clear threshold 3 and
-    fence-on-degrade set. An admin clear alone lands at the boundary after its APPLY. Header errors every 100
+    fence-on-degrade set. An admin clear alone lands at the boundary after its APPLY, and an admin enable
+    alone gives RESYNC there and UP a fixed number of slots later. Port 5, in RESYNC, has its admin enable
+    cleared at the boundary at which it would go UP and must go DOWN. Header errors every 100
     slots make ports 2, 3 and 4 DEGRADED at a window end W. At W + 1,024 port 2 returns UP (clean window),
     port 3, clean too, has its admin enable cleared at that boundary and must go DOWN, and port 4, with two
     errors that meet both thresholds, must go DOWN. At W + 2,048 port 2, UP with two errors in the window
     and its admin enable cleared at that boundary, must go DOWN and never show DEGRADED."""
-    env = await start_env(dut, 5 * WINDOW_CELLS + 1000)
+    phases = [PRIORITY_PHASES[port % len(PRIORITY_PHASES)] for port in range(len(dut.pcs_rx_valid))]
+    env = await start_env(dut, 5 * WINDOW_CELLS + 1000, phases=phases)
     problems = []
     monitor = ApplyMonitor(env)
     windowed = (UP_COINCIDENCE_PORT, DEGRADED_COINCIDENCE_PORT, THRESHOLD_OVERLAP_PORT)
     await env.bring_up(registers={"WINDOW": PRIORITY_DEGRADE | PRIORITY_CLEAR << 16, "FENCE_CTRL": 1})
     enabled = all_ports(env)
 
-    # Clear one admin enable alone
+    # Clear one admin enable alone, then set it again and time RESYNC to UP
     history = env.cards[ADMIN_ALONE_PORT].fence_history
     target = env.slot + APPLY_LEAD_SLOTS
     await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled & ~(1 << ADMIN_ALONE_PORT)})
     await env.wait_slots(4)
     down = first_state_after(history, crc.FENCE_DOWN, target - 2)
-    env.log.info(f"port {ADMIN_ALONE_PORT}: APPLY in slot {target}, DOWN from tx slot {down}")
+    env.log.info(f"port {ADMIN_ALONE_PORT}: admin clear in slot {target}, DOWN from tx slot {down}")
     if down != target + 1:
-        problems.append(f"port {ADMIN_ALONE_PORT}: admin clear applied in slot {target} showed DOWN from tx slot {down}, expected {target + 1}")
-    await env.configure(admin_enable=enabled)
+        problems.append(f"port {ADMIN_ALONE_PORT}: admin clear in slot {target} showed DOWN from tx slot {down}, expected {target + 1}")
+    target = env.slot + APPLY_LEAD_SLOTS
+    await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled})
+    await env.wait_slots(RESYNC_LIMIT_SLOTS)
+    resync = first_state_after(history, crc.FENCE_RESYNC, target - 2)
+    up = first_state_after(history, crc.FENCE_UP, target - 2)
+    env.log.info(f"port {ADMIN_ALONE_PORT}: admin enable in slot {target}, RESYNC from tx slot {resync}, UP from {up}")
+    if resync != target + 1 or up is None:
+        env.fail(f"port {ADMIN_ALONE_PORT}: admin enable in slot {target}: RESYNC at {resync}, UP at {up}; expected RESYNC at {target + 1}")
+    resync_to_up = up - resync
+
+    # Clear an admin enable at the boundary at which a RESYNC port would go UP
+    history = env.cards[RESYNC_COINCIDENCE_PORT].fence_history
+    enabled &= ~(1 << RESYNC_COINCIDENCE_PORT)
+    await apply_in_slot(env, monitor, env.slot + APPLY_LEAD_SLOTS, {"ADMIN_ENABLE": enabled})
+    await env.wait_slots(4)
+    target = env.slot + APPLY_LEAD_SLOTS
+    await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled | 1 << RESYNC_COINCIDENCE_PORT})
+    resync_end = target + 1 + resync_to_up
+    await apply_in_slot(env, monitor, resync_end - 1, {"ADMIN_ENABLE": enabled})
+    await env.wait_slot(resync_end + RESYNC_LIMIT_SLOTS)
+    seen = [(slot, state) for slot, state in history if slot > target]
+    env.log.info(f"port {RESYNC_COINCIDENCE_PORT}: admin clear against RESYNC to UP at tx slot {resync_end}: {state_names(seen)}")
+    if seen != [(target + 1, crc.FENCE_RESYNC), (resync_end, crc.FENCE_DOWN)]:
+        problems.append(
+            f"port {RESYNC_COINCIDENCE_PORT}: admin clear against RESYNC to UP: expected RESYNC from tx slot "
+            f"{target + 1} and DOWN from {resync_end}, fence history {state_names(seen)}"
+        )
 
     # Inject spaced header errors until each windowed port is DEGRADED
     first_window = {}
@@ -505,7 +538,7 @@ async def fence_priority(dut):
         losing = [slot for slot, state in seen if state == losing_state and boundary - 1 <= slot <= boundary + 1]
         if losing:
             problems.append(f"port {port}: {what}: showed {crc.FENCE_NAMES[losing_state]} at tx slot {losing}")
-    others = [port for port in range(env.nports) if port not in windowed and port != ADMIN_ALONE_PORT]
+    others = [port for port in range(env.nports) if port not in windowed + (ADMIN_ALONE_PORT, RESYNC_COINCIDENCE_PORT)]
     for port in others:
         left = [(slot, state) for slot, state in env.cards[port].fence_history if slot > start and state != crc.FENCE_UP]
         if left:
