@@ -122,8 +122,9 @@ async def apply_in_slot(env, monitor, slot, registers):
     if env.slot >= slot:
         env.fail(f"slot {env.slot}: too late to place an APPLY in slot {slot}")
     await env.wait_slot(slot)
+    seen = len(monitor.cycles)
     await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"], aligned=True)
-    access = monitor.cycles[-1] if monitor.cycles else None
+    access = monitor.cycles[-1] if len(monitor.cycles) == seen + 1 else None
     if access is None or access // 4 != slot:
         env.fail(f"slot {env.slot}: APPLY access cycle {access}, expected one in slot {slot}")
     env.log.info(f"slot {env.slot}: APPLY of {registers} in cycle {access}, live from cycle {4 * (slot + 1)}")
