@@ -32,7 +32,7 @@ FATE_OUTPUT = 2
 OTHER_OUTPUT = 3
 UNEXPECTED_INPUT = 5
 UNEXPECTED_OUTPUT = 6
-FATE_BACKLOG = 300
+FATE_BACKLOG = 400
 FATE_SETTLE_SLOTS = 4
 FATE_WARMUP_SLOTS = 40
 CRAFTED_SEQ = 1 << 30
@@ -309,13 +309,83 @@ def check_cells(env, dropped, problems):
         problems.append(f"corrupt cells that name no source: {unnamed}")
 
 
+async def reclaim_phase(env, plan, fenced_port, stray_input, problems):
+    """Clear the admin enable of `fenced_port` while input 1 has grants in flight to output 2, answer the
+    reclaimed slots in every way of RECLAIMED_ANSWERS, send a data cell with no grant from `stray_input`
+    to the fenced port's output side, and check the fate counters. Readmits the port and returns the tx
+    slots from which its header showed DOWN and then UP."""
+    card = env.cards[FATE_INPUT]
+    history = env.cards[fenced_port].fence_history
+    stray = env.cards[stray_input]
+    inputs = sorted({FATE_INPUT, stray_input})
+    before = {port: await read_fate_counters(env, port) for port in inputs}
+    await env.configure(admin_enable=all_ports(env) & ~(1 << fenced_port))
+    cleared_slot = env.slot
+    fence_slot = None
+    while fence_slot is None:
+        fence_slot = first_state_after(history, crc.FENCE_DOWN, cleared_slot - 4)
+        if env.slot - cleared_slot > DOWN_HOLD_SLOTS:
+            env.fail(f"slot {env.slot}: port {fenced_port} not DOWN {DOWN_HOLD_SLOTS} slots after its admin enable was cleared")
+        await env.wait_slots(1)
+    where = f"port {fenced_port} fenced from answer slot {fence_slot + 1}"
+    env.log.info(f"port {fenced_port} DOWN in the header of tx slot {fence_slot}; answer slots from {fence_slot + 1} are reclaimed")
+
+    # Answer the reclaimed slots
+    for answer in RECLAIMED_ANSWERS:
+        plan.add(answer, fence_slot + 2)
+    await env.wait_slot(fence_slot + FATE_LATENCY + 4)
+    if plan.queue:
+        problems.append(f"{where}: only {len(RECLAIMED_ANSWERS) - len(plan.queue)} reclaimed slots had grants")
+        plan.queue.clear()
+
+    # Send a data cell with no grant, from the fenced input or to the fenced output
+    stray_slot = env.slot + 4
+    if stray_slot in stray.grants:
+        env.fail(f"slot {env.slot}: port {stray_input} still has a grant for slot {stray_slot}")
+    stray.unsolicited[stray_slot] = (OTHER_OUTPUT if stray_input == fenced_port else fenced_port, 0)
+    await env.wait_slot(stray_slot + DOWN_HOLD_SLOTS)
+    after = {port: await read_fate_counters(env, port) for port in inputs}
+    if env.cards[fenced_port].fence_state != crc.FENCE_DOWN:
+        problems.append(f"{where}: left DOWN before the checks ended: {state_names(history[-4:])}")
+
+    # Count every reclaimed grant once as fenced
+    reclaimed = [grant for grant in card.grant_log if grant.answer_slot > fence_slot]
+    expected = {"FENCED": len(reclaimed)}
+    for answer in RECLAIMED_ANSWERS:
+        for name, count in answer.expected.items():
+            if name != "FENCED":
+                expected[name] = expected.get(name, 0) + count
+    stray_fate = "FENCED" if stray_input == fenced_port else "UNEXPECTED"
+    stray_expected = expected if stray_input == FATE_INPUT else {}
+    stray_expected[stray_fate] = stray_expected.get(stray_fate, 0) + 1
+    for port in inputs:
+        phase = Answer(
+            f"{len(reclaimed)} reclaimed slots" if port == FATE_INPUT else "no reclaimed slot",
+            expected if port == FATE_INPUT else stray_expected,
+        )
+        if port == stray_input:
+            phase.name += f" and a data cell with no grant counted as {stray_fate.lower()}"
+        check_delta(counter_delta(after[port], before[port]), phase, f"{where}, input {port}", problems, env.log)
+
+    # Readmit the port
+    await env.configure(admin_enable=all_ports(env))
+    readmit_slot = env.slot
+    while first_state_after(history, crc.FENCE_UP, readmit_slot) is None:
+        if env.slot > readmit_slot + READMIT_SLOTS:
+            env.fail(f"slot {env.slot}: port {fenced_port} not UP {READMIT_SLOTS} slots after readmission: {state_names(history[-4:])}")
+        await env.wait_slots(1)
+    return fence_slot, first_state_after(history, crc.FENCE_UP, readmit_slot)
+
+
 @cocotb.test()
 async def fate_precedence(dut):
     """Input 1 holds a backlog for output 2 with L = 16 and answers chosen granted slots with cells that meet
     two fate rules at once. While both ports are scheduled each answer changes the fate counters of port 1
     exactly as the first applicable fate says, and a data cell with no grant from input 5 counts as
-    unexpected. With input 1 fenced, every reclaimed slot counts once as fenced whatever it carried, and
-    so does a data cell with no grant. Every other cell is delivered once and no made-up cell arrives.
+    unexpected. With input 1 fenced, and then with output 2 fenced, every reclaimed slot counts once as
+    fenced whatever it carried. A data cell with no grant counts as fenced from the fenced input and as
+    unexpected from input 5 to the fenced output. Every other cell is delivered once and no made-up cell
+    arrives.
     HEADER_ERRORS of a cell discarded for framing is not stated and is only logged."""
     env = await start_env(dut, 3000, latency=FATE_LATENCY)
     problems = []
@@ -347,58 +417,17 @@ async def fate_precedence(dut):
     unexpected = Answer("data cell with no grant", {"UNEXPECTED": 1})
     check_delta(counter_delta(spare_after, spare_before), unexpected, f"slot {unexpected_slot} port {UNEXPECTED_INPUT}", problems, env.log)
 
-    # Fence input 1 with its grants in flight
-    before = await read_fate_counters(env, FATE_INPUT)
-    await env.configure(admin_enable=all_ports(env) & ~(1 << FATE_INPUT))
-    cleared_slot = env.slot
-    fence_slot = None
-    while fence_slot is None:
-        fence_slot = first_state_after(card.fence_history, crc.FENCE_DOWN, cleared_slot - 4)
-        if env.slot - cleared_slot > DOWN_HOLD_SLOTS:
-            env.fail(f"slot {env.slot}: port {FATE_INPUT} not DOWN {DOWN_HOLD_SLOTS} slots after its admin enable was cleared")
-        await env.wait_slots(1)
-    env.log.info(f"port {FATE_INPUT} DOWN in the header of tx slot {fence_slot}; answer slots from {fence_slot + 1} are reclaimed")
-    for answer in RECLAIMED_ANSWERS:
-        plan.add(answer, fence_slot + 2)
-    await env.wait_slot(fence_slot + FATE_LATENCY + 4)
-    if plan.queue:
-        problems.append(f"only {len(RECLAIMED_ANSWERS) - len(plan.queue)} reclaimed slots had grants; left {[a.name for a, _ in plan.queue]}")
-        plan.queue.clear()
-
-    # Send a data cell with no grant from the fenced input
-    fenced_slot = env.slot + 4
-    if fenced_slot in card.grants:
-        env.fail(f"slot {env.slot}: port {FATE_INPUT} still has a grant for slot {fenced_slot}")
-    card.unsolicited[fenced_slot] = (OTHER_OUTPUT, 0)
-    await env.wait_slot(fenced_slot + DOWN_HOLD_SLOTS)
-    after = await read_fate_counters(env, FATE_INPUT)
-
-    # Count the reclaimed grants, each fenced once
-    reclaimed = [grant for grant in card.grant_log if grant.answer_slot > fence_slot]
-    expected = {"FENCED": len(reclaimed) + 1}
-    for answer in RECLAIMED_ANSWERS:
-        for name, count in answer.expected.items():
-            if name != "FENCED":
-                expected[name] = expected.get(name, 0) + count
-    fenced_phase = Answer(f"{len(reclaimed)} reclaimed slots and one data cell with no grant", expected)
-    check_delta(counter_delta(after, before), fenced_phase, f"port {FATE_INPUT} fenced from slot {fence_slot + 1}", problems, env.log)
-    if card.fence_state != crc.FENCE_DOWN:
-        problems.append(f"port {FATE_INPUT} left DOWN before the fenced checks ended: {state_names(card.fence_history[-4:])}")
-
-    # Readmit input 1 and drain
-    await env.configure(admin_enable=all_ports(env))
-    readmit_slot = env.slot
-    while first_state_after(card.fence_history, crc.FENCE_UP, readmit_slot) is None:
-        if env.slot > readmit_slot + READMIT_SLOTS:
-            env.fail(f"slot {env.slot}: port {FATE_INPUT} not UP {READMIT_SLOTS} slots after readmission: {state_names(card.fence_history[-4:])}")
-        await env.wait_slots(1)
-    up_slot = first_state_after(card.fence_history, crc.FENCE_UP, readmit_slot)
+    # Fence input 1, then output 2, each with grants in flight
+    dropped = {(UNEXPECTED_INPUT, seq) for seq in spare.sent}
+    for fenced_port, stray_input in ((FATE_INPUT, FATE_INPUT), (FATE_OUTPUT, UNEXPECTED_INPUT)):
+        await env.wait_slots(FATE_WARMUP_SLOTS)
+        fence_slot, up_slot = await reclaim_phase(env, plan, fenced_port, stray_input, problems)
+        dropped |= {(FATE_INPUT, seq) for seq, sent in card.sent.items() if fence_slot < sent.slot < up_slot}
+        dropped |= {(UNEXPECTED_INPUT, seq) for seq in spare.sent}
     await env.drain()
     counters = await env.read_counters(ports=[FATE_INPUT, UNEXPECTED_INPUT])
 
     # Check every cell and the forwarded counts
-    dropped = {(FATE_INPUT, seq) for seq, sent in card.sent.items() if fence_slot < sent.slot < up_slot}
-    dropped |= {(UNEXPECTED_INPUT, seq) for seq in spare.sent}
     check_cells(env, dropped, problems)
     for port in (FATE_INPUT, UNEXPECTED_INPUT):
         delivered = sum(1 for key in env.received_cells() if key[0] == port)
@@ -407,10 +436,10 @@ async def fate_precedence(dut):
             problems.append(f"port {port}: FORWARDED {counters[port]['FORWARDED']}, {delivered} cells delivered")
     idle = [answer.grant.tx_slot for answer in card.answers if answer.empty and answer.grant.tx_slot is not None]
     made = {slot for slot, answer, _ in plan.applied if not answer.serve}
-    stray = [answer.grant.answer_slot for answer in card.answers if answer.empty and answer.grant.answer_slot not in made]
-    env.log.info(f"slot {env.slot}: {len(idle)} grants answered idle by the card model, {len(stray)} of them not made by the test")
-    if stray:
-        problems.append(f"grants of port {FATE_INPUT} answered idle outside the test's answers, answer slots {stray[:6]}")
+    unplanned = [answer.grant.answer_slot for answer in card.answers if answer.empty and answer.grant.answer_slot not in made]
+    env.log.info(f"slot {env.slot}: {len(idle)} grants answered idle by the card model, {len(unplanned)} of them not made by the test")
+    if unplanned:
+        problems.append(f"grants of port {FATE_INPUT} answered idle outside the test's answers, answer slots {unplanned[:6]}")
     if problems:
         env.fail("; ".join(problems))
 
