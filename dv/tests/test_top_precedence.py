@@ -79,6 +79,7 @@ FREED_STEADY_SLOTS = 80
 FREED_MOVES = 12
 FREED_SPACING_SLOTS = 13
 FREED_AFTER_SLOTS = 60
+FREED_HELD_BACKLOG = 60
 
 
 async def start_env(dut, watchdog_slots, **kwargs):
@@ -706,6 +707,79 @@ def credit_violations(env, freed_by_slot, limit):
     return violations, outstanding_max
 
 
+async def check_moves_taken(env, slots, sent, freed_seen, problems):
+    """Every lowered freed count was sent, shown in a downlink header of its port and not counted as a
+    protocol error."""
+    if sorted(sent) != slots:
+        env.fail(f"slot {env.slot}: lowered freed counts sent in slots {sorted(sent)}, planned {slots}")
+    for slot, (honest, lowered) in sent.items():
+        env.log.info(f"slot {slot}: port {FREED_OUTPUT} sent freed {lowered}, its own {honest}")
+        taken = [tx_slot for tx_slot, counts in freed_seen if slot <= tx_slot <= slot + 3 and counts == lowered]
+        if not taken:
+            near = [(tx_slot, counts) for tx_slot, counts in freed_seen if slot - 2 <= tx_slot <= slot + 4]
+            problems.append(f"freed {lowered} sent in slot {slot} not shown in the downlink headers {near}")
+    errors = await env.apb.read_reg("PROTOCOL_ERRORS", port=FREED_OUTPUT)
+    if errors:
+        problems.append(f"port {FREED_OUTPUT}: PROTOCOL_ERRORS {errors} for freed counts that moved back")
+
+
+async def check_credit_and_cells(env, freed_seen, problems):
+    """Drain, then check every grant to the freed output against the credit formula and every cell."""
+    await env.drain()
+    freed_by_slot = {tx_slot - 1: counts[0] for tx_slot, counts in freed_seen}
+    violations, outstanding_max = credit_violations(env, freed_by_slot, FREED_LIMIT)
+    env.log.info(
+        f"slot {env.slot}: largest outstanding count {outstanding_max}, limit {FREED_LIMIT}, "
+        f"grants without credit {violations[:6]}"
+    )
+    if violations:
+        problems.append(f"output {FREED_OUTPUT}: grants issued with no credit by the formula at (tx slot, outstanding) {violations[:6]}")
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
+def grants_to(env, voq, first_tx_slot=0):
+    return sum(1 for card in env.cards for grant in card.grant_log if (grant.port, grant.cls) == voq and grant.tx_slot >= first_tx_slot)
+
+
+@cocotb.test()
+async def freed_count_moves_back_held(dut):
+    """Inputs 1 and 3 hold backlogs for output 2, whose class-0 credit limit is 8. After 40 slots of
+    traffic its card starts to hold every cell, so the card ends up holding exactly 8 and output 2 has no
+    credit left. The card's uplink header then carries, once, a class-0 freed count 6 below its own. The
+    count is taken without a protocol error, output 2 gets no grant while the card holds its cells, and
+    once the card frees them the grants resume within the credit formula and every cell is delivered
+    once."""
+    env = await start_env(dut, 3000)
+    problems = []
+    egress = env.cards[FREED_OUTPUT]
+    freed_seen = record_freed(egress)
+    await env.bring_up()
+    await env.configure(credit_limits={FREED_OUTPUT: (FREED_LIMIT, FREED_LIMIT)})
+    for port in FREED_INPUTS:
+        env.cards[port].add_cells(FREED_OUTPUT, 0, FREED_HELD_BACKLOG, env.slot)
+    await env.wait_slots(FREED_STEADY_SLOTS // 2)
+    egress.drain_rate = 0.0
+    await env.wait_slots(FREED_STEADY_SLOTS // 2)
+    env.log.info(f"slot {env.slot}: port {FREED_OUTPUT} holds {egress.held[0]} class-0 cells, its freed counts {egress.freed()}")
+    if egress.held[0] != FREED_LIMIT:
+        problems.append(f"port {FREED_OUTPUT} holds {egress.held[0]} class-0 cells with its egress held, limit {FREED_LIMIT}")
+
+    # Move the freed count back while no credit is left
+    slot = env.slot + 4
+    sent = send_freed_back(egress, [slot], FREED_BACK)
+    await env.wait_slot(slot + FREED_AFTER_SLOTS)
+    await check_moves_taken(env, [slot], sent, freed_seen, problems)
+    late = grants_to(env, (FREED_OUTPUT, 0), slot - 2)
+    if late:
+        problems.append(f"output {FREED_OUTPUT}: {late} grants from tx slot {slot - 2} on with its card holding every cell")
+
+    # Free the held cells, drain, then check credit and every cell
+    egress.drain_rate = float("inf")
+    await check_credit_and_cells(env, freed_seen, problems)
+
+
 @cocotb.test()
 async def freed_count_moves_back(dut):
     """Inputs 1 and 3 hold backlogs for output 2, whose class-0 credit limit is 8 and whose card drains one
@@ -729,32 +803,20 @@ async def freed_count_moves_back(dut):
     sent = send_freed_back(egress, slots, FREED_BACK)
     env.log.info(f"slot {env.slot}: port {FREED_OUTPUT} sends class-0 freed counts {FREED_BACK} low in slots {slots}")
     await env.wait_slot(slots[-1] + FREED_AFTER_SLOTS)
-    if sorted(sent) != slots:
-        env.fail(f"slot {env.slot}: lowered freed counts sent in slots {sorted(sent)}, planned {slots}")
-    for slot, (honest, lowered) in sent.items():
-        env.log.info(f"slot {slot}: port {FREED_OUTPUT} sent freed {lowered}, its own {honest}")
-        taken = [tx_slot for tx_slot, counts in freed_seen if slot <= tx_slot <= slot + 3 and counts == lowered]
-        if not taken:
-            near = [(tx_slot, counts) for tx_slot, counts in freed_seen if slot - 2 <= tx_slot <= slot + 4]
-            problems.append(f"freed {lowered} sent in slot {slot} not shown in the downlink headers {near}")
-    errors = await env.apb.read_reg("PROTOCOL_ERRORS", port=FREED_OUTPUT)
-    if errors:
-        problems.append(f"port {FREED_OUTPUT}: PROTOCOL_ERRORS {errors} for freed counts that moved back")
+    await check_moves_taken(env, slots, sent, freed_seen, problems)
 
     # Drain, then check credit and every cell
     egress.drain_rate = float("inf")
-    await env.drain()
-    freed_by_slot = {tx_slot - 1: counts[0] for tx_slot, counts in freed_seen}
-    violations, outstanding_max = credit_violations(env, freed_by_slot, FREED_LIMIT)
-    env.log.info(f"slot {env.slot}: largest outstanding count {outstanding_max}, limit {FREED_LIMIT}, grants without credit {violations[:6]}")
-    if violations:
-        problems.append(f"output {FREED_OUTPUT}: grants issued with no credit by the formula at (tx slot, outstanding) {violations[:6]}")
-    await env.check_accounting()
-    if problems:
-        env.fail("; ".join(problems))
+    await check_credit_and_cells(env, freed_seen, problems)
 
 
-TESTCASES = ("fate_precedence", "fence_priority", "voq_limit_between_reports", "freed_count_moves_back")
+TESTCASES = (
+    "fate_precedence",
+    "fence_priority",
+    "voq_limit_between_reports",
+    "freed_count_moves_back_held",
+    "freed_count_moves_back",
+)
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_FAILURES = {
     (8, "freed_count_moves_back"): "a freed count that moves back in the slot in which a grant to that output "
