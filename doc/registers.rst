@@ -166,7 +166,7 @@ Port ``p`` has its registers at ``0x1000 + 0x100 * p`` plus the offset below. Po
      - ``MISMATCHES``
      - counter
      - 0
-     - Granted slots whose cell had a wrong destination, class, stamp or type
+     - Granted slots whose data cell had a good header and a wrong destination, class or stamp
    * - 0x50
      - ``UNEXPECTED``
      - counter
