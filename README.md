@@ -73,7 +73,7 @@ In the last runs on a clean clone, on a machine shared with other builds, `make 
 
 ## Measured results
 
-Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken before the latest auction, weight, req_track, commit and slot_ctl timing changes and were not rerun after them. The auction changes were proved equal to the earlier RTL, and the short scheduling runs of `make test` compare every matching with the bit-exact model on the current RTL.
+Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were measured again after the latest timing changes and equal the earlier figures to the cell. `make test-sched-long` took 27 minutes with three workers: 5 minutes to build the 8-port simulator and about 21 minutes of simulation for each load.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
@@ -85,9 +85,9 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Lemma 2 bound on converged slots | W* - n epsilon | held on every converged matching (13,756, 14,305 and 14,696 of 20,000 a run, smallest margin 6) | `make test-sched-long` |
 | Snapshot weights against the tracker and weight models | equal | about 1,280,000 pair weights a sustained run and 640,000 in `all_weights_equal`, no mismatch | `make test-sched-long`, `make test` |
 | All weights equal for 10,000 slots | converged matchings, Lemma 2 on each, even service | 10,000 of 10,000 converged and checked, each pair granted exactly 4 times in every 32-slot window | `make test` (`test_top_sched[all_weights_equal]`) |
-| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,358 against 25,417 cells carried (0.23% less); 32 ports: 20,201 against 20,271 (0.35% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
-| Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sends 67,000 cells to its output through the 16-bit wrap with returns lost, and credit recovered | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
-| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,985 against 7,978 cells (no loss); 32 ports: 9,777 against 9,772 (link down) and 9,725 against 9,772 (bad headers, 0.48% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`) |
+| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,358 against 25,417 cells carried (0.23% less, 63 headers corrupted, 603 reports dropped); 32 ports: 20,201 against 20,271 (0.35% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
+| Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sent 67,000 cells to its output through the 16-bit wrap with 1 uplink and 1 downlink header in 200 corrupted, all 536,000 cells accounted for, Lemma 2 held on all 68,177 converged of 68,504 matchings, and with the egress held each output then took exactly its limit of 16 | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
+| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,983 against 7,983 cells (no loss); 32 ports: 9,777 against 9,772 (link down) and 9,725 against 9,772 (bad headers, 0.48% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`) |
 | Port readmission under load, 32 ports, L = 40 | no stale grants after readmission | passed: no grant to or from the readmitted port finds its VOQ empty, with reclaimed grants whose cells the card served kept charged | `make test-full` (`test_top_fence[32-readmission_waits_for_grants]`) |
 | Credit with every egress held, 32 ports | each output takes exactly its limit per class | passed: every output took 5 class-0 and 3 class-1 cells, and every cell was delivered once after the drain | `make test-full` (`test_top_datapath[32-credit_with_egress_held]`) |
 | Report and grant of one VOQ in one slot across the grant count wrap | no lost slot, counts equal the tracker model | passed on both builds: every input granted in each of 160 tx slots while its count wrapped from 4095 to 0, no empty slot, RECONCILES and PROTOCOL_ERRORS equal to the tracker model | `make test` (`test_top_wrap`) |
@@ -98,6 +98,10 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | MATCHINGS, CONVERGED and DROPPED_EDGES against the trace | as the register map | passed on both builds, within 12 cycles at each end of the read window | `make test` (`test_top_register_access`) |
 | Reset pulse with no clock edge, receive ports ignored in reset, APB write in cycle 0 after a reset under traffic | as the specification | passed on both builds | `make test` (`test_top_reset_edges`) |
 | Reports above VOQ_LIMIT clamped and used, freed count ahead refused, report naming a port outside the build, three protocol errors in one cell | each protocol error counted, state unharmed | passed on both builds (port range and three in one cell on 8 ports only) | `make test` (`test_top_protocol_errors`, `test_top_protocol_errors_small_build`) |
+| Fate of a granted slot that meets two rules | the first fate of the specification's list that applies | passed on the 8-port build: ten answers, each meeting two rules, changed the input's fate counters as the first fate that applies; with the input fenced, and then with the granted output fenced, each of 16 reclaimed slots (no cell, bad CRC-16, idle, wrong stamp, matching data and reserved type among them) counted once as fenced and nothing else; a data cell without a grant counted as fenced from the fenced input and as unexpected from a scheduled input to the fenced output | `make test` (`test_top_precedence[8-fate_precedence]`) |
+| Two fence conditions at one slot boundary | a DOWN condition first, then DEGRADED to DOWN by fence-on-degrade | passed on the 8-port build: an admin clear at the boundary at which a port would go RESYNC to UP, DEGRADED to UP or UP to DEGRADED gave DOWN there, and a DEGRADED port whose window met both the degrade threshold (2) and the clear threshold (3) went DOWN with fence-on-degrade set | `make test` (`test_top_precedence[8-fence_priority]`) |
+| VOQ limit changed between report A and report B of one slot | A on the old limit, B on the new one | passed on the 8-port build: from 4095 to 2, two VOQs reported at 6 cells got exactly 6 (A) and 2 (B) grants and one protocol error, and from 2 to 4095 exactly 2 and 6 with one protocol error; every cell was delivered once and no grant was answered idle | `make test` (`test_top_precedence[8-voq_limit_between_reports]`) |
+| A good header whose freed count moves back while its output has no credit | taken, grants within the credit formula, every cell delivered once | passed on the 8-port build: with output 2's card holding exactly its limit of 8 cells, a class-0 freed count moved from 16 to 10 was taken without a protocol error, no grant reached output 2 while its card held the cells, and afterwards every grant was within the formula and every cell was delivered once | `make test` (`test_top_precedence[8-freed_count_moves_back_held]`) |
 | Epsilon in fraction mode (eps_shift 0 to 15) and constant mode | max(1, Q* >> eps_shift), max(1, eps_const) | passed on both builds | `make test` (`test_top_epsilon`) |
 | Starvation boost of a low-class cell behind a high-class backlog | granted 40 to 40 + two report rounds + 16 slots after arrival | passed on both builds | `make test` (`test_top_boost`) |
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run on the 8-port build and of the 8-port auction unit test | `make test` |
@@ -189,7 +193,6 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 
 - Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
-- The sustained figures were not rerun after the latest auction, weight, req_track, commit and slot_ctl timing changes. The short top-level scheduling runs of `make test` compare every matching and snapshot weight with the models on the changed RTL.
 - Tracker events still wait for their phase. Moving every event one cycle earlier needs commit's scoreboard depth (GRANT_EST_MAX) cut from 6 to 4 in the same change and was not made.
 - The staggered tie order converges on equal weights only when a context's prices are equal. Prices left apart by earlier unequal weights stay apart (loop model, constant epsilon 1: 651 of 1,302 equal-weight matchings converged). `all_weights_equal` loads its cells before the ports come up.
 - The 32-port auction unit case `dominant_row` (`make test-full`) finds no converged matching in 60 slots under the staggered tie order (55 matchings, none converged), so its floor of one converged matching fails. Every matching equals the bit-exact model, and the other eight 32-port cases pass.
@@ -197,7 +200,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it.
 - The 32-port runs that compare every matching with the auction model and check Lemma 2 (`test_top_sched_model[32]`) and renormalization (`test_top_sched_renormalization[32]`) are marked long (`make test-full`). Neither has been run, because the 32-port simulator could not be built on the loaded machine in the time available, so their run time is not known. Until they run, 32-port grants are checked for finding a cell (`test_top_grant_bounds`) and for credit with the egress held. At 32 ports few diagonal matchings converge in four iterations, so the run adds a permutation half in which most do.
 - PRICE_SATURATIONS is never nonzero at the top level. While the scheduled set holds still, renormalization keeps every price far below 2^18 - 1, and a price saturates only when the scheduled set changes between two matchings of a context. The model saturates at 32 ports when the set moves every matching (`test_auction_saturates_when_scheduled_set_moves`), and no top-level test moves the fence that fast. The top level checks the counter against the model's count (zero) under renormalization.
-- The top-level tests do not check the fate precedence, the fence priority at one slot boundary or a VOQ limit that changes between report A and report B of one slot, which the specification states. The slot_ctl and fence unit tests compare every cycle with models that follow the stated order, and no test changes the VOQ limit under traffic. The counter test still allows 12 cycles at each end of its window.
+- The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs (the testbench PCS sends no words while link_up is low). The 32-port cases of `test_top_precedence` are marked long (`make test-full`). The counter test still allows 12 cycles at each end of its window.
 - A good header whose freed count moves freed back is taken, because only a count ahead of granted is refused. It can raise an output's outstanding count above its limit after commit has chosen that slot's grants, and the credit checker's grant-within-limit assertion then fails. Only a card that reports a lower freed count than before can cause it, and no top-level test sends one.
 - The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps). Stage 2 (`chx_auction_reduce`) misses after two redesigns, the runner-up formed in parallel for every group that may win and the lone-candidate case settled per group. Its last 32-port figure, before both, is -942.7 ps (stage 2 of `make timing-auction-stages`). Its 32-port runs on the redesigned RTL were stopped by memory on the shared machine, so the miss is measured on a stand-in of 8 input rows of the same 8 groups (`syn/unit_timing.sh chx_auction_iter_wrap` with `-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2`, not a make target): -401.4 ps after the first redesign and -214.8 ps (121,205 cells) after the second. Its worst path is the group compare (about 970 ps), the winner AND and two buffered one-hot selects of about 400 ps each into the stage-3 flops. The 32-port die is larger, so the full-size figure can only be worse. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
 - req_track misses 2,083 ps at 32 ports by 363.6 ps (`make timing-req_track32`, 474,743 cells) after three attempts: a per-port event enable (-304.5 ps), events selected one cycle before issue (-683.6 ps, with every failing path on the zero-threshold decode of `AGE_THRESHOLD` that synthesis built once for every port), and per-port copies of the age threshold, its zero flag and the VOQ limit, each loaded when it differs from the live field. The worst path now starts at a `cfg` input bit of fanout 52, crosses one equality compare of a per-port copy and about 1.5 ns of wire buffers to a distant port's flop. A two-level copy tree, with one register per group of ports ahead of the per-port copies, is the next step and is not built.
