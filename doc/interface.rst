@@ -216,7 +216,7 @@ Downlink header (fabric to card)
      - Class of a data cell, from the grant
    * - 83
      - mark degraded
-     - The input port was DEGRADED when the cell was forwarded
+     - The input port was DEGRADED in cycle ``4s + 4``, where ``s`` is the slot in which the cell entered the crossbar
    * - 82
      - mark PCS error
      - A payload word of the cell carried a PCS error
@@ -348,7 +348,7 @@ For every VOQ ``(input i, output o, class c)`` the fabric keeps ``Q`` (the last 
 * In one slot, a port's events are applied in the order: the answer of that slot, report A, report B, then the grant that commit issues in that slot. For slot ``s`` they are applied in cycles ``4s + 2`` (answer), ``4s + 3`` (report A), ``4s + 4`` (report B) and ``4s + 5`` (grant).
 * Reports A and B may name the same VOQ. B is then applied to the record that A left, so the pair reconciles at most once.
 * A port's events fall in consecutive cycles, and the grant of slot ``s`` is followed in the next cycle by the answer of slot ``s + 1``, so one VOQ can see an event in every cycle. Every event reads the record as all earlier events left it.
-* ``T`` is set to the current slot when the estimate rises from zero and when the VOQ is granted. The current slot is the slot of the cycle in which the event is applied, so report B and the grant of slot ``s`` use slot ``s + 1``. At every event on the VOQ, the boost flag is set if the estimate is nonzero and ``(now - T) mod 4096`` is at least the age threshold, and it is cleared when ``T`` is set.
+* ``T`` is set to the current slot when the estimate rises from zero and when the VOQ is granted. The current slot is the slot of the cycle in which the event is applied, so report B and the grant of slot ``s`` use slot ``s + 1``. At every event on the VOQ the boost flag is computed again from the values that the event leaves: it is set when the estimate is nonzero and ``(now - T) mod 4096`` is at least the age threshold, and cleared otherwise. An event that sets ``T`` therefore leaves an age of 0, so it clears the flag unless the threshold is 0, and with a threshold of 0 every VOQ with a nonzero estimate is boosted. Note that the age wraps after 4,096 slots, so a VOQ that waits that long without a grant is not boosted again until its age reaches the threshold once more.
 
 Reports are applied whatever the fence state of the port, so the tracker is current when a port enters RESYNC. A reset clears every VOQ record, so after a reset the first accepted report of a VOQ with a nonzero grant count counts one reconcile, also on a port that is DOWN.
 
@@ -499,7 +499,7 @@ The fence decides in the first cycle of every slot and shows the new state from 
 
 An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
-An errored cell is one with a header error, a payload error or a framing error. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
+An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
 
 Registers
 ---------
