@@ -12,12 +12,12 @@ module chx_slot_ctl_cover
 );
 
   // Answer fates of the slot, any input
-  logic [FATE_FENCED:FATE_FORWARDED] fate_seen;
+  logic [FATE_FENCED_SERVED:FATE_FORWARDED] fate_seen;
 
   always_comb begin
     fate_seen = '0;
     for (int unsigned port = 0; port < NPORTS; port++) begin
-      for (int unsigned fate = int'(FATE_FORWARDED); fate <= int'(FATE_FENCED); fate++) begin
+      for (int unsigned fate = int'(FATE_FORWARDED); fate <= int'(FATE_FENCED_SERVED); fate++) begin
         fate_seen[fate] = fate_seen[fate]
             | (slot_answer_strobe && slot_answer[port].fate == fate_e'(fate));
       end
@@ -37,6 +37,8 @@ module chx_slot_ctl_cover
   cover property (@(posedge clk) disable iff (!rst_n) fate_seen[FATE_UNEXPECTED]);
   cover_fate_fenced :
   cover property (@(posedge clk) disable iff (!rst_n) fate_seen[FATE_FENCED]);
+  cover_fate_fenced_served :
+  cover property (@(posedge clk) disable iff (!rst_n) fate_seen[FATE_FENCED_SERVED]);
 
 endmodule
 
