@@ -61,9 +61,8 @@ def run_baseline(test):
 
 
 def prove_equivalent(row, waiver, root):
-    """Prove with eqy that the mutated copy under root equals the RTL; return True and the log, or False."""
+    """Prove with eqy that the mutated copy under root equals the RTL at every parameter set of the waiver."""
     top = waiver["top"]
-    logs = []
     for index, parameters in enumerate(waiver["parameters"].split(";")):
         overrides = " ".join(f"-G {item}" for item in parameters.split())
 
@@ -79,12 +78,13 @@ def prove_equivalent(row, waiver, root):
         result = subprocess.run(["eqy", "-f", str(config), "-d", str(root / f"equivalence_{index}")],
                                 cwd=root, env=dict(os.environ, TMPDIR="/tmp"), capture_output=True, text=True)
         log = result.stdout + result.stderr
-        logs.append(log)
-        print(f"mutant {row['id']:>3} equivalence at {parameters}: "
-              f"{'proved' if result.returncode == 0 and 'DONE (PASS' in log else 'NOT proved'}", flush=True)
-        if result.returncode != 0 or "DONE (PASS" not in log:
-            return False, "".join(logs)
-    return True, "".join(logs)
+        (root / f"equivalence_{index}.log").write_text(log)
+        proved = result.returncode == 0 and "DONE (PASS" in log
+        print(f"mutant {row['id']:>3} equivalence at {parameters}: {'proved' if proved else 'NOT proved'}",
+              flush=True)
+        if not proved:
+            return False
+    return True
 
 
 def run_one(row):
