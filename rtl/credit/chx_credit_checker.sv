@@ -7,20 +7,17 @@ module chx_credit_checker
 ) (
     input logic                               clk,
     input logic                               rst_n,
-    input credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
     input grant_t  [NPORTS-1:0]               commit_slot_grant,
     input logic                               commit_grant_strobe,
     input answer_t [NPORTS-1:0]               slot_answer,
     input logic                               slot_answer_strobe,
     input logic                               freed_take_q,
     input logic    [NPORTS-1:0][NCLASSES-1:0] grant_hit,
-    input credit_t [NPORTS-1:0][NCLASSES-1:0] outstanding_q
+    input logic    [NPORTS-1:0][NCLASSES-1:0] credit_available
 );
 
-  localparam int unsigned SLOT_CYCLES = 2 ** PHASE_W;
-  localparam int unsigned STEADY_W = $clog2(SLOT_CYCLES + 1);
-
-  typedef logic [STEADY_W-1:0] steady_t;
+  // Commit reads availability in phase 0 and strobes its grants in phase 3
+  localparam int unsigned CHOICE_TO_GRANT = 3;
 
   // Grants and answers per output
   logic [NPORTS-1:0][NPORTS-1:0] grant_to_output;
@@ -39,25 +36,14 @@ module chx_credit_checker
     end
   end
 
-  // Cycles since each limit last changed
-  credit_t [NPORTS-1:0][NCLASSES-1:0] limit_q;
-  steady_t [NPORTS-1:0][NCLASSES-1:0] limit_steady_q;
+  // Availability as commit read it
+  logic [CHOICE_TO_GRANT-1:0][NPORTS-1:0][NCLASSES-1:0] available_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_q        <= '0;
-      limit_steady_q <= '0;
+      available_seen_q <= '0;
     end else begin
-      limit_q <= cfg_credit_limit;
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
-          if (cfg_credit_limit[output_port][cls] != limit_q[output_port][cls]) begin
-            limit_steady_q[output_port][cls] <= '0;
-          end else if (limit_steady_q[output_port][cls] != steady_t'(SLOT_CYCLES)) begin
-            limit_steady_q[output_port][cls] <= limit_steady_q[output_port][cls] + 1'b1;
-          end
-        end
-      end
+      available_seen_q <= {available_seen_q[CHOICE_TO_GRANT-2:0], credit_available};
     end
   end
 
@@ -96,18 +82,17 @@ module chx_credit_checker
           answer_to_output[output_port]
       );
 
-    // Outstanding grants stay within the limit plus one slot of grants
+    // Every grant had the credit commit saw when it chose it
+    // The outstanding count itself may pass the limit at such a grant, because
+    // a freed count that moves freed back is taken after commit's choice.
     for (genvar cls = 0; cls < NCLASSES; cls++) begin : g_class
       assert property (@(posedge clk) disable iff (!rst_n)
-          grant_hit[output_port][cls] && limit_steady_q[output_port][cls] == steady_t'(SLOT_CYCLES)
-          |-> outstanding_q[output_port][cls] <= cfg_credit_limit[output_port][cls])
+          grant_hit[output_port][cls] |-> available_seen_q[CHOICE_TO_GRANT-1][output_port][cls])
       else
         $error(
-            "credit output %0d class %0d: grant with %0d outstanding, limit %0d",
+            "credit output %0d class %0d: granted without credit three cycles before",
             output_port,
-            cls,
-            outstanding_q[output_port][cls],
-            cfg_credit_limit[output_port][cls]
+            cls
         );
     end
 
@@ -120,12 +105,11 @@ bind chx_credit chx_credit_checker #(
 ) u_credit_checker (
     .clk                (clk),
     .rst_n              (rst_n),
-    .cfg_credit_limit   (cfg_credit_limit),
     .commit_slot_grant  (commit_slot_grant),
     .commit_grant_strobe(commit_grant_strobe),
     .slot_answer        (slot_answer),
     .slot_answer_strobe (slot_answer_strobe),
     .freed_take_q       (freed_take_q),
     .grant_hit          (grant_hit),
-    .outstanding_q      (outstanding_q)
+    .credit_available   (credit_available)
 );

@@ -58,6 +58,42 @@ module chx_credit_formal_checker
     end
   end
 
+  // Outstanding rises since commit's choice
+  // A freed count behind the last one is taken, and a return can wrap the count
+  // below zero after a freed count equal to granted. Either raises outstanding
+  // after commit has chosen its grants, so the bound below skips those grants.
+  credit_t [NPORTS-1:0][NCLASSES-1:0] outstanding_last_q;
+  logic [NPORTS-1:0][NCLASSES-1:0] grant_last_q;
+  logic [NPORTS-1:0][NCLASSES-1:0] outstanding_raised;
+  logic [SAMPLE_TO_GRANT-2:0][NPORTS-1:0][NCLASSES-1:0] raised_history_q;
+  logic [NPORTS-1:0][NCLASSES-1:0] raised_since_sample;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_last_q <= '0;
+      grant_last_q       <= '0;
+      raised_history_q   <= '0;
+    end else begin
+      outstanding_last_q <= outstanding_q;
+      grant_last_q       <= grant_hit;
+      raised_history_q   <= {raised_history_q[SAMPLE_TO_GRANT-3:0], outstanding_raised};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+      for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+        outstanding_raised[output_port][cls] = !grant_last_q[output_port][cls]
+            && outstanding_q[output_port][cls] > outstanding_last_q[output_port][cls];
+        raised_since_sample[output_port][cls] = outstanding_raised[output_port][cls];
+        for (int unsigned age = 0; age < SAMPLE_TO_GRANT - 1; age++) begin
+          raised_since_sample[output_port][cls] = raised_since_sample[output_port][cls]
+              || raised_history_q[age][output_port][cls];
+        end
+      end
+    end
+  end
+
   // Freed counts that would run ahead of granted
   logic [NPORTS-1:0][NCLASSES-1:0] freed_refused;
 
@@ -79,6 +115,7 @@ module chx_credit_formal_checker
       assert property (@(posedge clk) disable iff (!rst_n)
           grant_hit[output_port][cls] && available_delay_q[SAMPLE_TO_GRANT-1][output_port][cls]
           && limit_steady_q[output_port][cls] == steady_t'(SLOT_CYCLES)
+          && !raised_since_sample[output_port][cls]
           |-> outstanding_q[output_port][cls] < cfg_credit_limit[output_port][cls])
       else
         $error(

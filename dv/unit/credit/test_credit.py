@@ -319,9 +319,9 @@ async def freed_against_granted(dut):
              3: ((32768, 0), (True, True))}
     granted = [bench.model.granted[out][:] for out in range(NPORTS)]
     freed_before = [bench.model.freed[out][:] for out in range(NPORTS)]
-    # Grant nothing in this slot, because the grants were chosen from the credit before a count taken as
-    # behind raised the outstanding count to 32,768
-    await bench.run_slot(41, bogus_rate=0.0, forward_rate=1.0, grant_rate=0.0,
+    # Grant in this slot too: a grant chosen from the earlier credit still counts after a count taken as
+    # behind has raised the outstanding count to 32,768
+    await bench.run_slot(41, bogus_rate=0.0, forward_rate=1.0,
                          freed_offsets={out: offsets for out, (offsets, _) in cases.items()})
     freed = unpack_counts(int(dut.credit_tx_freed.value.to_unsigned()))
     for out, (offsets, taken) in cases.items():
@@ -332,6 +332,67 @@ async def freed_against_granted(dut):
                 f"{granted[out][cls]}, expected {want}")
     dut._log.info("freed_against_granted: equal taken, 1 and 32,767 ahead refused, 32,768 ahead taken")
     await bench.run_slot(42, bogus_rate=0.0, forward_rate=1.0)
+
+
+@cocotb.test()
+async def freed_moves_back(dut):
+    """Moves the freed count of four outputs back, below the last freed count and far enough that the
+    outstanding count passes the limit, in a slot whose grants were chosen from the credit before it. The
+    lower counts are taken without a refusal, the grants are counted, credit is gone until the cards' counts
+    move forward again, and every grant stays within the credit read in the slot's first cycle."""
+    limit = 8
+    bench = CreditBench(dut, seed=71, limit=limit)
+    await bench.start()
+
+    # Run traffic so that every output has freed cells behind it
+    for slot in range(1, 61):
+        await bench.run_slot(slot, bogus_rate=0.0)
+    await bench.run_slot(61, bogus_rate=0.0, forward_rate=1.0, grant_rate=0.0)
+
+    # Set four outputs three cells past the limit and move output 4 class 0 back by one cell
+    moved = [0, 1, 2, 3]
+    model = bench.model
+    granted = [model.granted[out][:] for out in range(NPORTS)]
+    freed_before = [model.freed[out][:] for out in range(NPORTS)]
+    offsets = {out: [(-(limit + 3)) & CREDIT_MASK] * NCLASSES for out in moved}
+    offsets[4] = [(freed_before[4][0] - 1 - granted[4][0]) & CREDIT_MASK,
+                  (freed_before[4][1] - granted[4][1]) & CREDIT_MASK]
+    expected_freed = {out: [(granted[out][cls] + offsets[out][cls]) & CREDIT_MASK for cls in range(NCLASSES)]
+                      for out in offsets}
+    for out in moved:
+        for cls in range(NCLASSES):
+            back = (freed_before[out][cls] - expected_freed[out][cls]) & CREDIT_MASK
+            assert 0 < back < 0x8000, f"output {out} class {cls}: count {expected_freed[out][cls]} is not behind " \
+                                      f"freed {freed_before[out][cls]}"
+    dut._log.info("freed_moves_back: outputs %s move freed back to granted - %d", moved, limit + 3)
+
+    await bench.run_slot(62, bogus_rate=0.0, forward_rate=1.0, grant_rate=1.0, freed_offsets=offsets)
+
+    # Check the lower counts taken and the grants chosen before them counted
+    freed = unpack_counts(int(dut.credit_tx_freed.value.to_unsigned()))
+    late_grants = 0
+    for out, counts in expected_freed.items():
+        for cls in range(NCLASSES):
+            assert freed[out][cls] == counts[cls], (
+                f"output {out} class {cls}: freed {freed[out][cls]}, expected the lower count {counts[cls]}")
+    for out in moved:
+        for cls in range(NCLASSES):
+            grants = (model.granted[out][cls] - granted[out][cls]) & CREDIT_MASK
+            late_grants += grants
+            outstanding = model.outstanding(out, cls)
+            assert outstanding == limit + 3 + grants, (
+                f"output {out} class {cls}: model outstanding {outstanding}, expected {limit + 3 + grants}")
+            assert not model.available(out, cls), f"output {out} class {cls}: model still has credit"
+    assert late_grants > 0, "no grant was chosen before the freed counts moved back, so the case was not reached"
+    dut._log.info("freed_moves_back: lower counts taken, %d grants chosen before them counted", late_grants)
+
+    # Check that credit returns once the cards' counts move forward
+    returned = set()
+    for slot in range(63, 263):
+        await bench.run_slot(slot, bogus_rate=0.0)
+        returned |= {out for out in moved if any(model.available(out, cls) for cls in range(NCLASSES))}
+    assert returned == set(moved), f"credit did not return on outputs {sorted(set(moved) - returned)}"
+    dut._log.info("freed_moves_back: credit back on outputs %s, %d slot checks passed", moved, bench.checks)
 
 
 @cocotb.test()
