@@ -130,8 +130,7 @@ def main():
                 verdict = "unknown, test fails without the fault"
             note = ""
             if verdict == "survived" and row["id"] in waived:
-                proved, _ = prove_equivalent(row, waived[row["id"]], WORK / f"m{row['id']}")
-                if proved:
+                if prove_equivalent(row, waived[row["id"]], WORK / f"m{row['id']}"):
                     note = f" (waived, proved equivalent: {waived[row['id']]['reason']})"
                 else:
                     note = " (waiver refused: equivalence not proved)"
