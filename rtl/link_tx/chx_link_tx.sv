@@ -33,10 +33,7 @@ module chx_link_tx
     output word_t                       pcs_tx_data
 );
 
-  // Input timing, for the cell of crossbar slot s sent in tx slot t = s+1: xbar_tx_word carries
-  // word k in cycle 4s+k+2; xbar_tx_forward, source, class and marks are held in 4t+1 to 4t+4;
-  // the grant for slot t is strobed in 4t-1; the delivered counts hold in 4t-2 to 4t+1. The header
-  // takes every field, freed counts and fence state included, in cycle 4t+1.
+  // Slot phases
   localparam phase_t XBAR_WORD0_PHASE = 2'd2;
   localparam phase_t HEADER_LOAD_PHASE = 2'd1;
   localparam phase_t GRANT_STROBE_PHASE = 2'd3;
@@ -75,6 +72,7 @@ module chx_link_tx
   down_hdr_t header_q;
   logic [CRC16_W-1:0] header_crc;
   word_t payload_word;
+  logic cell_started_q;
   word_t tx_word_d;
 
   // Buffer entry of the current word
@@ -165,17 +163,35 @@ module chx_link_tx
     end
   end
 
+  // First cell after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_started_q <= 1'b0;
+    end else if (slot_phase == SOP_LOAD_PHASE) begin
+      cell_started_q <= 1'b1;
+    end
+  end
+
   // Header and CRC-16 into word 0, CRC high byte first
+  // The words before the first start-of-cell after reset are sent as zero, because the buffer and
+  // header_q are not reset and still hold the cell that was cut by the reset.
   always_comb begin
-    tx_word_d = payload_word;
-    if (buffer_index == '0) begin
-      tx_word_d[HDR_W-1:0] = {header_crc[BYTE_W-1:0], header_crc[CRC16_W-1:BYTE_W], header_q};
+    tx_word_d = '0;
+    if (cell_started_q || slot_phase == SOP_LOAD_PHASE) begin
+      tx_word_d = payload_word;
+      if (buffer_index == '0) begin
+        tx_word_d[HDR_W-1:0] = {header_crc[BYTE_W-1:0], header_crc[CRC16_W-1:BYTE_W], header_q};
+      end
     end
   end
 
   // PCS transmit registers
-  always_ff @(posedge clk) begin
-    pcs_tx_data <= tx_word_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcs_tx_data <= '0;
+    end else begin
+      pcs_tx_data <= tx_word_d;
+    end
   end
 
   // Valid follows the synchronized reset, itself a register, so it is high from cycle 0 on

@@ -49,6 +49,7 @@ class LinkTxBench:
         self.data_cells_checked = 0
         self.grants_checked = 0
         self.latencies_seen = set()
+        self.quiet_words_checked = 0
         self._restart()
 
     def _restart(self):
@@ -87,6 +88,7 @@ class LinkTxBench:
             valid = int(self.dut.pcs_tx_valid.value)
             sop = int(self.dut.pcs_tx_sop.value)
             assert valid == 0 and sop == 0, f"in reset: pcs_tx_valid {valid} pcs_tx_sop {sop}, want 0 0"
+            self._check_quiet_word("in reset")
         await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
         self._restart()
@@ -208,11 +210,17 @@ class LinkTxBench:
         want_sop = int(cycle >= FIRST_SOP_CYCLE and phase == FIRST_SOP_CYCLE)
         assert sop == want_sop, f"cycle {cycle} phase {phase}: pcs_tx_sop {sop}, want {want_sop}"
         if cycle < FIRST_SOP_CYCLE:
+            self._check_quiet_word(f"cycle {cycle}, before the first start-of-cell")
             return
         tx_slot, word_index = divmod(cycle - FIRST_SOP_CYCLE, SLOT_CYCLES)
         self.received.setdefault(tx_slot, []).append(dut.pcs_tx_data.value.to_unsigned())
         if word_index == SLOT_CYCLES - 1:
             self._compare(tx_slot, words_to_cell(self.received.pop(tx_slot)))
+
+    def _check_quiet_word(self, where):
+        data = self.dut.pcs_tx_data.value
+        assert data.is_resolvable and data.to_unsigned() == 0, f"{where}: pcs_tx_data {data}, want zero"
+        self.quiet_words_checked += 1
 
     def _compare(self, tx_slot, got_cell):
         tx = self.expected.pop(tx_slot)
@@ -271,6 +279,23 @@ async def reset_in_mid_traffic(dut):
     checked_before = bench.cells_checked
     await bench.run(50)
     assert bench.cells_checked - checked_before >= 49
+
+
+@cocotb.test(timeout_time=WATCHDOG_CYCLES * CLOCK_PS, timeout_unit="ps")
+async def words_zero_until_first_cell(dut):
+    """Reset under data traffic at each phase of a slot, from a random initial state: pcs_tx_data is zero
+    in reset and in cycles 0 to 2 after it, and never shows a word of the cell that the reset cut."""
+    bench = LinkTxBench(dut, seed=5, forward_rate=1.0)
+    await bench.start()
+    for phase in range(SLOT_CYCLES):
+        await bench.run_cycles(20 * SLOT_CYCLES + phase)
+        await FallingEdge(dut.clk)
+        await bench.reset(cycles=2 + phase)
+        dut._log.info(f"reset at phase {phase}: {bench.quiet_words_checked} zero words checked so far")
+    checked_before = bench.cells_checked
+    await bench.run(20)
+    assert bench.cells_checked - checked_before >= 19
+    assert bench.quiet_words_checked >= 4 * 3 + 14, f"only {bench.quiet_words_checked} zero words checked"
 
 
 def test_link_tx():
