@@ -3,7 +3,6 @@
 package chx_pkg;
 
   // Build limits
-  localparam int unsigned MAX_PORTS = 32;
   localparam int unsigned PORT_W = 5;
   localparam int unsigned NCLASSES = 2;
   localparam int unsigned CLASS_W = 1;
@@ -24,7 +23,6 @@ package chx_pkg;
   localparam int unsigned CRC16_W = 16;
   localparam int unsigned CRC32_W = 32;
   localparam int unsigned PAYLOAD_FIRST_BYTE = HDR_BYTES;
-  localparam int unsigned PAYLOAD_CRC_BYTE = CELL_BYTES - CRC32_W / 8;
   localparam logic [CRC16_W-1:0] CRC16_POLY = 16'h1021;
   localparam logic [CRC16_W-1:0] CRC16_INIT = 16'hFFFF;
 
@@ -49,10 +47,8 @@ package chx_pkg;
   localparam int unsigned HIST_ADDR_W = 7;
   localparam int unsigned INFLIGHT_W = 8;
 
-  // Fixed fabric delays (cycles and slots, see the timeline in the interface specification)
-  localparam int unsigned RX_ALIGN_MIN = 2;
+  // Fixed fabric delays
   localparam int unsigned TX_PHASE = 3;
-  localparam int unsigned FWD_SLOTS = 1;
   localparam int unsigned GRANT_EST_MAX = 6;
 
   // Auction

@@ -23,9 +23,8 @@ module chx_xbar_output
     output marks_t                   xbar_tx_marks
 );
 
-  // Word k of the cell of crossbar slot s leaves in cycle 4s+k+2, and forward, source, class and
-  // marks of that cell are held in cycles 4s+5 to 4s+8. The word is the routed input's word
-  // whether or not the cell is forwarded, because link_tx zeroes the payload of every idle cell.
+  // The routed input's word is passed whether or not the cell is forwarded, because link_tx
+  // zeroes the payload of every idle cell.
 
   // Inputs are muxed in groups of GROUP_PORTS in stage 1, then the groups in stage 2
   localparam int unsigned GROUP_PORTS = 8;
