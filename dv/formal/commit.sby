@@ -9,10 +9,11 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang chx_pkg.sv chx_commit.sv commit_props.sv --top chx_commit_props -G NPORTS=4
+read_slang chx_pkg.sv chx_commit_pick.sv chx_commit.sv commit_props.sv --top chx_commit_props -G NPORTS=4
 prep -top chx_commit_props
 
 [files]
 chx_pkg.sv ../../rtl/pkg/chx_pkg.sv
+chx_commit_pick.sv ../../rtl/commit/chx_commit_pick.sv
 chx_commit.sv ../../rtl/commit/chx_commit.sv
 commit_props.sv

@@ -61,65 +61,6 @@ module chx_commit
     return covered;
   endfunction
 
-  // Round-robin picks work on groups of four ports. Synthesis folds a prefix
-  // OR across the ports into a ripple of 5-input gates, so the group flags of
-  // every pick are held in kept nets and the prefix stays two levels deep.
-  localparam int unsigned PICK_GROUP_W = 4;
-  localparam int unsigned PICK_GROUPS = (NPORTS + PICK_GROUP_W - 1) / PICK_GROUP_W;
-
-  typedef logic [PICK_GROUPS-1:0] pick_group_mask_t;
-  typedef struct packed {
-    pick_group_mask_t preferred;
-    pick_group_mask_t request;
-  } pick_groups_t;
-
-  // Groups with a request, and with one at or after the pointer
-  function automatic pick_groups_t pick_group_flags(input port_mask_t request,
-                                                    input port_mask_t from_pointer);
-    pick_groups_t flags;
-    flags = '0;
-    for (int unsigned port = 0; port < NPORTS; port++) begin
-      flags.preferred[port/PICK_GROUP_W] = flags.preferred[port/PICK_GROUP_W]
-          | (request[port] & from_pointer[port]);
-      flags.request[port/PICK_GROUP_W] = flags.request[port/PICK_GROUP_W] | request[port];
-    end
-    return flags;
-  endfunction
-
-  // Flags of the groups below each group
-  function automatic pick_groups_t pick_groups_below(input pick_groups_t flags);
-    pick_groups_t below;
-    below = '0;
-    for (int unsigned group = 0; group < PICK_GROUPS; group++) begin
-      for (int unsigned lower = 0; lower < group; lower++) begin
-        below.preferred[group] = below.preferred[group] | flags.preferred[lower];
-        below.request[group]   = below.request[group] | flags.request[lower];
-      end
-    end
-    return below;
-  endfunction
-
-  // Round-robin pick: first request at or after the pointer, which is held as
-  // the mask of ports at or after it, else the first request
-  function automatic port_mask_t first_at_or_after(
-      input port_mask_t request, input port_mask_t from_pointer,
-      input pick_group_mask_t preferred_groups, input pick_groups_t below);
-    port_mask_t preferred;
-    port_mask_t preferred_below;
-    port_mask_t request_below;
-    preferred = request & from_pointer;
-    for (int unsigned port = 0; port < NPORTS; port++) begin
-      preferred_below[port] = below.preferred[port/PICK_GROUP_W];
-      request_below[port]   = below.request[port/PICK_GROUP_W];
-      for (int unsigned lower = (port / PICK_GROUP_W) * PICK_GROUP_W; lower < port; lower++) begin
-        preferred_below[port] = preferred_below[port] | preferred[lower];
-        request_below[port]   = request_below[port] | request[lower];
-      end
-    end
-    return request & ~preferred_below
-        & (from_pointer | ~request_below & {NPORTS{!(|preferred_groups)}});
-  endfunction
-
   function automatic port_t onehot_index(input port_mask_t onehot);
     port_t index;
     index = '0;
@@ -281,28 +222,26 @@ module chx_commit
   // Edge check and first grant: pair eligibility with credit and fence,
   // matching edges kept, fill requests and the first output grants
 
-  logic                                  edge_stage;
-  class_mask_t  [NPORTS-1:0][NPORTS-1:0] pair_class_ok;
-  port_mask_t   [NPORTS-1:0]             pair_eligible;
-  class_t       [NPORTS-1:0][NPORTS-1:0] pair_class;
-  port_mask_t   [NPORTS-1:0]             edge_kept_onehot;
-  port_mask_t                            edge_kept;
-  class_t       [NPORTS-1:0]             edge_class;
-  port_mask_t                            output_taken;
-  port_mask_t   [NPORTS-1:0]             fill_request;
-  port_mask_t   [NPORTS-1:0]             fill_request_by_output;
-  port_mask_t   [NPORTS-1:0]             first_grant_by_output;
-  port_mask_t   [NPORTS-1:0]             first_offer;
-  port_mask_t   [NPORTS-1:0]             grant_from_q;
-  (* keep *)pick_groups_t [NPORTS-1:0]             first_grant_groups;
-  (* keep *)pick_groups_t [NPORTS-1:0]             first_grant_groups_below;
+  logic                                 edge_stage;
+  class_mask_t [NPORTS-1:0][NPORTS-1:0] pair_class_ok;
+  port_mask_t  [NPORTS-1:0]             pair_eligible;
+  class_t      [NPORTS-1:0][NPORTS-1:0] pair_class;
+  port_mask_t  [NPORTS-1:0]             edge_kept_onehot;
+  port_mask_t                           edge_kept;
+  class_t      [NPORTS-1:0]             edge_class;
+  port_mask_t                           output_taken;
+  port_mask_t  [NPORTS-1:0]             fill_request;
+  port_mask_t  [NPORTS-1:0]             fill_request_by_output;
+  port_mask_t  [NPORTS-1:0]             first_grant_by_output;
+  port_mask_t  [NPORTS-1:0]             first_offer;
+  port_mask_t  [NPORTS-1:0]             grant_from_q;
 
-  class_t       [NPORTS-1:0][NPORTS-1:0] pair_class_q;
-  port_mask_t   [NPORTS-1:0]             edge_kept_onehot_q;
-  class_t       [NPORTS-1:0]             edge_class_q;
-  port_mask_t                            edge_dropped_q;
-  port_mask_t   [NPORTS-1:0]             fill_request_q;
-  port_mask_t   [NPORTS-1:0]             first_offer_q;
+  class_t      [NPORTS-1:0][NPORTS-1:0] pair_class_q;
+  port_mask_t  [NPORTS-1:0]             edge_kept_onehot_q;
+  class_t      [NPORTS-1:0]             edge_class_q;
+  port_mask_t                           edge_dropped_q;
+  port_mask_t  [NPORTS-1:0]             fill_request_q;
+  port_mask_t  [NPORTS-1:0]             first_offer_q;
 
   assign edge_stage = slot_phase == EDGE_PHASE;
 
@@ -347,8 +286,6 @@ module chx_commit
   end
 
   // First iteration, output grants
-  // Each pick is its own generate instance, so the 32-port build stays under
-  // the synthesis front end's unroll limit.
   always_comb begin
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
@@ -366,17 +303,12 @@ module chx_commit
   end
 
   for (genvar output_port = 0; output_port < NPORTS; output_port++) begin : g_first_grant
-    assign first_grant_groups[output_port] = pick_group_flags(
-        fill_request_by_output[output_port], grant_from_q[output_port]
-    );
-    assign first_grant_groups_below[output_port] = pick_groups_below(
-        first_grant_groups[output_port]
-    );
-    assign first_grant_by_output[output_port] = first_at_or_after(
-        fill_request_by_output[output_port],
-        grant_from_q[output_port],
-        first_grant_groups[output_port].preferred,
-        first_grant_groups_below[output_port]
+    chx_commit_pick #(
+        .NPORTS(NPORTS)
+    ) u_pick (
+        .pick_request     (fill_request_by_output[output_port]),
+        .pick_from_pointer(grant_from_q[output_port]),
+        .pick_onehot      (first_grant_by_output[output_port])
     );
   end
 
@@ -405,35 +337,26 @@ module chx_commit
 
   // First accept and second grant
 
-  port_mask_t   [NPORTS-1:0] accept_from_q;
-  port_mask_t   [NPORTS-1:0] first_accept;
-  port_mask_t                output_matched_first;
-  port_mask_t   [NPORTS-1:0] second_request;
-  port_mask_t   [NPORTS-1:0] second_request_by_output;
-  port_mask_t   [NPORTS-1:0] second_grant_by_output;
-  port_mask_t   [NPORTS-1:0] second_grant;
-  (* keep *)pick_groups_t [NPORTS-1:0] first_accept_groups;
-  (* keep *)pick_groups_t [NPORTS-1:0] first_accept_groups_below;
-  (* keep *)pick_groups_t [NPORTS-1:0] second_grant_groups;
-  (* keep *)pick_groups_t [NPORTS-1:0] second_grant_groups_below;
+  port_mask_t [NPORTS-1:0] accept_from_q;
+  port_mask_t [NPORTS-1:0] first_accept;
+  port_mask_t              output_matched_first;
+  port_mask_t [NPORTS-1:0] second_request;
+  port_mask_t [NPORTS-1:0] second_request_by_output;
+  port_mask_t [NPORTS-1:0] second_grant_by_output;
+  port_mask_t [NPORTS-1:0] second_grant;
 
-  port_mask_t   [NPORTS-1:0] first_accept_q;
-  port_mask_t                output_matched_first_q;
-  port_mask_t   [NPORTS-1:0] second_grant_q;
+  port_mask_t [NPORTS-1:0] first_accept_q;
+  port_mask_t              output_matched_first_q;
+  port_mask_t [NPORTS-1:0] second_grant_q;
 
   // First iteration, input accepts
   for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_first_accept
-    assign first_accept_groups[input_port] = pick_group_flags(
-        first_offer_q[input_port], accept_from_q[input_port]
-    );
-    assign first_accept_groups_below[input_port] = pick_groups_below(
-        first_accept_groups[input_port]
-    );
-    assign first_accept[input_port] = first_at_or_after(
-        first_offer_q[input_port],
-        accept_from_q[input_port],
-        first_accept_groups[input_port].preferred,
-        first_accept_groups_below[input_port]
+    chx_commit_pick #(
+        .NPORTS(NPORTS)
+    ) u_pick (
+        .pick_request     (first_offer_q[input_port]),
+        .pick_from_pointer(accept_from_q[input_port]),
+        .pick_onehot      (first_accept[input_port])
     );
   end
 
@@ -468,17 +391,12 @@ module chx_commit
   end
 
   for (genvar output_port = 0; output_port < NPORTS; output_port++) begin : g_second_grant
-    assign second_grant_groups[output_port] = pick_group_flags(
-        second_request_by_output[output_port], grant_from_q[output_port]
-    );
-    assign second_grant_groups_below[output_port] = pick_groups_below(
-        second_grant_groups[output_port]
-    );
-    assign second_grant_by_output[output_port] = first_at_or_after(
-        second_request_by_output[output_port],
-        grant_from_q[output_port],
-        second_grant_groups[output_port].preferred,
-        second_grant_groups_below[output_port]
+    chx_commit_pick #(
+        .NPORTS(NPORTS)
+    ) u_pick (
+        .pick_request     (second_request_by_output[output_port]),
+        .pick_from_pointer(grant_from_q[output_port]),
+        .pick_onehot      (second_grant_by_output[output_port])
     );
   end
 
@@ -496,26 +414,24 @@ module chx_commit
 
   // Second accept and pointers
 
-  port_mask_t   [NPORTS-1:0] second_offer;
-  port_mask_t   [NPORTS-1:0] second_accept;
-  (* keep *)pick_groups_t [NPORTS-1:0] second_accept_groups;
-  (* keep *)pick_groups_t [NPORTS-1:0] second_accept_groups_below;
-  port_mask_t   [NPORTS-1:0] first_accept_by_output;
+  port_mask_t [NPORTS-1:0] second_offer;
+  port_mask_t [NPORTS-1:0] second_accept;
+  port_mask_t [NPORTS-1:0] first_accept_by_output;
 
   // Second iteration, input accepts
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      second_offer[input_port] = second_grant_q[input_port] & ~output_matched_first_q;
+    end
+  end
+
   for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_second_accept
-    assign second_offer[input_port] = second_grant_q[input_port] & ~output_matched_first_q;
-    assign second_accept_groups[input_port] = pick_group_flags(
-        second_offer[input_port], accept_from_q[input_port]
-    );
-    assign second_accept_groups_below[input_port] = pick_groups_below(
-        second_accept_groups[input_port]
-    );
-    assign second_accept[input_port] = first_at_or_after(
-        second_offer[input_port],
-        accept_from_q[input_port],
-        second_accept_groups[input_port].preferred,
-        second_accept_groups_below[input_port]
+    chx_commit_pick #(
+        .NPORTS(NPORTS)
+    ) u_pick (
+        .pick_request     (second_offer[input_port]),
+        .pick_from_pointer(accept_from_q[input_port]),
+        .pick_onehot      (second_accept[input_port])
     );
   end
 
