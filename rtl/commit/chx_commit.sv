@@ -43,7 +43,6 @@ module chx_commit
   // Pipeline phases, from the matching strobe to the cycle before the grant strobe
   localparam phase_t CAPTURE_PHASE = 2'd3;
   localparam phase_t EDGE_PHASE = 2'd0;
-  localparam phase_t FIRST_ACCEPT_PHASE = 2'd1;
   localparam phase_t SECOND_FILL_PHASE = 2'd2;
 
   typedef logic [NPORTS-1:0] port_mask_t;
@@ -160,7 +159,14 @@ module chx_commit
   port_mask_t                                         match_assigned_q;
   port_t       [NPORTS-1:0]                           match_output_q;
   slot_t                                              match_tx_slot_q;
+  port_mask_t  [NPORTS-1:0]                           edge_onehot;
   port_mask_t  [NPORTS-1:0]                           edge_onehot_q;
+  port_mask_t                                         edge_present_q;
+  class_mask_t [NPORTS-1:0]                           edge_open;
+  class_mask_t [NPORTS-1:0]                           edge_open_q;
+  class_mask_t [NPORTS-1:0]                           edge_boost;
+  class_mask_t [NPORTS-1:0]                           edge_boost_q;
+  logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_open;
   logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_open_q;
   logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_boost_q;
 
@@ -184,52 +190,93 @@ module chx_commit
   end
 
   // Decode matching edges, [input][output]
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        edge_onehot[input_port][output_port] = auction_commit_info.valid
+            && auction_commit_assigned[input_port]
+            && auction_commit_output[input_port] == port_t'(output_port);
+      end
+    end
+  end
+
+  // Load the edge and pair flags in every cycle
+  // They are read only in the edge cycle that follows the capture, and a
+  // capture enable would fan out to several thousand flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       edge_onehot_q <= '0;
-    end else if (capture) begin
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-          edge_onehot_q[input_port][output_port] <= auction_commit_info.valid
-              && auction_commit_assigned[input_port]
-              && auction_commit_output[input_port] == port_t'(output_port);
-        end
-      end
+    end else begin
+      edge_onehot_q <= edge_onehot;
     end
   end
 
   // Estimate less own grants
-  always_ff @(posedge clk) begin
-    if (capture) begin
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-          for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
-            voq_open_q[input_port][output_port][cls] <=
-                weight_estimate[input_port][output_port][cls]
-                > occ_t'(issued_count[input_port][output_port][cls]);
-          end
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+          voq_open[input_port][output_port][cls] = weight_estimate[input_port][output_port][cls]
+              > occ_t'(issued_count[input_port][output_port][cls]);
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (capture) begin
-      voq_boost_q <= weight_boost;
+    voq_open_q <= voq_open;
+  end
+
+  // Select the open and boost flags of each matching edge
+  // The edge check reads only these, so the pair array is not reduced
+  // across each row in the edge cycle.
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      edge_open[input_port]  = '0;
+      edge_boost[input_port] = '0;
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        if (edge_onehot[input_port][output_port]) begin
+          edge_open[input_port]  = edge_open[input_port] | voq_open[input_port][output_port];
+          edge_boost[input_port] = edge_boost[input_port] | weight_boost[input_port][output_port];
+        end
+      end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_present_q <= '0;
+      edge_open_q    <= '0;
+      edge_boost_q   <= '0;
+    end else begin
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        edge_present_q[input_port] <= |edge_onehot[input_port];
+      end
+      edge_open_q  <= edge_open;
+      edge_boost_q <= edge_boost;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    voq_boost_q <= weight_boost;
   end
 
   // Edge check and first grant: pair eligibility with credit and fence,
   // matching edges kept, fill requests and the first output grants
 
   logic                                 edge_stage;
-  class_mask_t [NPORTS-1:0][NPORTS-1:0] pair_class_ok;
-  port_mask_t  [NPORTS-1:0]             pair_eligible;
+  class_mask_t [NPORTS-1:0][NPORTS-1:0] pair_credit_ok;
+  port_mask_t  [NPORTS-1:0]             pair_credit_any;
   class_t      [NPORTS-1:0][NPORTS-1:0] pair_class;
   port_mask_t  [NPORTS-1:0]             edge_kept_onehot;
   port_mask_t                           edge_kept;
   class_t      [NPORTS-1:0]             edge_class;
   port_mask_t                           output_taken;
+  class_mask_t [NPORTS-1:0]             edge_output_ok;
+  class_mask_t [NPORTS-1:0]             edge_class_ok;
+  port_mask_t                           input_idle;
+  port_mask_t                           output_idle;
+  port_mask_t  [NPORTS-1:0]             first_request;
   port_mask_t  [NPORTS-1:0]             fill_request;
   port_mask_t  [NPORTS-1:0]             fill_request_by_output;
   port_mask_t  [NPORTS-1:0]             first_grant_by_output;
@@ -245,51 +292,75 @@ module chx_commit
 
   assign edge_stage = slot_phase == EDGE_PHASE;
 
-  // Eligible classes per pair
+  // Classes with an open VOQ and output credit per pair
+  // The fence is applied per row and per column further on, so the fence
+  // inputs do not fan out to every pair. The class of a fenced pair is never
+  // used, because only eligible pairs are granted.
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        pair_class_ok[input_port][output_port] = voq_open_q[input_port][output_port]
-            & credit_available[output_port]
-            & {NCLASSES{fence_scheduled[input_port] && fence_scheduled[output_port]}};
-        pair_eligible[input_port][output_port] = |pair_class_ok[input_port][output_port];
-        pair_class[input_port][output_port] = pick_class(pair_class_ok[input_port][output_port],
+        pair_credit_ok[input_port][output_port] = voq_open_q[input_port][output_port]
+            & credit_available[output_port];
+        pair_credit_any[input_port][output_port] = |pair_credit_ok[input_port][output_port];
+        pair_class[input_port][output_port] = pick_class(pair_credit_ok[input_port][output_port],
                                                          voq_boost_q[input_port][output_port]);
+      end
+    end
+  end
+
+  // Credit and fence of each edge output
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      edge_output_ok[input_port] = '0;
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        edge_output_ok[input_port] = edge_output_ok[input_port]
+            | (credit_available[output_port]
+               & {NCLASSES{edge_onehot_q[input_port][output_port]
+                           && fence_scheduled[output_port]}});
       end
     end
   end
 
   // Matching edges kept
   always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      edge_class_ok[input_port] = edge_open_q[input_port] & edge_output_ok[input_port]
+          & {NCLASSES{fence_scheduled[input_port]}};
+      edge_kept[input_port] = |edge_class_ok[input_port];
+      edge_kept_onehot[input_port] = edge_onehot_q[input_port] & {NPORTS{edge_kept[input_port]}};
+      edge_class[input_port] = edge_kept[input_port] ?
+          pick_class(edge_class_ok[input_port], edge_boost_q[input_port]) : '0;
+    end
+  end
+
+  always_comb begin
     output_taken = '0;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      edge_class[input_port] = '0;
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        edge_kept_onehot[input_port][output_port] = edge_onehot_q[input_port][output_port]
-            && pair_eligible[input_port][output_port];
-        if (edge_kept_onehot[input_port][output_port]) begin
-          edge_class[input_port] = edge_class[input_port] | pair_class[input_port][output_port];
-        end
         output_taken[output_port] = output_taken[output_port]
             | edge_kept_onehot[input_port][output_port];
       end
-      edge_kept[input_port] = |edge_kept_onehot[input_port];
     end
   end
 
   // Fill requests over idle ports, [input][output]
+  assign input_idle  = {NPORTS{match_present_q}} & fence_scheduled & ~edge_kept;
+  assign output_idle = fence_scheduled & ~output_taken;
+
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      fill_request[input_port] = pair_eligible[input_port] & ~output_taken
-          & {NPORTS{match_present_q && !edge_kept[input_port]}};
+      first_request[input_port] = pair_credit_any[input_port] & {NPORTS{input_idle[input_port]}};
+      fill_request[input_port]  = first_request[input_port] & output_idle;
     end
   end
 
   // First iteration, output grants
+  // A fenced or taken output has no request in its column, so its pick is
+  // masked afterwards to keep the output mask off the pick input.
   always_comb begin
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        fill_request_by_output[output_port][input_port] = fill_request[input_port][output_port];
+        fill_request_by_output[output_port][input_port] = first_request[input_port][output_port];
       end
     end
   end
@@ -297,7 +368,8 @@ module chx_commit
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        first_offer[input_port][output_port] = first_grant_by_output[output_port][input_port];
+        first_offer[input_port][output_port] = first_grant_by_output[output_port][input_port]
+            && output_idle[output_port];
       end
     end
   end
@@ -323,13 +395,18 @@ module chx_commit
     if (!rst_n) begin
       edge_kept_onehot_q <= '0;
       edge_dropped_q     <= '0;
-      fill_request_q     <= '0;
-      first_offer_q      <= '0;
     end else if (edge_stage) begin
       edge_kept_onehot_q <= edge_kept_onehot;
-      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        edge_dropped_q[input_port] <= |edge_onehot_q[input_port] && !edge_kept[input_port];
-      end
+      edge_dropped_q     <= edge_present_q & ~edge_kept;
+    end
+  end
+
+  // Load the fill requests and offers in every cycle, as only the next cycle reads them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_request_q <= '0;
+      first_offer_q  <= '0;
+    end else begin
       fill_request_q <= fill_request;
       first_offer_q  <= first_offer;
     end
@@ -367,9 +444,10 @@ module chx_commit
     end
   end
 
-  // Second iteration, output grants before the first-iteration match mask
+  // Second iteration, output grants
   // An input that was offered an output in the first iteration accepted one,
   // so the offer flag is its matched flag without waiting for the accept tree.
+  // An output matched in the first iteration is masked after its pick.
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       second_request[input_port] = fill_request_q[input_port]
@@ -385,7 +463,8 @@ module chx_commit
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        second_grant[input_port][output_port] = second_grant_by_output[output_port][input_port];
+        second_grant[input_port][output_port] = second_grant_by_output[output_port][input_port]
+            && !output_matched_first[output_port];
       end
     end
   end
@@ -400,12 +479,13 @@ module chx_commit
     );
   end
 
+  // Load the first accepts in every cycle, as only the issue cycle reads them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_accept_q         <= '0;
       output_matched_first_q <= '0;
       second_grant_q         <= '0;
-    end else if (slot_phase == FIRST_ACCEPT_PHASE) begin
+    end else begin
       first_accept_q         <= first_accept;
       output_matched_first_q <= output_matched_first;
       second_grant_q         <= second_grant;
@@ -414,22 +494,16 @@ module chx_commit
 
   // Second accept and pointers
 
-  port_mask_t [NPORTS-1:0] second_offer;
   port_mask_t [NPORTS-1:0] second_accept;
   port_mask_t [NPORTS-1:0] first_accept_by_output;
 
   // Second iteration, input accepts
-  always_comb begin
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      second_offer[input_port] = second_grant_q[input_port] & ~output_matched_first_q;
-    end
-  end
 
   for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_second_accept
     chx_commit_pick #(
         .NPORTS(NPORTS)
     ) u_pick (
-        .pick_request     (second_offer[input_port]),
+        .pick_request     (second_grant_q[input_port]),
         .pick_from_pointer(accept_from_q[input_port]),
         .pick_onehot      (second_accept[input_port])
     );
@@ -474,27 +548,32 @@ module chx_commit
   port_mask_t dropped_edge;
 
   // Final grants, with the fence applied once more
+  // The two accepts of an input are exclusive, so the port and class are
+  // encoded from their union and the fence gates only the valid bit.
   always_comb begin
     port_mask_t fill_onehot;
+    logic       fill_valid;
+    class_t     fill_class;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       edge_granted[input_port] = fence_scheduled[input_port]
           && |(edge_kept_onehot_q[input_port] & fence_scheduled);
       dropped_edge[input_port] = edge_dropped_q[input_port]
           || (|edge_kept_onehot_q[input_port] && !edge_granted[input_port]);
-      fill_onehot = (first_accept_q[input_port] | second_accept[input_port]) & fence_scheduled
-          & {NPORTS{fence_scheduled[input_port]}};
+      fill_onehot = first_accept_q[input_port] | second_accept[input_port];
+      fill_valid = fence_scheduled[input_port] && |(fill_onehot & fence_scheduled);
+      fill_class = '0;
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        fill_class = fill_class
+            | (fill_onehot[output_port] ? pair_class_q[input_port][output_port] : '0);
+      end
       if (edge_granted[input_port]) begin
         grant_next[input_port].valid = 1'b1;
         grant_next[input_port].port  = match_output_q[input_port];
         grant_next[input_port].cls   = edge_class_q[input_port];
       end else begin
-        grant_next[input_port].valid = |fill_onehot;
-        grant_next[input_port].port  = onehot_index(fill_onehot);
-        grant_next[input_port].cls   = '0;
-        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-          grant_next[input_port].cls = grant_next[input_port].cls
-              | (fill_onehot[output_port] ? pair_class_q[input_port][output_port] : '0);
-        end
+        grant_next[input_port].valid = fill_valid;
+        grant_next[input_port].port  = fill_valid ? onehot_index(fill_onehot) : '0;
+        grant_next[input_port].cls   = fill_valid ? fill_class : '0;
       end
     end
   end
