@@ -6,10 +6,7 @@ module chx_req_track
     parameter int unsigned NPORTS = 8
 ) (
     input  logic                       clk,
-    // The port copies of the configuration load in reset, and the bound checker samples rst_n.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                       rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  phase_t                     slot_phase,
     // The age stamp keeps only the low AGE_W bits of the slot count.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -35,6 +32,12 @@ module chx_req_track
   localparam int unsigned VOQS = NPORTS * NCLASSES;
   localparam int unsigned VOQ_ADDR_W = PORT_SEL_W + CLASS_W;
 
+  // Configuration copies, one per group of ports
+  localparam int unsigned GROUP_PORTS = 4;
+  localparam int unsigned GROUPS = (NPORTS + GROUP_PORTS - 1) / GROUP_PORTS;
+  localparam age_t AGE_THRESHOLD_RESET = age_t'(256);
+  localparam occ_t VOQ_LIMIT_RESET = occ_t'(4095);
+
   // Select phases, one cycle before the contract cycles of the four events of a slot (answer in
   // phase 2, report A in 3, report B in 0 and the grant in 1)
   localparam phase_t ANSWER_SELECT = 2'd1;
@@ -51,11 +54,11 @@ module chx_req_track
     EVENT_GRANT  = 2'd2
   } event_kind_e;
 
-  // VOQ record: Q, C, G, F and T
+  // VOQ record: Q, C, G - C, F and T
   typedef struct packed {
     occ_t      occupancy;
     occ_t      grant_count;
-    occ_t      charged;
+    occ_t      outstanding;
     inflight_t in_flight;
     age_t      age_stamp;
   } track_record_t;
@@ -71,7 +74,6 @@ module chx_req_track
     logic        write_off;
     occ_t        occupancy;
     occ_t        grant_count;
-    logic        record_valid;
     logic        fresh;
     age_t        now;
   } track_event_t;
@@ -96,6 +98,33 @@ module chx_req_track
     end else begin
       grant_strobe_q <= commit_grant_strobe;
     end
+  end
+
+  // Keep one copy of the age threshold and the VOQ limit per group of ports, loaded whenever it
+  // differs from the live field. The enable reads the group's own copy, which keeps synthesis from
+  // merging the copies. The compute stage reads the copy directly, because a second register level
+  // would give report B the old value in the cycle an apply takes effect.
+  age_t [GROUPS-1:0] age_threshold_group_q;
+  occ_t [GROUPS-1:0] voq_limit_group_q;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_threshold_group_q[group] <= AGE_THRESHOLD_RESET;
+      end else if (age_threshold_group_q[group] != cfg.age_threshold) begin
+        age_threshold_group_q[group] <= cfg.age_threshold;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        voq_limit_group_q[group] <= VOQ_LIMIT_RESET;
+      end else if (voq_limit_group_q[group] != cfg.voq_limit) begin
+        voq_limit_group_q[group] <= cfg.voq_limit;
+      end
+    end
+
   end
 
   // Per-port views for the bound checker
@@ -127,14 +156,16 @@ module chx_req_track
     logic [VOQS-1:0] reported_q;
     logic [VOQS-1:0] reported_next;
 
-    age_t age_threshold_q;
-    logic age_threshold_zero_q;
-    occ_t voq_limit_q;
+    age_t age_threshold_copy;
+    occ_t voq_limit_copy;
 
     track_event_t event_s1;
     logic report_bad_port_s1;
-    logic bypass_newer_s1;
-    logic bypass_older_s1;
+    logic bypass_newer_issue;
+    logic bypass_older_issue;
+    logic select_newer_s1;
+    logic select_older_s1;
+    logic select_read_s1;
     track_record_t record_read_s1;
     track_record_t record_current;
     logic report_s1;
@@ -142,13 +173,13 @@ module chx_req_track
     occ_t report_occupancy_s1;
     track_record_t record_counted;
     track_record_t record_next;
-    occ_t charged_outstanding_current;
-    occ_t charged_outstanding_next;
-    occ_t estimate_current;
-    occ_t estimate_next;
-    occ_t reconciled_charge;
+    occ_t outstanding_reported;
     logic reconcile;
     logic fresh_next;
+    logic estimate_nonzero_current;
+    logic estimate_nonzero_next;
+    logic age_threshold_zero;
+    occ_t estimate_next;
     logic age_reached;
     logic stamp_age;
     logic boost_next;
@@ -235,7 +266,6 @@ module chx_req_track
       event_issue.port = event_port;
       event_issue.cls = event_cls;
       event_issue.addr = {event_port[PORT_SEL_W-1:0], event_cls};
-      event_issue.record_valid = record_valid_q[event_issue.addr];
       event_issue.fresh = reported_q[event_issue.addr] && !fence_resync_start[port];
     end
 
@@ -283,23 +313,9 @@ module chx_req_track
       end
     end
 
-    // Keep a port copy of the age threshold, its zero decode and the VOQ limit, so that no
-    // configuration net spans the ports in the compute stage. A copy loads in reset and whenever it
-    // differs from the field. The enable reads the port's own copy, which keeps synthesis from merging
-    // the copies into one register. The live fields change only at a slot boundary, so in the compute
-    // stage the copy holds the value of the cycle in which the event was applied.
-    always_ff @(posedge clk) begin
-      if (!rst_n || age_threshold_q != cfg.age_threshold) begin
-        age_threshold_q <= cfg.age_threshold;
-        age_threshold_zero_q <= cfg.age_threshold == '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || voq_limit_q != cfg.voq_limit) begin
-        voq_limit_q <= cfg.voq_limit;
-      end
-    end
+    // Read the group's configuration copy
+    assign age_threshold_copy = age_threshold_group_q[port/GROUP_PORTS];
+    assign voq_limit_copy = voq_limit_group_q[port/GROUP_PORTS];
 
     // Load an event only on this port's own strobe. The kind and slot count are the same on every
     // port, and without the enable synthesis merges them into one flop that drives all ports.
@@ -313,14 +329,23 @@ module chx_req_track
       end
     end
 
-    // Bypass hits are decided at issue to keep the compare out of the compute stage.
+    // Decide the record source at issue, one-hot, so that the compute stage selects with one gate.
+    // No select is set for a record that has never been written, which reads as zero.
+    always_comb begin
+      bypass_newer_issue = event_s1.valid && event_s1.addr == event_issue.addr;
+      bypass_older_issue = write_valid_s2 && write_addr_s2 == event_issue.addr;
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        bypass_newer_s1 <= 1'b0;
-        bypass_older_s1 <= 1'b0;
+        select_newer_s1 <= 1'b0;
+        select_older_s1 <= 1'b0;
+        select_read_s1  <= 1'b0;
       end else begin
-        bypass_newer_s1 <= event_s1.valid && event_s1.addr == event_issue.addr;
-        bypass_older_s1 <= write_valid_s2 && write_addr_s2 == event_issue.addr;
+        select_newer_s1 <= bypass_newer_issue;
+        select_older_s1 <= bypass_older_issue && !bypass_newer_issue;
+        select_read_s1 <= record_valid_q[event_issue.addr] && !bypass_newer_issue &&
+            !bypass_older_issue;
       end
     end
 
@@ -338,47 +363,42 @@ module chx_req_track
         .read_data   (record_read_s1)
     );
 
-    // Bypass of the two writes the read missed
+    // Bypass the two writes the read missed
     always_comb begin
-      if (bypass_newer_s1) begin
-        record_current = record_s2;
-      end else if (bypass_older_s1) begin
-        record_current = record_s3;
-      end else if (!event_s1.record_valid) begin
-        record_current = '0;
-      end else begin
-        record_current = record_read_s1;
-      end
+      record_current = ({RECORD_W{select_newer_s1}} & record_s2) |
+          ({RECORD_W{select_older_s1}} & record_s3) | ({RECORD_W{select_read_s1}} & record_read_s1);
     end
 
     // Clamp the report
     always_comb begin
       report_s1 = event_s1.valid && event_s1.kind == EVENT_REPORT;
-      report_clamp_s1 = report_s1 && event_s1.occupancy > voq_limit_q;
-      report_occupancy_s1 = report_clamp_s1 ? voq_limit_q : event_s1.occupancy;
+      report_clamp_s1 = report_s1 && event_s1.occupancy > voq_limit_copy;
+      report_occupancy_s1 = report_clamp_s1 ? voq_limit_copy : event_s1.occupancy;
     end
 
-    // Count update
+    // Count update. The record keeps G - C rather than G, so the estimate needs no subtraction of the
+    // grant count. A report always leaves G - C equal to F, whether or not it reconciles.
     always_comb begin
       record_counted = record_current;
-      reconciled_charge = event_s1.grant_count + OCC_W'(record_current.in_flight);
+      outstanding_reported = record_current.grant_count + record_current.outstanding -
+          event_s1.grant_count;
       reconcile = 1'b0;
       case (event_s1.kind)
         EVENT_ANSWER: begin
           record_counted.in_flight = record_current.in_flight - 1'b1;
           if (event_s1.write_off) begin
-            record_counted.charged = record_current.charged - 1'b1;
+            record_counted.outstanding = record_current.outstanding - 1'b1;
           end
         end
         EVENT_GRANT: begin
-          record_counted.in_flight = record_current.in_flight + 1'b1;
-          record_counted.charged   = record_current.charged + 1'b1;
+          record_counted.in_flight   = record_current.in_flight + 1'b1;
+          record_counted.outstanding = record_current.outstanding + 1'b1;
         end
         default: begin
           record_counted.occupancy = report_occupancy_s1;
           record_counted.grant_count = event_s1.grant_count;
-          record_counted.charged = reconciled_charge;
-          reconcile = record_current.charged != reconciled_charge;
+          record_counted.outstanding = OCC_W'(record_current.in_flight);
+          reconcile = outstanding_reported != OCC_W'(record_current.in_flight);
         end
       endcase
     end
@@ -386,23 +406,22 @@ module chx_req_track
     // Estimates before and after the event
     always_comb begin
       fresh_next = event_s1.fresh || (event_s1.kind == EVENT_REPORT);
-      charged_outstanding_current = record_current.charged - record_current.grant_count;
-      charged_outstanding_next = record_counted.charged - record_counted.grant_count;
-      estimate_current = '0;
+      estimate_nonzero_current = event_s1.fresh &&
+          record_current.occupancy > record_current.outstanding;
+      estimate_nonzero_next = fresh_next && record_counted.occupancy > record_counted.outstanding;
       estimate_next = '0;
-      if (event_s1.fresh && record_current.occupancy > charged_outstanding_current) begin
-        estimate_current = record_current.occupancy - charged_outstanding_current;
-      end
-      if (fresh_next && record_counted.occupancy > charged_outstanding_next) begin
-        estimate_next = record_counted.occupancy - charged_outstanding_next;
+      if (estimate_nonzero_next) begin
+        estimate_next = record_counted.occupancy - record_counted.outstanding;
       end
     end
 
     // Age stamp and boost
     always_comb begin
-      age_reached = (event_s1.now - record_current.age_stamp) >= age_threshold_q;
-      stamp_age = (event_s1.kind == EVENT_GRANT) || (estimate_current == '0 && estimate_next != '0);
-      boost_next = (estimate_next != '0) && (stamp_age ? age_threshold_zero_q : age_reached);
+      age_threshold_zero = age_threshold_copy == '0;
+      age_reached = (event_s1.now - record_current.age_stamp) >= age_threshold_copy;
+      stamp_age = event_s1.kind == EVENT_GRANT ||
+          (!estimate_nonzero_current && estimate_nonzero_next);
+      boost_next = estimate_nonzero_next && (stamp_age ? age_threshold_zero : age_reached);
     end
 
     always_comb begin
@@ -451,7 +470,7 @@ module chx_req_track
     assign occupancy_written[port] = record_s2.occupancy;
     assign report_in_compute[port] = report_s1;
     assign report_occupancy_compute[port] = report_occupancy_s1;
-    assign voq_limit_compute[port] = voq_limit_q;
+    assign voq_limit_compute[port] = voq_limit_copy;
     assign event_port_in_range[port] = !event_issue.valid || ($bits(
         port_t
     ) + 1)'(event_port) < ($bits(
