@@ -243,6 +243,39 @@ async def config_apply_at_slot_boundary(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def config_apply_reaches_every_port(dut):
+    """Every port takes a new limit and threshold at report B of the slot before the apply, none at report A."""
+    bench = await started_bench(dut)
+    nports = bench.nports
+    table = {}
+    for port in range(nports):
+        other = (port + 1) % nports
+        # Clamp: report A under the old limit, report B under the new one
+        plan_at(table, 8).reports_a[port] = (port, 1, 50, 0)
+        plan_at(table, 8).reports_b[port] = (other, 1, 50, 0)
+        # Zero threshold: rises from zero on both sides of the boundary
+        plan_at(table, 11).reports_a[port] = (port, 0, 3, 0)
+        plan_at(table, 11).reports_b[port] = (other, 0, 3, 0)
+    plan_at(table, 9).cfg.update({"voq_limit": 20})
+    plan_at(table, 12).cfg.update({"age_threshold": 0})
+    await bench.run(15, plans_from(table))
+
+    def updates(port, output, cls):
+        return [(update.estimate, int(update.boost)) for (p, update) in bench.history
+                if p == port and (update.port, update.cls) == (output, cls)]
+
+    dut._log.info(f"checking report A and report B of all {nports} ports around both applies")
+    for port in range(nports):
+        other = (port + 1) % nports
+        assert updates(port, port, 1) == [(50, 0)], f"port {port} VOQ {port}/1: {updates(port, port, 1)}"
+        assert updates(port, other, 1) == [(20, 0)], f"port {port} VOQ {other}/1: {updates(port, other, 1)}"
+        assert updates(port, port, 0) == [(3, 0)], f"port {port} VOQ {port}/0: {updates(port, port, 0)}"
+        assert updates(port, other, 0) == [(3, 1)], f"port {port} VOQ {other}/0: {updates(port, other, 0)}"
+    assert bench.model.clamps == nports, f"model clamps {bench.model.clamps}, expected {nports}"
+    assert bench.checked_events == nports, f"clamp events seen {bench.checked_events}, expected {nports}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def bad_report_port(dut):
     """A report naming a port at or above NPORTS is refused and counted; port NPORTS-1 is accepted."""
     bench = await started_bench(dut)
