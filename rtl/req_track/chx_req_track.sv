@@ -127,7 +127,8 @@ module chx_req_track
 
   end
 
-  // Per-port views for the bound checker
+  // Per-port views, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [NPORTS-1:0] answer_in_compute;
   logic      [NPORTS-1:0] report_in_compute;
   occ_t      [NPORTS-1:0] report_occupancy_compute;
@@ -135,6 +136,7 @@ module chx_req_track
   inflight_t [NPORTS-1:0] in_flight_current;
   occ_t      [NPORTS-1:0] occupancy_written;
   logic      [NPORTS-1:0] event_port_in_range;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar port = 0; port < NPORTS; port++) begin : g_port
 
