@@ -129,13 +129,19 @@ module chx_req_track
 
   // Per-port views, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [NPORTS-1:0] answer_in_compute;
-  logic      [NPORTS-1:0] report_in_compute;
-  occ_t      [NPORTS-1:0] report_occupancy_compute;
-  occ_t      [NPORTS-1:0] voq_limit_compute;
-  inflight_t [NPORTS-1:0] in_flight_current;
-  occ_t      [NPORTS-1:0] occupancy_written;
-  logic      [NPORTS-1:0] event_port_in_range;
+  logic      [NPORTS-1:0]               answer_in_compute;
+  logic      [NPORTS-1:0]               report_in_compute;
+  occ_t      [NPORTS-1:0]               report_occupancy_compute;
+  occ_t      [NPORTS-1:0]               voq_limit_compute;
+  inflight_t [NPORTS-1:0]               in_flight_current;
+  occ_t      [NPORTS-1:0]               occupancy_written;
+  logic      [NPORTS-1:0]               event_port_in_range;
+  logic      [NPORTS-1:0]               event_in_compute;
+  voq_addr_t [NPORTS-1:0]               event_addr_compute;
+  logic      [NPORTS-1:0][RECORD_W-1:0] record_in_compute;
+  logic      [NPORTS-1:0]               record_write_valid;
+  voq_addr_t [NPORTS-1:0]               record_write_addr;
+  logic      [NPORTS-1:0][RECORD_W-1:0] record_write_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar port = 0; port < NPORTS; port++) begin : g_port
@@ -468,6 +474,12 @@ module chx_req_track
     assign track_csr_events[port] = events_s2;
 
     assign answer_in_compute[port] = event_s1.valid && event_s1.kind == EVENT_ANSWER;
+    assign event_in_compute[port] = event_s1.valid;
+    assign event_addr_compute[port] = event_s1.addr;
+    assign record_in_compute[port] = record_current;
+    assign record_write_valid[port] = write_valid_s2;
+    assign record_write_addr[port] = write_addr_s2;
+    assign record_write_data[port] = record_s2;
     assign in_flight_current[port] = record_current.in_flight;
     assign occupancy_written[port] = record_s2.occupancy;
     assign report_in_compute[port] = report_s1;
