@@ -6,10 +6,7 @@ module chx_weight
     parameter int unsigned NPORTS = 8
 ) (
     input  logic                                                 clk,
-    // The row copies of the configuration load in reset, and the bound checker samples rst_n.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                                 rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     // The weight unit reads the weight and epsilon fields only.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                                 cfg,
@@ -31,6 +28,9 @@ module chx_weight
   localparam int unsigned TREE_RADIX_W = 2;
   localparam int unsigned TREE_STAGES = ($clog2(PAIRS) + TREE_RADIX_W - 1) / TREE_RADIX_W;
   localparam weight_t EPSILON_MIN = WEIGHT_W'(1);
+  localparam int unsigned TREE_FILL_W = $clog2(TREE_STAGES + 1);
+  localparam logic [SHIFT_W-1:0] HI_SHIFT_RESET = SHIFT_W'(1);
+  localparam weight_t BOOST_ADD_RESET = WEIGHT_W'(1024);
 
   typedef logic [PAIR_CELLS_W-1:0] pair_cells_t;
   // Wide enough for the high term, the low term and boost_add together
@@ -85,16 +85,20 @@ module chx_weight
     weight_t                                 boost_add_q;
 
     // Each row keeps its own copy of the shift and the boost so that no configuration net spans the array.
-    // A copy loads in reset and whenever it differs from the field. That enable reads the row's own
-    // copy and keeps synthesis from merging the copies back into one register that drives every row.
-    always_ff @(posedge clk) begin
-      if (!rst_n || hi_shift_q != cfg.hi_shift) begin
+    // A copy loads whenever it differs from the field. That enable reads the row's own copy and keeps
+    // synthesis from merging the copies back into one register that drives every row.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hi_shift_q <= HI_SHIFT_RESET;
+      end else if (hi_shift_q != cfg.hi_shift) begin
         hi_shift_q <= cfg.hi_shift;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || boost_add_q != cfg.boost_add) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        boost_add_q <= BOOST_ADD_RESET;
+      end else if (boost_add_q != cfg.boost_add) begin
         boost_add_q <= cfg.boost_add;
       end
     end
@@ -267,10 +271,25 @@ module chx_weight
     end
   end
 
+  // Hold epsilon at its reset value until the tree has filled, because the tree registers have no
+  // reset and Q* is unknown for the first TREE_STAGES cycles.
+  logic [TREE_FILL_W-1:0] tree_fill_q;
+  logic tree_filled;
+
+  assign tree_filled = tree_fill_q == TREE_FILL_W'(TREE_STAGES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_fill_q <= '0;
+    end else if (!tree_filled) begin
+      tree_fill_q <= tree_fill_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       weight_epsilon <= EPSILON_MIN;
-    end else begin
+    end else if (tree_filled) begin
       weight_epsilon <= epsilon_next;
     end
   end

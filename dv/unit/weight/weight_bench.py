@@ -67,6 +67,9 @@ class WeightBench:
         """Assert reset in mid-traffic and check the outputs it forces."""
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
+        # Return the live configuration to its reset values, as the register block does in the same reset
+        self.inputs.cfg = dict(CFG_RESET)
+        self._drive(self.inputs)
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
             self._check_reset_values("in reset")
