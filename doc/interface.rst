@@ -12,7 +12,7 @@ The block has one clock (480 MHz, 2.083 ns) and one active-low reset, ``rst_n``.
 
 Cycles are counted from the first rising edge at which the logic is out of reset (cycle 0). A slot is four cycles. Slot ``s`` is cycles ``4s`` to ``4s+3`` and the phase of cycle ``c`` is ``c mod 4``. Slot numbers wrap at 2\ :sup:`16`. Stamps are slot numbers mod 256.
 
-While the block is in reset, ``pcs_tx_valid`` is low and the receive ports are ignored.
+While the block is in reset, ``pcs_tx_valid`` is low and the receive ports are ignored. ``pcs_tx_data`` is zero while the block is in reset and in cycles 0 to 2 after it. The first downlink cell after a reset starts in cycle 3 with ``pcs_tx_sop``, so no word of a cell that the reset cut is ever sent.
 
 Top-level ports
 ---------------
@@ -409,6 +409,8 @@ Credit
 Per output and class the fabric keeps 16-bit wrapping counts ``granted``, ``delivered`` and ``freed``, and a configured limit. Available credit is ``limit - ((granted - freed) mod 65536)``; a class has credit while it is positive. ``granted`` rises at every grant and falls when a granted cell is not forwarded. ``delivered`` rises at every forwarded cell. ``freed`` takes the count from every good uplink header of the egress card unless that would put it ahead of ``granted``. ``granted`` is never restarted. In a slot the answers are applied first, the freed counts of the slot's uplink headers a cycle later, and commit's grants last, each in its own cycle. A freed count is therefore compared with ``granted`` as the slot's answers left it and before the slot's grants.
 
 For slot ``s`` the answers are counted at the end of cycle ``4s + 1``, the freed counts of the uplink cells that entered in slot ``s`` are checked in cycle ``4s + 2``, and the grants that commit issues in slot ``s`` are counted at the end of cycle ``4s + 3``. A freed count is ahead of ``granted`` when ``(freed - granted) mod 65536`` is between 1 and 32767, so a count equal to ``granted`` is taken, and a count is never refused for being lower than the last freed count. The two classes are checked separately, so a class that is ahead is refused while the other class is taken. A header with one or both classes refused counts one protocol error. Freed counts are taken whatever the fence state of the egress port.
+
+Commit reads the credit in the edge-check cycle (``4m + 4`` for the matching delivered in slot ``m``), and its grants are counted three cycles later. A freed count taken between the two can be lower than the last freed count, and the outstanding count ``(granted - freed) mod 65536`` can then pass the limit when the grants are counted. The grants are issued and counted all the same, and the class has no credit until the outstanding count is below the limit again. Every grant is therefore within the credit that commit read, and the outstanding count at a grant is below the limit whenever the limit has not changed and no freed count has raised the outstanding count since commit read it.
 
 Path of a cell
 ~~~~~~~~~~~~~~

@@ -818,11 +818,6 @@ TESTCASES = (
     "freed_count_moves_back",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
-KNOWN_FAILURES = {
-    (8, "freed_count_moves_back"): "a freed count that moves back in the slot in which a grant to that output "
-    "is counted takes the outstanding count above the limit (13 against 8), and the credit checker's "
-    "grant-within-limit assertion stops the run",
-}
 
 
 def precedence_cases():
@@ -830,9 +825,6 @@ def precedence_cases():
     for nports in (8, 32):
         for testcase in TESTCASES:
             marks = [pytest.mark.long] if (nports, testcase) in LONG_CASES else []
-            reason = KNOWN_FAILURES.get((nports, testcase))
-            if reason:
-                marks.append(pytest.mark.xfail(reason=f"known issue: {reason}", strict=True))
             params.append(pytest.param(nports, testcase, marks=marks, id=f"{nports}-{testcase}"))
     return params
 

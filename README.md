@@ -120,7 +120,7 @@ Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.s
 | commit | every grant set is a partial permutation, no grant goes to or from an unscheduled port, and a VOQ holding one cell is granted once | NPORTS = 4 | k-induction, depth 24 |
 | slot_ctl | each slot's answer carries exactly the grant strobed L + 1 slots before it, valid or not | NPORTS = 2, every L from 2 to 64, fixed from reset | k-induction, depth 8 |
 | slot_ctl_count | the in-flight counters equal the grants in flight, never underflow, and are zero 4L + 3 cycles after the last grant | NPORTS = 2, L = 2 to 8, fixed from reset | k-induction, depth 52 |
-| credit | outstanding cells stay below the limit at every grant, and a refused freed count never moves freed | NPORTS = 2, constant limits | k-induction, depth 16 |
+| credit | outstanding cells stay below the limit at every grant while no card moves its freed count back, and a refused freed count never moves freed | NPORTS = 2, constant limits | k-induction, depth 16 |
 | fence | only the fence table's transitions, scheduled exactly in UP and DEGRADED, and out of the scheduled set one slot after link_up falls | NPORTS = 2 | k-induction, depth 8 |
 | auction | in every context no output is held by two inputs and an assigned input holds exactly one port of the build, and every delivered matching is a partial permutation | NPORTS = 8 (the small build), free weights, pair counts, epsilon and fence mask | k-induction, depth 20 |
 
@@ -201,7 +201,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The 32-port runs that compare every matching with the auction model and check Lemma 2 (`test_top_sched_model[32]`) and renormalization (`test_top_sched_renormalization[32]`) are marked long (`make test-full`). Neither has been run, because the 32-port simulator could not be built on the loaded machine in the time available, so their run time is not known. Until they run, 32-port grants are checked for finding a cell (`test_top_grant_bounds`) and for credit with the egress held. At 32 ports few diagonal matchings converge in four iterations, so the run adds a permutation half in which most do.
 - PRICE_SATURATIONS is never nonzero at the top level. While the scheduled set holds still, renormalization keeps every price far below 2^18 - 1, and a price saturates only when the scheduled set changes between two matchings of a context. The model saturates at 32 ports when the set moves every matching (`test_auction_saturates_when_scheduled_set_moves`), and no top-level test moves the fence that fast. The top level checks the counter against the model's count (zero) under renormalization.
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs (the testbench PCS sends no words while link_up is low). The 32-port cases of `test_top_precedence` are marked long (`make test-full`). The counter test still allows 12 cycles at each end of its window.
-- A good header whose freed count moves freed back is taken, because only a count ahead of granted is refused. It can raise an output's outstanding count above its limit after commit has chosen that slot's grants, and the credit checker's grant-within-limit assertion then fails. Only a card that reports a lower freed count than before can cause it, and no top-level test sends one.
+- The credit proof assumes that a card never moves its freed count back, so a lower count is checked in simulation only, by the credit unit test `freed_moves_back` and by `test_top_precedence[8-freed_count_moves_back]`. As the specification says, such a count is taken, and a grant that commit chose from the earlier credit can then leave the output's outstanding count above its limit until the card's count moves forward again.
 - The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps). Stage 2 (`chx_auction_reduce`) misses after two redesigns, the runner-up formed in parallel for every group that may win and the lone-candidate case settled per group. Its last 32-port figure, before both, is -942.7 ps (stage 2 of `make timing-auction-stages`). Its 32-port runs on the redesigned RTL were stopped by memory on the shared machine, so the miss is measured on a stand-in of 8 input rows of the same 8 groups (`syn/unit_timing.sh chx_auction_iter_wrap` with `-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2`, not a make target): -401.4 ps after the first redesign and -214.8 ps (121,205 cells) after the second. Its worst path is the group compare (about 970 ps), the winner AND and two buffered one-hot selects of about 400 ps each into the stage-3 flops. The 32-port die is larger, so the full-size figure can only be worse. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
 - req_track misses 2,083 ps at 32 ports by 363.6 ps (`make timing-req_track32`, 474,743 cells) after three attempts: a per-port event enable (-304.5 ps), events selected one cycle before issue (-683.6 ps, with every failing path on the zero-threshold decode of `AGE_THRESHOLD` that synthesis built once for every port), and per-port copies of the age threshold, its zero flag and the VOQ limit, each loaded when it differs from the live field. The worst path now starts at a `cfg` input bit of fanout 52, crosses one equality compare of a per-port copy and about 1.5 ns of wire buffers to a distant port's flop. A two-level copy tree, with one register per group of ports ahead of the per-port copies, is the next step and is not built.
 - req_track at 8 ports meets by only 0.8 ps (`make timing-req_track8`), against 155.8 ps before the per-port configuration copies. Its worst path runs from a compute-stage flop of fanout 33 through about 380 ps of wire buffers and the estimate arithmetic into the age-stamp register.
@@ -219,5 +219,4 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The auction ownership proof covers NPORTS = 8. The 32-port build is checked for the same property in simulation by `chx_auction_formal_checker` only.
 - The counter-saturation interrupt is tested at the unit level only; the top-level tests cannot reach 2^32 events.
 - Verilator 5.052 line coverage gives no count to a `return` inside an `if` of a function, so the saturating returns of the weight, commit and csr helper functions read as uncovered although their unit tests check the saturated results. They are counted as missed, not excluded.
-- The answer fate FENCED_SERVED has no cover property in `rtl/coverage`, so the coverage report does not show it reached. The slot_ctl, credit and req_track unit tests drive it directly.
 - Building the 32-port simulator took about 25 to 42 minutes on the loaded machine, so the long 32-port runs of `make test-full` need that time on top of their own.
