@@ -54,14 +54,12 @@ class TrackerModel:
         return self.records[ingress][output][cls].estimate()
 
     def _age(self, record, before, now, stamp):
-        """Apply the age rule after an event that moved the estimate from `before`."""
+        """Apply the age rule after an event that moved the estimate from `before`: set T where the event
+        sets it, then compute the boost flag again from the values the event leaves."""
         after = record.estimate()
         if stamp or (before == 0 and after > 0):
             record.age_stamp = now % AGE_MOD
-            record.boost = False
-            return
-        if after > 0 and (now - record.age_stamp) % AGE_MOD >= self.age_threshold:
-            record.boost = True
+        record.boost = after > 0 and (now - record.age_stamp) % AGE_MOD >= self.age_threshold
 
     def answer(self, ingress, output, cls, forwarded, now):
         """Apply the answer slot of a grant: F falls, and G falls unless the cell was forwarded."""
@@ -100,15 +98,18 @@ class TrackerModel:
         self._age(record, before, now, stamp=True)
 
     def apply_slot(self, now, answers, reports, grants):
-        """Apply one slot's events in the specified order: answer, report A, report B, grant.
+        """Apply the events of slot `now` in the specified order: answer, report A, report B, grant.
+        The answer and report A fall in slot `now`, report B and the grant in its next slot.
 
         answers: per ingress None or (output, cls, forwarded).
-        reports: per ingress a list of (output, cls, occupancy, grant_count) for the valid fields A then B.
+        reports: per ingress [A, B], each None or (output, cls, occupancy, grant_count); a field left out
+        of a shorter list is not valid.
         grants: per ingress None or (output, cls)."""
         for ingress in range(self.nports):
             if answers[ingress] is not None:
                 self.answer(ingress, *answers[ingress], now)
-            for field in reports[ingress]:
-                self.report(ingress, *field, now)
+            for field, slot in zip(reports[ingress], (now, now + 1)):
+                if field is not None:
+                    self.report(ingress, *field, slot)
             if grants[ingress] is not None:
-                self.grant(ingress, *grants[ingress], now)
+                self.grant(ingress, *grants[ingress], now + 1)

@@ -298,6 +298,67 @@ def test_tracker_age_and_boost():
     expect("T after grant", record.age_stamp, 15)
 
 
+def test_tracker_boost_recomputed_at_every_event():
+    """The boost flag follows the values each event leaves: a report that empties the VOQ clears it, a
+    report that refills it sets T again, and an age that wraps past 4,096 slots drops below the threshold."""
+    tracker = TrackerModel(8, age_threshold=100)
+    record = tracker.record(2, 3, CLASS_LO)
+    tracker.report(2, 3, CLASS_LO, 5, 0, now=0)
+    tracker.report(2, 3, CLASS_LO, 5, 0, now=100)
+    expect("boost at threshold", record.boost, True)
+
+    # Empty the VOQ, then refill it
+    tracker.report(2, 3, CLASS_LO, 0, 0, now=120)
+    expect("boost after an empty report", record.boost, False)
+    expect("T kept while empty", record.age_stamp, 0)
+    tracker.report(2, 3, CLASS_LO, 1, 0, now=130)
+    expect("T on refill", record.age_stamp, 130)
+    expect("boost on refill", record.boost, False)
+
+    # Wait past the age wrap without a grant
+    tracker.report(2, 3, CLASS_LO, 1, 0, now=130 + 4095)
+    expect("boost before the wrap", record.boost, True)
+    tracker.report(2, 3, CLASS_LO, 1, 0, now=130 + 4096 + 99)
+    expect("boost after the wrap", record.boost, False)
+    tracker.report(2, 3, CLASS_LO, 1, 0, now=130 + 4096 + 100)
+    expect("boost once the age reaches the threshold again", record.boost, True)
+
+
+def test_tracker_threshold_zero_boosts_every_nonzero_estimate():
+    """With a threshold of 0 every event that leaves a nonzero estimate sets the flag, a grant included,
+    and an event that leaves zero clears it."""
+    tracker = TrackerModel(8, age_threshold=0)
+    record = tracker.record(0, 0, CLASS_HI)
+    tracker.report(0, 0, CLASS_HI, 2, 0, now=7)
+    expect("boost on the first report", record.boost, True)
+    tracker.grant(0, 0, CLASS_HI, now=8)
+    expect("boost after a grant that leaves one cell", record.boost, True)
+    tracker.grant(0, 0, CLASS_HI, now=9)
+    expect("boost after a grant that leaves none", record.boost, False)
+
+
+def test_tracker_slot_of_report_b_and_grant():
+    """Report B and the grant of slot s are applied in slot s + 1, so they age against it."""
+    tracker = TrackerModel(8, age_threshold=3)
+    record = tracker.record(1, 0, CLASS_HI)
+    answers = [None] * 8
+    grants = [None] * 8
+    reports = [[] for _ in range(8)]
+    reports[1] = [None, (0, CLASS_HI, 4, 0)]
+    tracker.apply_slot(10, answers, reports, grants)
+    expect("T from report B", record.age_stamp, 11)
+    reports[1] = [(0, CLASS_HI, 4, 0), None]
+    tracker.apply_slot(13, answers, reports, grants)
+    expect("boost from report A one slot short", record.boost, False)
+    reports[1] = [None, (0, CLASS_HI, 4, 0)]
+    tracker.apply_slot(13, answers, reports, grants)
+    expect("boost from report B at the threshold", record.boost, True)
+    grants[1] = (0, CLASS_HI)
+    reports[1] = []
+    tracker.apply_slot(20, answers, reports, grants)
+    expect("T from the grant", record.age_stamp, 21)
+
+
 # Weight
 
 

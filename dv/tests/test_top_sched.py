@@ -302,8 +302,10 @@ class SchedMonitor:
             steps = []
             if answers[i] is not None:
                 steps.append(lambda i=i: self.tracker.answer(i, *answers[i], slot))
-            for field in reports[i]:
-                steps.append(lambda i=i, field=field: self.tracker.report(i, *field, slot))
+            # Report B and the grant are applied in the next slot's cycles, so they age against slot + 1
+            for field, now in zip(reports[i], (slot, slot + 1)):
+                if field is not None:
+                    steps.append(lambda i=i, field=field, now=now: self.tracker.report(i, *field, now))
             for step in steps:
                 step()
                 for o in range(n):
@@ -313,7 +315,7 @@ class SchedMonitor:
             # Keep the estimates after the reports for the commit check, then charge the grant
             view[i] = [[self._raw_estimate(i, o, c) for c in range(NCLASSES)] for o in range(n)]
             if grants[i] is not None:
-                self.tracker.grant(i, *grants[i], slot)
+                self.tracker.grant(i, *grants[i], slot + 1)
                 for o in range(n):
                     seen[i][o].add(self._pair_cells(i, o))
                     weights[i][o].add(self._pair_weight(i, o, slot))
@@ -497,8 +499,8 @@ class SchedMonitor:
             if header is None:
                 continue
             for report in (header.report_a, header.report_b):
-                if report is not None and report.valid:
-                    reports[i].append((report.port, report.cls, report.occupancy, report.grant_count))
+                valid = report is not None and report.valid
+                reports[i].append((report.port, report.cls, report.occupancy, report.grant_count) if valid else None)
             if not self.credit.freed_report(i, header.freed):
                 self.violation("freed refused", f"slot {done} port {i}: freed {header.freed} ahead of granted")
         grants = [None] * n
