@@ -161,11 +161,11 @@ async def window_places_with_framing_errors(dut):
     """With idle traffic, a start-of-cell on word 2 of an idle cell cuts that cell and the two words it
     opens are cut by the next cell's start-of-cell, which enters good. Each fault ends two framing errors,
     so a window with eight faults holds exactly 16 errored places, whether the two errors end in one slot
-    (which shares a place with that slot's cell and adds one place) or in two. The thresholds are both 16.
+    (which shares a place with that slot's cell and adds one place) or in two.
 
-    One header error makes every port DEGRADED (threshold 1 at first). The next window holds eight faults
-    and must end with UP (16 at most 16 errored), and the one after holds eight more and must end with
-    DEGRADED (16 at least 16). A window without framing errors has 1,024 slots, and one with eight
+    One header error makes every port DEGRADED (degrade threshold 1 at first). The next window holds eight
+    faults and must end with UP (clear threshold 16, degrade threshold 1,023), and the one after holds eight
+    more and must end with DEGRADED (degrade threshold 16, clear threshold 15). A window without framing errors has 1,024 slots, and one with eight
     faults 1,016 to 1,024, which the last, clean window and the two fault windows measure. FRAMING_ERRORS
     must count two per fault."""
     env = await start_env(dut, 6 * WINDOW_PLACES)
@@ -180,11 +180,14 @@ async def window_places_with_framing_errors(dut):
         env.pcs[port].schedule(env.slot + HEADER_ERROR_DELAY_SLOTS + port, HEADER_BIT)
     degraded = await wait_states(env, {port: up_slot for port in ports}, crc.FENCE_DEGRADED)
     env.log.info(f"slot {env.slot}: DEGRADED from tx slots {degraded}")
-    await env.configure(registers={"WINDOW": window_register(errored, errored)})
+    # Keep the degrade threshold out of reach while the ports are DEGRADED, because a count that meets both
+    # thresholds keeps a DEGRADED port DEGRADED
+    await env.configure(registers={"WINDOW": window_register(WINDOW_PLACES - 1, errored)})
 
     # Run two fault windows and one clean window
     restored = await stray_window(env, degraded, crc.FENCE_UP, f"{errored} errored places, clear threshold {errored}")
     env.log.info(f"slot {env.slot}: UP from tx slots {restored}")
+    await env.configure(registers={"WINDOW": window_register(errored, errored - 1)})
     again = await stray_window(env, restored, crc.FENCE_DEGRADED, f"{errored} errored places, degrade threshold {errored}")
     env.log.info(f"slot {env.slot}: DEGRADED again from tx slots {again}")
     clean = await wait_states(env, again, crc.FENCE_UP)
@@ -226,14 +229,7 @@ async def window_places_with_framing_errors(dut):
     "testcase",
     [
         "degraded_mark_at_boundaries",
-        pytest.param(
-            "window_places_with_framing_errors",
-            marks=pytest.mark.xfail(
-                reason="known issue: a DEGRADED port whose window held eight stray start-of-cell faults (16 framing "
-                "errors) stays DEGRADED with clear threshold 16 on every port",
-                strict=True,
-            ),
-        ),
+        "window_places_with_framing_errors",
     ],
 )
 def test_top_window(testcase):
