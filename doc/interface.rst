@@ -499,7 +499,7 @@ Every port has a state: DOWN, RESYNC, UP or DEGRADED. Reset puts every port in D
 
 The fence decides in the first cycle of every slot and shows the new state from the next cycle, so a transition at the start of slot ``s`` is decided in cycle ``4s`` and seen from ``4s + 1``. A port makes at most one transition at a slot boundary, chosen from its state at that boundary. The row "any to DOWN" is tried first, then DEGRADED to DOWN through fence-on-degrade, then the one other row that leaves the state. A port therefore never enters RESYNC, UP or DEGRADED at a boundary at which a DOWN condition holds.
 
-An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
+An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. This holds even when the same window also ends with at most ``clear_threshold`` errored cells, which can happen only when ``clear_threshold`` is at least ``degrade_threshold``. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
 An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
 
