@@ -102,8 +102,13 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Two fence conditions at one slot boundary | a DOWN condition first, then DEGRADED to DOWN by fence-on-degrade | passed on the 8-port build: an admin clear at the boundary at which a port would go RESYNC to UP, DEGRADED to UP or UP to DEGRADED gave DOWN there, and a DEGRADED port whose window met both the degrade threshold (2) and the clear threshold (3) went DOWN with fence-on-degrade set | `make test` (`test_top_precedence[8-fence_priority]`) |
 | VOQ limit changed between report A and report B of one slot | A on the old limit, B on the new one | passed on the 8-port build: from 4095 to 2, two VOQs reported at 6 cells got exactly 6 (A) and 2 (B) grants and one protocol error, and from 2 to 4095 exactly 2 and 6 with one protocol error; every cell was delivered once and no grant was answered idle | `make test` (`test_top_precedence[8-voq_limit_between_reports]`) |
 | A good header whose freed count moves back while its output has no credit | taken, grants within the credit formula, every cell delivered once | passed on the 8-port build: with output 2's card holding exactly its limit of 8 cells, a class-0 freed count moved from 16 to 10 was taken without a protocol error, no grant reached output 2 while its card held the cells, and afterwards every grant was within the formula and every cell was delivered once | `make test` (`test_top_precedence[8-freed_count_moves_back_held]`) |
+| A good header whose freed count moves back while grants flow | taken, every grant within the credit commit read, every cell delivered once | passed on the 8-port build: in 12 slots card 2 sent a class-0 freed count 6 below its own with a good CRC, each was taken, and the run went on with every cell delivered once | `make test` (`test_top_precedence[8-freed_count_moves_back]`) |
 | Epsilon in fraction mode (eps_shift 0 to 15) and constant mode | max(1, Q* >> eps_shift), max(1, eps_const) | passed on both builds | `make test` (`test_top_epsilon`) |
 | Starvation boost of a low-class cell behind a high-class backlog | granted 40 to 40 + two report rounds + 16 slots after arrival | passed on both builds | `make test` (`test_top_boost`) |
+| Boost at AGE_THRESHOLD 0, diagonal load 0.9 with half the cells in the low class, 400 measured slots | every VOQ with a nonzero estimate boosted | passed on the 8-port build: no snapshot weight between 1 and boost_add (1,024), 4,556 nonzero snapshot weights checked against the tracker and weight models, 400 of 400 matchings equal to the auction model | `make test` (`test_top_age[threshold_zero_boosts_every_voq]`) |
+| Boost across the 4,096-slot age wrap, AGE_THRESHOLD 200, VOQs held without low-class credit | boosted from age 200, not boosted from the wrap until the age reaches 200 again | passed on the 8-port build: snapshot weight 1,027 (3 cells plus boost_add) at ages 260, 4,070 and 4,386, and 3 at age 4,156 | `make test` (`test_top_age[age_wrap_drops_boost]`) |
+| Degraded mark at UP to DEGRADED and DEGRADED to UP | set exactly when the input was DEGRADED in cycle 4s + 4 of the cell's entry slot s | passed on the 8-port build: 17,168 forwarded cells checked, every port's cells from the two slots on either side of both transitions among them; a clean window lasted 1,024 slots | `make test` (`test_top_window[degraded_mark_at_boundaries]`) |
+| Error window with stray start-of-cell faults on idle cells, eight a window | 16 errored places a window (two framing errors a fault), window of 1,016 to 1,024 slots | passed on the 8-port build: every port went DEGRADED to UP at clear threshold 16 and UP to DEGRADED at degrade threshold 16, FRAMING_ERRORS 32 a port; windows of 1,016 slots on the ports whose cards put word 0 in cycle 4s - 2 (ports 0 and 4), where both errors of a fault end in one slot, and 1,024 on the others; a clean window lasted 1,024 slots | `make test` (`test_top_window[window_places_with_framing_errors]`) |
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run on the 8-port build and of the 8-port auction unit test | `make test` |
 | Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports: see the known issues | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
 | Price renormalization, constant epsilon 8191, diagonal load 0.9 for 400 slots | carried prices and PRICE_SATURATIONS equal to the model | 8 ports: 562 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 1,000,286 to 1,122,955 per context, highest price after an iteration 24,581. 32 ports: see the known issues | `make test` (`test_top_sched_renormalization[8]`), `make test-full` (`test_top_sched_renormalization[32]`) |
@@ -197,6 +202,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The staggered tie order converges on equal weights only when a context's prices are equal. Prices left apart by earlier unequal weights stay apart (loop model, constant epsilon 1: 651 of 1,302 equal-weight matchings converged). `all_weights_equal` loads its cells before the ports come up.
 - The 32-port auction unit case `dominant_row` (`make test-full`) finds no converged matching in 60 slots under the staggered tie order (55 matchings, none converged), so its floor of one converged matching fails. Every matching equals the bit-exact model, and the other eight 32-port cases pass.
 - A data cell lost after the card served it stays in the estimate until the VOQ's next report, and each write-off of a grant on it restores it, so it is granted again once a loop. On the 32-port build one late cell at L = 3 cost five extra empty slots (`test_top_loop[32-late_answer_reconciled_once]`). The specification allows this.
+- The top-level tracker model does not apply the RESYNC rule of VOQ tracking (every event takes the estimate as zero until the VOQ's next accepted report), so after a port re-enters RESYNC the scheduling monitor's estimates and ages can differ from the fabric's.
 - The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it.
 - The 32-port runs that compare every matching with the auction model and check Lemma 2 (`test_top_sched_model[32]`) and renormalization (`test_top_sched_renormalization[32]`) are marked long (`make test-full`). Neither has been run, because the 32-port simulator could not be built on the loaded machine in the time available, so their run time is not known. Until they run, 32-port grants are checked for finding a cell (`test_top_grant_bounds`) and for credit with the egress held. At 32 ports few diagonal matchings converge in four iterations, so the run adds a permutation half in which most do.
 - PRICE_SATURATIONS is never nonzero at the top level. While the scheduled set holds still, renormalization keeps every price far below 2^18 - 1, and a price saturates only when the scheduled set changes between two matchings of a context. The model saturates at 32 ports when the set moves every matching (`test_auction_saturates_when_scheduled_set_moves`), and no top-level test moves the fence that fast. The top level checks the counter against the model's count (zero) under renormalization.
