@@ -303,7 +303,7 @@ class SchedMonitor:
             if answers[i] is not None:
                 steps.append(lambda i=i: self.tracker.answer(i, *answers[i], slot))
             for field in reports[i]:
-                steps.append(lambda i=i, field=field: self.tracker.report(i, *field, slot))
+                steps.append(lambda i=i, field=field: self.tracker.report(i, *field))
             for step in steps:
                 step()
                 for o in range(n):
@@ -311,9 +311,10 @@ class SchedMonitor:
                     weights[i][o].add(self._pair_weight(i, o, slot))
 
             # Keep the estimates after the reports for the commit check, then charge the grant
+            # in the next slot, where its cycle falls, so that its age stamp matches the tracker's
             view[i] = [[self._raw_estimate(i, o, c) for c in range(NCLASSES)] for o in range(n)]
             if grants[i] is not None:
-                self.tracker.grant(i, *grants[i], slot)
+                self.tracker.grant(i, *grants[i], slot + 1)
                 for o in range(n):
                     seen[i][o].add(self._pair_cells(i, o))
                     weights[i][o].add(self._pair_weight(i, o, slot))
@@ -496,9 +497,10 @@ class SchedMonitor:
                 self.credit.answer(o, c, forwarded)
             if header is None:
                 continue
-            for report in (header.report_a, header.report_b):
+            # Date report B by the next slot, since it is applied in that slot's first cycle
+            for report, now in ((header.report_a, done), (header.report_b, done + 1)):
                 if report is not None and report.valid:
-                    reports[i].append((report.port, report.cls, report.occupancy, report.grant_count))
+                    reports[i].append((report.port, report.cls, report.occupancy, report.grant_count, now))
             if not self.credit.freed_report(i, header.freed):
                 self.violation("freed refused", f"slot {done} port {i}: freed {header.freed} ahead of granted")
         grants = [None] * n
