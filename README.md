@@ -109,9 +109,9 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Boost across the 4,096-slot age wrap, AGE_THRESHOLD 200, VOQs held without low-class credit | boosted from age 200, not boosted from the wrap until the age reaches 200 again | passed on the 8-port build: snapshot weight 1,027 (3 cells plus boost_add) at ages 260, 4,070 and 4,386, and 3 at age 4,156 | `make test` (`test_top_age[age_wrap_drops_boost]`) |
 | Degraded mark at UP to DEGRADED and DEGRADED to UP | set exactly when the input was DEGRADED in cycle 4s + 4 of the cell's entry slot s | passed on the 8-port build: 17,168 forwarded cells checked, every port's cells from the two slots on either side of both transitions among them; a clean window lasted 1,024 slots | `make test` (`test_top_window[degraded_mark_at_boundaries]`) |
 | Error window with stray start-of-cell faults on idle cells, eight a window | 16 errored places a window (two framing errors a fault), window of 1,016 to 1,024 slots | passed on the 8-port build: every port went DEGRADED to UP at clear threshold 16 and UP to DEGRADED at degrade threshold 16, FRAMING_ERRORS 32 a port; windows of 1,016 slots on the ports whose cards put word 0 in cycle 4s - 2 (ports 0 and 4), where both errors of a fault end in one slot, and 1,024 on the others; a clean window lasted 1,024 slots | `make test` (`test_top_window[window_places_with_framing_errors]`) |
-| Auction against the bit-exact model | equal | every matching of every top-level scheduling run on the 8-port build and of the 8-port auction unit test | `make test` |
-| Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports: see the known issues | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
-| Price renormalization, constant epsilon 8191, diagonal load 0.9 for 400 slots | carried prices and PRICE_SATURATIONS equal to the model | 8 ports: 562 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 1,000,286 to 1,122,955 per context, highest price after an iteration 24,581. 32 ports: see the known issues | `make test` (`test_top_sched_renormalization[8]`), `make test-full` (`test_top_sched_renormalization[32]`) |
+| Auction against the bit-exact model | equal | every matching of every top-level scheduling run on both builds and of the 8-port auction unit test | `make test` |
+| Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports (RTL before the latest commit, req_track, weight and link_tx changes): 600 of 600 matchings equal to the model, 220 converged (213 in the permutation half), Lemma 2 held on all 220 with smallest margin 32 | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
+| Price renormalization, constant epsilon 8191, diagonal load 0.9 for 400 slots | carried prices and PRICE_SATURATIONS equal to the model | 8 ports: 562 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 1,000,286 to 1,122,955 per context, highest price after an iteration 24,581. 32 ports (same RTL, run before the monitor's dating fix): 925 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 967,186 to 1,098,268 per context, highest price after an iteration 16,436 | `make test` (`test_top_sched_renormalization[8]`), `make test-full` (`test_top_sched_renormalization[32]`) |
 | Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
@@ -204,7 +204,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - A data cell lost after the card served it stays in the estimate until the VOQ's next report, and each write-off of a grant on it restores it, so it is granted again once a loop. On the 32-port build one late cell at L = 3 cost five extra empty slots (`test_top_loop[32-late_answer_reconciled_once]`). The specification allows this.
 - The top-level tracker model does not apply the RESYNC rule of VOQ tracking (every event takes the estimate as zero until the VOQ's next accepted report), so after a port re-enters RESYNC the scheduling monitor's estimates and ages can differ from the fabric's.
 - The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it.
-- The 32-port runs that compare every matching with the auction model and check Lemma 2 (`test_top_sched_model[32]`) and renormalization (`test_top_sched_renormalization[32]`) are marked long (`make test-full`). Neither has been run, because the 32-port simulator could not be built on the loaded machine in the time available, so their run time is not known. Until they run, 32-port grants are checked for finding a cell (`test_top_grant_bounds`) and for credit with the egress held. At 32 ports few diagonal matchings converge in four iterations, so the run adds a permutation half in which most do.
+- The 32-port runs that compare every matching with the auction model (`test_top_sched_model[32]`, 217 s) and check renormalization (`test_top_sched_renormalization[32]`, 155 s) are marked long (`make test-full`) because the 32-port simulator must be built first. Both passed on the RTL before the latest commit, req_track, weight and link_tx changes and were not rerun after them, and the renormalization run predates the fix of the monitor's slot for report B and the grant. At 32 ports few diagonal matchings converge in four iterations (7 of 300 in the diagonal half), so the run adds a permutation half in which most do (213 of 300). The five 32-port cases of `test_top_precedence` have not been run.
 - PRICE_SATURATIONS is never nonzero at the top level. While the scheduled set holds still, renormalization keeps every price far below 2^18 - 1, and a price saturates only when the scheduled set changes between two matchings of a context. The model saturates at 32 ports when the set moves every matching (`test_auction_saturates_when_scheduled_set_moves`), and no top-level test moves the fence that fast. The top level checks the counter against the model's count (zero) under renormalization.
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs (the testbench PCS sends no words while link_up is low). The 32-port cases of `test_top_precedence` are marked long (`make test-full`). The counter test still allows 12 cycles at each end of its window.
 - The credit proof assumes that a card never moves its freed count back, so a lower count is checked in simulation only, by the credit unit test `freed_moves_back` and by `test_top_precedence[8-freed_count_moves_back]`. As the specification says, such a count is taken, and a grant that commit chose from the earlier credit can then leave the output's outstanding count above its limit until the card's count moves forward again.
@@ -225,4 +225,4 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The auction ownership proof covers NPORTS = 8. The 32-port build is checked for the same property in simulation by `chx_auction_formal_checker` only.
 - The counter-saturation interrupt is tested at the unit level only; the top-level tests cannot reach 2^32 events.
 - Verilator 5.052 line coverage gives no count to a `return` inside an `if` of a function, so the saturating returns of the weight, commit and csr helper functions read as uncovered although their unit tests check the saturated results. They are counted as missed, not excluded.
-- Building the 32-port simulator took about 25 to 42 minutes on the loaded machine, so the long 32-port runs of `make test-full` need that time on top of their own.
+- Building the 32-port simulator took 47 minutes with 4 compile jobs on the loaded machine, and its four C++ compile jobs together held about 5 GB for ten minutes. The long 32-port runs of `make test-full` need that time and memory on top of their own.
