@@ -42,7 +42,7 @@ module chx_auction
   ctx_t s4_context_q;
   logic s4_last_q;
 
-  // Context state, read by the testbench as the only test hooks
+  // Context state, which the unit testbench reads and, for ctx_price_q, presets
   weight_t [NCONTEXTS-1:0][NPORTS-1:0][NPORTS-1:0] ctx_snapshot_q  /* verilator public_flat_rd */;
   weight_t [NCONTEXTS-1:0] ctx_epsilon_q  /* verilator public_flat_rd */;
   logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_scheduled_q  /* verilator public_flat_rd */;
