@@ -47,13 +47,14 @@ occupancy:
 
 # Every unit alone at the slow ASAP7 corner, 2,083 ps: each row runs, and the target fails at the end on any miss
 common := -f rtl/common/common.f
-TIMING_ROWS ?= link_rx link_tx xbar8 xbar_output32 slot_ctl32 commit32 credit32 csr32 fence32 \
+TIMING_ROWS ?= link_rx link_tx xbar8 xbar_output32 slot_ctl32 commit8 commit32 credit32 csr32 fence32 \
 	req_track8 req_track32 weight8 weight32 auction8 auction32
 timing_link_rx       := chx_link_rx $(common) -f rtl/link_rx/link_rx.f
 timing_link_tx       := chx_link_tx $(common) -f rtl/link_tx/link_tx.f
 timing_xbar8         := chx_xbar -G NPORTS=8 $(common) -f rtl/xbar/xbar.f
 timing_xbar_output32 := chx_xbar_output -G NPORTS=32 $(common) -f rtl/xbar/xbar.f
 timing_slot_ctl32    := chx_slot_ctl -G NPORTS=32 $(common) -f rtl/slot_ctl/slot_ctl.f
+timing_commit8       := chx_commit -G NPORTS=8 $(common) -f rtl/commit/commit.f
 timing_commit32      := chx_commit -G NPORTS=32 $(common) -f rtl/commit/commit.f
 timing_credit32      := chx_credit -G NPORTS=32 $(common) -f rtl/credit/credit.f
 timing_csr32         := chx_csr -G NPORTS=32 $(common) -f rtl/csr/csr.f

@@ -41,14 +41,25 @@ done
 # Load the ASAP7 libraries
 source "$repo/syn/asap7_setup.sh"
 
+# Name flops after their register bits and gates after the nets they drive, when asked, so that a
+# path can be read. The names change no logic, but ABC may map a few hundred cells differently.
+name_flops=""
+name_gates=""
+if [ "${CHX_KEEP_NAMES:-0}" = 1 ]; then
+  name_flops="rename -wire t:*DFF*"
+  name_gates="rename -wire"
+fi
+
 # Synthesize
 echo "unit_timing: synthesizing $top"
 yosys -q -l "$out/yosys.log" -p "
   read_slang --top $top ${params[*]} ${files[*]}
   hierarchy -top $top
   synth -flatten -top $top
+  $name_flops
   dfflibmap -liberty $seq_lib
   abc -D $period $liberty_args
+  $name_gates
   opt_clean -purge
   tee -o $out/stat.txt stat $liberty_args
   write_verilog -noattr $out/netlist.v
@@ -77,7 +88,8 @@ estimate_parasitics -placement
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 repair_design
 estimate_parasitics -placement
-report_checks -path_delay max -digits 1 -group_path_count 1 -fields {fanout}
+report_checks -path_delay max -digits 1 -group_path_count 1 -fields {fanout net}
+report_checks -path_delay max -group_path_count 400 -format end
 report_wns
 report_tns
 TCL

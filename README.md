@@ -140,17 +140,18 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | xbar | 8 ports | +1,162.5 ps | 27,479 | `xbar8` | placed at 10% utilization so that its 8,364 pins fit |
 | xbar | 32 ports, one output | +1,087.6 ps | 13,095 | `xbar_output32` | `chx_xbar_output`, the 32:1 mux, select registers and restamp of one output; the whole 32-port crossbar was not placed |
 | slot_ctl | 32 ports | +513.0 ps | 145,536 | `slot_ctl32` | grant history read in two registered steps, through eight row groups of 16 rows per bank and a registered group select; -57.2 ps with one read step |
-| commit | 32 ports | -1,463.3 ps, missed | 102,561 | `commit32` | fill spread over three cycles with grouped round-robin picks; -1,697.1 ps (97,834 cells) before |
+| commit | 8 ports | +827.1 ps | 6,381 | `commit8` | +896.4 ps (6,870 cells) before the edge flags were selected at capture |
+| commit | 32 ports | -612.2 ps, missed | 85,249 | `commit32` with `CHX_KEEP_NAMES=1` | edge flags selected at capture, fence and taken outputs applied per row and column outside the first pick, second-iteration match mask applied in its own cycle; -1,732.1 ps (102,689 cells) before, in the same setup |
 | credit | 32 ports | +473.8 ps | 48,167 | `credit32` | |
 | csr | 32 ports | +420.1 ps | 92,225 | `csr32` | measured earlier on the same csr RTL |
 | fence | 32 ports | +1,628.6 ps | 1,536 | `fence32` | |
-| req_track | 8 ports | +0.8 ps | 40,562 | `req_track8` | per-port copies of the age threshold, its zero flag and the VOQ limit, report clamp in the compute stage; +155.8 ps before the copies |
-| req_track | 32 ports | -363.6 ps, missed | 474,743 | `req_track32` | per-port configuration copies; a `cfg` bit of fanout 52 crosses a copy's equality compare and about 1.5 ns of wire buffers; -683.6 ps with one shared zero-threshold decode, -304.5 ps after the first attempt, -442.7 ps before any |
-| weight | 8 ports | +597.9 ps | 29,777 | `weight8` | one copy of the shift and boost configuration per row |
-| weight | 32 ports | +202.6 ps | 443,878 | `weight32` | one copy of the shift and boost configuration per row; -534.7 ps while synthesis merged the copies |
+| req_track | 8 ports | +388.2 ps | 39,225 | `req_track8` | one copy of the age threshold and the VOQ limit per group of four ports, the zero threshold tested from the copy, G - C kept in the record, one-hot bypass select; +0.8 ps before |
+| req_track | 32 ports | -384.7 ps, missed | 469,697 | `req_track32` | as at 8 ports; a group's limit copy crosses about 1 ns of wire to a far port of its group, then the clamp, the estimate compare and the age-stamp select; -363.6 ps with per-port copies and a shared zero-threshold decode |
+| weight | 8 ports | +661.6 ps | 29,220 | `weight8` | one copy of the shift and boost configuration per row, reset asynchronously; epsilon held until the Q* tree has filled |
+| weight | 32 ports | +202.6 ps | 443,878 | `weight32` | one copy of the shift and boost configuration per row, measured before those copies were reset asynchronously and epsilon was held; -534.7 ps while synthesis merged the copies |
 | auction | 8 ports | +278.2 ps | 57,246 | `auction8` | a flop of fanout 21, 9 wire buffers, the pair compare and the select fanout |
 | auction | 32 ports, stage 1 alone | +81.8 ps | 372,363 | stage 1 | stage wrapper, pair ranks by the sign carry alone; -331.7 ps (380,594 cells) before |
-| auction | 32 ports, stage 2 alone | -942.7 ps, missed | 354,002 | stage 2 | stage wrapper, measured before the parallel runner-up and the per-group lone case; the redesigned stage was not timed at 32 ports (see the known issues) |
+| auction | 32 ports, stage 2 alone | -1,161.3 ps, missed | 478,084 | stage 2 | stage wrapper, parallel runner-up and per-group lone case; the one lone-candidate flag is buffered through about 2.3 ns to every row's selects |
 | auction | 32 ports, stage 3 alone | +202.8 ps | 52,348 | stage 3 | a separate registered weight select; -12.4 ps while the winner flag also selected the matching-weight terms |
 | auction | 32 ports, stage 4 alone | +212.2 ps | 30,857 | stage 4 | weight terms selected in stage 4 and summed by a carry-save tree; -423.2 ps before the change |
 | auction | 32 ports, whole unit | not measured | | `auction32` | a run takes more than 95 minutes and 4 GB and was not made |
@@ -208,12 +209,11 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - PRICE_SATURATIONS is never nonzero at the top level. While the scheduled set holds still, renormalization keeps every price far below 2^18 - 1, and a price saturates only when the scheduled set changes between two matchings of a context. The model saturates at 32 ports when the set moves every matching (`test_auction_saturates_when_scheduled_set_moves`), and no top-level test moves the fence that fast. The top level checks the counter against the model's count (zero) under renormalization.
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs (the testbench PCS sends no words while link_up is low). The 32-port cases of `test_top_precedence` are marked long (`make test-full`). The counter test still allows 12 cycles at each end of its window.
 - The credit proof assumes that a card never moves its freed count back, so a lower count is checked in simulation only, by the credit unit test `freed_moves_back` and by `test_top_precedence[8-freed_count_moves_back]`. As the specification says, such a count is taken, and a grant that commit chose from the earlier credit can then leave the output's outstanding count above its limit until the card's count moves forward again.
-- The 32-port auction is not shown to meet 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps). Stage 2 (`chx_auction_reduce`) misses after two redesigns, the runner-up formed in parallel for every group that may win and the lone-candidate case settled per group. Its last 32-port figure, before both, is -942.7 ps (stage 2 of `make timing-auction-stages`). Its 32-port runs on the redesigned RTL were stopped by memory on the shared machine, so the miss is measured on a stand-in of 8 input rows of the same 8 groups (`syn/unit_timing.sh chx_auction_iter_wrap` with `-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2`, not a make target): -401.4 ps after the first redesign and -214.8 ps (121,205 cells) after the second. Its worst path is the group compare (about 970 ps), the winner AND and two buffered one-hot selects of about 400 ps each into the stage-3 flops. The 32-port die is larger, so the full-size figure can only be worse. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
-- req_track misses 2,083 ps at 32 ports by 363.6 ps (`make timing-req_track32`, 474,743 cells) after three attempts: a per-port event enable (-304.5 ps), events selected one cycle before issue (-683.6 ps, with every failing path on the zero-threshold decode of `AGE_THRESHOLD` that synthesis built once for every port), and per-port copies of the age threshold, its zero flag and the VOQ limit, each loaded when it differs from the live field. The worst path now starts at a `cfg` input bit of fanout 52, crosses one equality compare of a per-port copy and about 1.5 ns of wire buffers to a distant port's flop. A two-level copy tree, with one register per group of ports ahead of the per-port copies, is the next step and is not built.
-- req_track at 8 ports meets by only 0.8 ps (`make timing-req_track8`), against 155.8 ps before the per-port configuration copies. Its worst path runs from a compute-stage flop of fanout 33 through about 380 ps of wire buffers and the estimate arithmetic into the age-stamp register.
+- The 32-port auction misses 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps) and stage 2 (`chx_auction_reduce`) misses by 1,161.3 ps (478,084 cells) after two redesigns, the runner-up formed in parallel for every group that may win and the lone-candidate case settled per group. Its worst path starts at the stage's one lone-candidate flag, which is buffered through about 2.3 ns to the selects of every row and group, so the flag needs a copy per row before the group compares matter. A third design, which selects the runner-up value and the increment in one one-hot level decided from the group compares, was proved equal to this stage by Yosys SAT at 8 ports and on one row of 4 groups, but it has no timing figure and the 32-port auction unit test did not run on it, so it is not in the RTL. A variant that passes the bid values to stage 3 and ranks each input pair there met on the 8-row stand-in (+273.2 ps) but took stage 3 at 32 ports from +202.8 to -666.8 ps, and was not kept. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
+- req_track misses 2,083 ps at 32 ports by 384.7 ps (`make timing-req_track32`, 469,697 cells) after four attempts: a per-port event enable (-304.5 ps), events selected one cycle before issue (-683.6 ps), per-port copies of the age threshold, its zero flag and the VOQ limit (-363.6 ps, the worst path on one decode of `AGE_THRESHOLD == 0` shared by every port), and one copy per group of four ports with the zero test taken from the copy. The worst path now runs from a group's `VOQ_LIMIT` copy through about 1 ns of wire to a far port of its group, then the clamp, the estimate compare and the age-stamp select. Per-port copies gave +500.2 ps at 8 ports against +388.2 ps for the group copies and were not timed at 32 ports. A second register level ahead of the copies would give report B the old value in the first cycle of an apply, which the specification does not allow.
 - In `make pnr` at 8 ports the slot_ctl history is built as 7,168 bits of flops, because each of its row groups (16 rows of 56 bits) is below the 4,096-bit register-file macro size. The RTL before the two-step read used one 128x64 macro.
 - The slot_ctl in-flight counter proof maps the history register files to flops (`memory_map`) before the solver sees them. With the eight row groups kept as SMT arrays its last induction step did not finish in 1,500 s, and mapped it passes in 96 to 268 s against its 600 s limit.
-- commit misses 2,083 ps at 32 ports by 1,463.3 ps (`make timing-commit32`, 102,561 cells) after its second attempt, against 1,697.1 ps (97,834 cells) before. The first attempt, one round-robin pick per cycle over three cycles, was stopped in synthesis on the loaded machine and has no figure; the second added picks on groups of four ports with kept group flags. The worst path now crosses about 17 gates, several of them five-input, and about 90 wire buffers from a plain flop to a reset flop, which fits the round-robin pointer update (`from_after`, still a plain prefix over 32 ports) or the grant encode; the netlist names are anonymous, so this was not confirmed. The placed wires, not the logic depth, take most of the time.
+- commit misses 2,083 ps at 32 ports by 612.2 ps (`make timing-commit32` with `CHX_KEEP_NAMES=1`, 85,249 cells) after its third attempt, against 1,732.1 ps (102,689 cells) before it in the same setup; the run without the naming passes gave -1,463.3 ps before the attempt. The worst path before ran from `voq_open_q` through the pair eligibility, the row OR of the kept edge and the first output pick into `first_offer_q`. The third attempt selects each edge's open and boost flags at capture, applies the fence and the taken outputs per row and per column outside the first pick, and masks the second output grants with the first-iteration matches in the first-accept cycle. The worst path now starts at `match_present_q`, which reaches every one of the 1,024 first-pick requests through the row masks, and crosses 13 gates and 49 wire buffers into `first_offer_q`; the next failing endpoints are `second_grant_q` (-486.2 ps) and `fill_request_q` (-439.2 ps). Folding the matching's valid bit into the captured pair flags would take `match_present_q` off that path and is not built. The 32-port figure was taken on a text of `chx_commit.sv` that differs from the committed one only in how the edge flags are written, proved equal to it by Yosys at 8 ports; the 32-port equivalence check did not finish in 20 minutes.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
 - `make synth` at 32 ports has not completed after two runs, both stopped for memory. The second, with a 9.5 GB limit, synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction. The whole auction at 32 ports needs about four times the 2.9 GB of one stage in one Yosys process, so it must be synthesized as its own stage netlists, as the crossbar is per output; that split is not built. The buffering step that closes the 8-port assembly loads the flat netlist into one OpenROAD process (3.7 GB at 8 ports) and would need about 20 GB for the 32-port netlist of about 3 million cells, so the 32-port assembly needs another method, for example buffering the glue against timing models of the units.
 - `make pnr` has finished fence only. In the last runs credit at 8 ports (13,333 instances) ended its first detailed-routing pass with 3,569 violations after 24 minutes and 4.2 GB, and slot_ctl on the two-step-read RTL reached global routing. Both were stopped when the shared machine ran out of memory, as were earlier link_tx and slot_ctl in their first detailed-routing pass and commit in its third. csr, link_rx, xbar, req_track, weight and auction have never reached routing, so the slot_ctl fast-corner hold fix has no layout figure and no unit but fence has WC and BC figures after routing. On this machine a detailed-routing pass of a unit of 7,000 to 13,000 instances takes 25 to 35 minutes and 4 GB, and several passes are needed.
