@@ -180,7 +180,10 @@ Layout, each unit alone through the OpenROAD flow on ASAP7, WC and BC corners, 2
 
 | unit | build | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
+| credit | 8 ports | 14,896 | 1,754.2 | +572.1 | +31.7 | +1,085.7 | +31.9 | 0 | 0 |
 | fence | 8 ports | 637 | 72.0 | +1,199.4 | +46.3 | +1,367.0 | +27.5 | 0 | 0 |
+
+credit took 87 minutes and 5.0 GB with four cores. Its detailed router ended four passes with 3,569, 432, 229 and 6 violations, and a last short pass left none. The fence row was taken on the fence RTL as it stands, before five lines of the package changed.
 
 The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and at every point of its delay and transition tables it lies between the two conditioned arcs that are timed, so the BC figures are not affected.
 
@@ -216,8 +219,8 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - commit misses 2,083 ps at 32 ports by 612.2 ps (`make timing-commit32` with `CHX_KEEP_NAMES=1`, 85,249 cells) after its third attempt, against 1,732.1 ps (102,689 cells) before it in the same setup; the run without the naming passes gave -1,463.3 ps before the attempt. The worst path before ran from `voq_open_q` through the pair eligibility, the row OR of the kept edge and the first output pick into `first_offer_q`. The third attempt selects each edge's open and boost flags at capture, applies the fence and the taken outputs per row and per column outside the first pick, and masks the second output grants with the first-iteration matches in the first-accept cycle. The worst path now starts at `match_present_q`, which reaches every one of the 1,024 first-pick requests through the row masks, and crosses 13 gates and 49 wire buffers into `first_offer_q`; the next failing endpoints are `second_grant_q` (-486.2 ps) and `fill_request_q` (-439.2 ps). Folding the matching's valid bit into the captured pair flags would take `match_present_q` off that path and is not built. The 32-port figure was taken on a text of `chx_commit.sv` that differs from the committed one only in how the edge flags are written, proved equal to it by Yosys at 8 ports; the 32-port equivalence check did not finish in 20 minutes.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
 - `make synth` at 32 ports has not completed after two runs, both stopped for memory. The second, with a 9.5 GB limit, synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction. The whole auction at 32 ports needs about four times the 2.9 GB of one stage in one Yosys process, so it must be synthesized as its own stage netlists, as the crossbar is per output; that split is not built. The buffering step that closes the 8-port assembly loads the flat netlist into one OpenROAD process (3.7 GB at 8 ports) and would need about 20 GB for the 32-port netlist of about 3 million cells, so the 32-port assembly needs another method, for example buffering the glue against timing models of the units.
-- `make pnr` has finished fence only. In the last runs credit at 8 ports (13,333 instances) ended its first detailed-routing pass with 3,569 violations after 24 minutes and 4.2 GB, and slot_ctl on the two-step-read RTL reached global routing. Both were stopped when the shared machine ran out of memory, as were earlier link_tx and slot_ctl in their first detailed-routing pass and commit in its third. csr, link_rx, xbar, req_track, weight and auction have never reached routing, so the slot_ctl fast-corner hold fix has no layout figure and no unit but fence has WC and BC figures after routing. On this machine a detailed-routing pass of a unit of 7,000 to 13,000 instances takes 25 to 35 minutes and 4 GB, and several passes are needed.
-- link_tx at 30% utilization, 0.42 placement density and pins three tracks apart still had 434 first-pass router violations at 30% of the pass, against 380 at 40% utilization. They sit in M1 and M2 in the cell rows, and global routing shows no overflow, so what limits the unit is run time and memory (3.9 GB at 30% of the first pass).
+- `make pnr` has finished credit and fence. link_tx was stopped at 80% of its second detailed-routing pass, with 588 violations after 2,064 at the end of the first. csr, link_rx, slot_ctl, xbar and weight were not started, because each of them (19,400 to 32,800 cells) takes longer than credit's 87 minutes and the machine held one other layout at a time. commit, req_track and auction were not laid out while their RTL was changing. The slot_ctl fast-corner hold fix therefore still has no layout figure.
+- The router's first pass leaves about 0.2 violations per instance (3,569 on credit), mostly conflicts between the access wires of two pins of one multi-input cell (32 of 41 on fence, sorted by `syn/pnr/first_pass_drc.tcl`), with M2 end-of-line keep-outs the largest group. Later passes repair them, and cell padding or a higher M2 layer adjustment did not remove them on fence, so the config template is unchanged. What limits a unit is run time and memory: a first pass of 10,000 to 15,000 instances takes 23 to 35 minutes at 4 to 5 GB.
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
 - `make gate-test` was last run on a netlist of earlier RTL (see the table above); its rerun on the current netlist was stopped while it rebuilt the unit libraries, to keep the machine for the landing checks. `make gate-test` runs one test case, not the whole `test_top_datapath`, and simulates the unit netlists and glue without the assembly buffers, which change no logic.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
