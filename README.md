@@ -218,6 +218,8 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The slot_ctl in-flight counter proof maps the history register files to flops (`memory_map`) before the solver sees them. With the eight row groups kept as SMT arrays its last induction step did not finish in 1,500 s, and mapped it passes in 96 to 268 s against its 600 s limit.
 - commit misses 2,083 ps at 32 ports by 612.2 ps (`make timing-commit32` with `CHX_KEEP_NAMES=1`, 85,249 cells) after its third attempt, against 1,732.1 ps (102,689 cells) before it in the same setup; the run without the naming passes gave -1,463.3 ps before the attempt. The worst path before ran from `voq_open_q` through the pair eligibility, the row OR of the kept edge and the first output pick into `first_offer_q`. The third attempt selects each edge's open and boost flags at capture, applies the fence and the taken outputs per row and per column outside the first pick, and masks the second output grants with the first-iteration matches in the first-accept cycle. The worst path now starts at `match_present_q`, which reaches every one of the 1,024 first-pick requests through the row masks, and crosses 13 gates and 49 wire buffers into `first_offer_q`; the next failing endpoints are `second_grant_q` (-486.2 ps) and `fill_request_q` (-439.2 ps). Folding the matching's valid bit into the captured pair flags would take `match_present_q` off that path and is not built. The 32-port figure was taken on a text of `chx_commit.sv` that differs from the committed one only in how the edge flags are written, proved equal to it by Yosys at 8 ports; the 32-port equivalence check did not finish in 20 minutes.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
+- Synthesis reduces the load-when-different enable of the configuration copies in req_track and weight to a plain load of the live field, because the two are equal. The copies still stay separate registers, because they are kept apart before that step.
+- weight at 32 ports (+202.6 ps, `make timing-weight32`) was timed before its row copies were reset asynchronously and epsilon was held until the Q* tree has filled, and was not timed again after that change. weight at 8 ports was (+661.6 ps).
 - `make synth` at 32 ports has not completed after two runs, both stopped for memory. The second, with a 9.5 GB limit, synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction. The whole auction at 32 ports needs about four times the 2.9 GB of one stage in one Yosys process, so it must be synthesized as its own stage netlists, as the crossbar is per output; that split is not built. The buffering step that closes the 8-port assembly loads the flat netlist into one OpenROAD process (3.7 GB at 8 ports) and would need about 20 GB for the 32-port netlist of about 3 million cells, so the 32-port assembly needs another method, for example buffering the glue against timing models of the units.
 - `make pnr` has finished credit and fence. link_tx was stopped at 80% of its second detailed-routing pass, with 588 violations after 2,064 at the end of the first. csr, link_rx, slot_ctl, xbar and weight were not started, because each of them (19,400 to 32,800 cells) takes longer than credit's 87 minutes and the machine held one other layout at a time. commit, req_track and auction were not laid out while their RTL was changing. The slot_ctl fast-corner hold fix therefore still has no layout figure.
 - The router's first pass leaves about 0.2 violations per instance (3,569 on credit), mostly conflicts between the access wires of two pins of one multi-input cell (32 of 41 on fence, sorted by `syn/pnr/first_pass_drc.tcl`), with M2 end-of-line keep-outs the largest group. Later passes repair them, and cell padding or a higher M2 layer adjustment did not remove them on fence, so the config template is unchanged. What limits a unit is run time and memory: a first pass of 10,000 to 15,000 instances takes 23 to 35 minutes at 4 to 5 GB.
