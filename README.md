@@ -225,6 +225,8 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The router's first pass leaves about 0.2 violations per instance (3,569 on credit), mostly conflicts between the access wires of two pins of one multi-input cell (32 of 41 on fence, sorted by `syn/pnr/first_pass_drc.tcl`), with M2 end-of-line keep-outs the largest group. Later passes repair them, and cell padding or a higher M2 layer adjustment did not remove them on fence, so the config template is unchanged. What limits a unit is run time and memory: a first pass of 10,000 to 15,000 instances takes 23 to 35 minutes at 4 to 5 GB.
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
 - `make gate-test` was last run on a netlist of earlier RTL (see the table above); its rerun on the current netlist was stopped while it rebuilt the unit libraries, to keep the machine for the landing checks. `make gate-test` runs one test case, not the whole `test_top_datapath`, and simulates the unit netlists and glue without the assembly buffers, which change no logic.
+- Review findings not yet acted on: link_tx drives `pcs_tx_valid` from the synchronized reset, so the reset tree is a timed path to every `pcs_tx_valid` pin, and `apb_pready` in the top ANDs a reset flop's output with the reset it already follows; csr holds 633 lines of logic in one module, past the 600-line split guide; the csr counters and credit's outstanding and available registers load every cycle through their adders, without an explicit enable; the pair cell count width and cap are defined in both weight and the auction package, and the APB protection width is a literal; the auction keeps `public_flat` pragmas that the Verilator builds, which all use `--public-flat-rw`, do not need.
+- On the 32-port build bank 1 of the slot_ctl history reads through its own copy of the read address, loaded a cycle after bank 0's, and no assertion ties the copy to the read address at the fetch. A fault that only bank 1 sees would be found only by a 32-port top-level run.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
 - The slot_ctl in-flight counter proof (`slot_ctl_count`) covers L = 2 to 8 only, while the answer proof covers every L from 2 to 64. An L-independent counter invariant left the induction step undecided after more than 10 minutes with Yices, Boolector and Bitwuzla, and ABC PDR ran out of memory.
 - The auction ownership proof covers NPORTS = 8. The 32-port build is checked for the same property in simulation by `chx_auction_formal_checker` only.
