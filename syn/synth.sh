@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Full-build synthesis and timing
-# Usage: syn/synth.sh TOP OUT_DIR [--fresh] [--netlists-only] [--reuse-from EARLIER_OUT_DIR]...   (TOP is chx_top_8p or chx_top_32p)
+# Usage: syn/synth.sh TOP OUT_DIR [--fresh] [--netlists-only] [--units "UNIT..."] [--reuse-from EARLIER_OUT_DIR]...
+#   (TOP is chx_top_8p or chx_top_32p; --units builds only those unit netlists and stops)
 set -euo pipefail
 export TMPDIR=/tmp
 
@@ -9,11 +10,13 @@ out=$2
 shift 2
 fresh=0
 netlists_only=0
+only_units=""
 reuse_dirs=()
 while [ $# -gt 0 ]; do
   case $1 in
     --fresh) fresh=1; shift ;;
     --netlists-only) netlists_only=1; shift ;;
+    --units) only_units=" $2 "; shift 2 ;;
     --reuse-from)
       if [ -d "$2" ]; then reuse_dirs+=("$(cd "$2" && pwd)"); else echo "synth: no earlier run in $2"; fi
       shift 2
@@ -27,9 +30,10 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# Units, and split units that get their own netlist inside the unit that instantiates them
+# Units, and split units that get their own netlist inside the unit that instantiates them. The
+# auction is split per stage because the whole 32-port auction takes one Yosys process to about 12 GB.
 units=(link_rx link_tx xbar slot_ctl fence csr req_track weight auction commit credit)
-split_units=(${CHX_SYNTH_SPLIT_UNITS-xbar_output})
+split_units=(${CHX_SYNTH_SPLIT_UNITS-xbar_output auction_value auction_min_tree auction_reduce auction_increment auction_assign})
 
 # Load the ASAP7 libraries
 source "$repo/syn/asap7_setup.sh"
@@ -195,7 +199,7 @@ unit_script() {
   if [ "$contained" != - ]; then
     for inner in ${contained//,/ }; do
       while read -r instance; do echo "chtype -map $instance chx_${inner}_netlist"; done < "$out/$inner.modules"
-      echo "read_verilog -lib $out/$inner.v"
+      echo "read_verilog -lib $out/$inner.ports.v"
     done
   fi
   cat <<YS
@@ -242,6 +246,17 @@ reuse_unit() {
   return 1
 }
 
+# Write the ports of a unit netlist alone, which is all that the units around it read
+write_ports() {
+  local unit=$1
+  awk 'header { print; if (/\);[[:space:]]*$/) header = 0; next }
+       /^module / { print; header = !/\);[[:space:]]*$/; next }
+       /^[[:space:]]*(input|output|inout)[[:space:]]/ { print }
+       /^endmodule/ { print; exit }' "$out/$unit.v" > "$out/$unit.ports.v"
+  grep -q "^endmodule" "$out/$unit.ports.v" ||
+    { echo "synth: FAIL, no module found in $out/$unit.v"; exit 1; }
+}
+
 # Synthesize one instance of a unit; every instance of a unit is the same
 synthesize_unit() {
   local unit=$1 count=$2 module=$3 digest=$4 contained=$5 key source
@@ -250,6 +265,7 @@ synthesize_unit() {
   if [ $fresh -eq 0 ] && source=$(reuse_unit "$unit" "$key"); then
     mv "$out/$unit.ys.next" "$out/$unit.ys"
     unit_source[$unit]=reused
+    write_ports "$unit"
     echo "synth: chx_$unit unchanged, netlist taken from $source"
     return 0
   fi
@@ -260,6 +276,7 @@ synthesize_unit() {
     { echo "synth: FAIL, chx_$unit did not synthesize, see $out/$unit.log"; exit 1; }
   echo "$key" > "$out/$unit.hash"
   unit_source[$unit]=synthesized
+  write_ports "$unit"
   echo "synth: chx_$unit has $(own_cells "$out/$unit.stat") cells"
 }
 
@@ -270,7 +287,7 @@ synthesize_glue() {
     echo "read_rtlil $out/elab.il"
     for unit in "${planned[@]}"; do
       while read -r module; do echo "chtype -map $module chx_${unit}_netlist"; done < "$out/$unit.modules"
-      echo "read_verilog -lib $out/$unit.v"
+      echo "read_verilog -lib $out/$unit.ports.v"
     done
     echo "hierarchy -top $top"
     echo "synth -top $top"
@@ -316,9 +333,14 @@ done
 
 # Build the unit netlists, reusing those whose RTL and script are unchanged
 for unit in "${planned[@]}"; do
+  [ -z "$only_units" ] || [[ $only_units == *" $unit "* ]] || continue
   synthesize_unit "$unit" "${unit_instances[$unit]}" "${unit_module[$unit]}" "${unit_digest[$unit]}" \
     "${unit_contains[$unit]}"
 done
+if [ -n "$only_units" ]; then
+  echo "synth: netlists of${only_units% } written, nothing else built (--units)"
+  exit 0
+fi
 synthesize_glue
 if [ $netlists_only -eq 1 ]; then
   echo "synth: netlists of $top written, not timed (--netlists-only)"
@@ -340,12 +362,102 @@ if {[llength \$reset_sync] > 0} { set_false_path -from \$reset_sync }
 TCL
 }
 
-# Write one OpenSTA script for a netlist and its top
-sta_script() {
-  local design=$1 netlists=$2 report=$3
+# Read the libraries, the timing models of inner units and one netlist into OpenROAD
+read_design() {
+  local design=$1 netlist=$2 models=$3
   cat <<TCL
 foreach lib {${libs[*]}} { read_liberty \$lib }
-foreach netlist {$netlists} { read_verilog \$netlist }
+foreach model {$models} { read_liberty \$model.lib }
+read_lef $lef_dir/asap7_tech_1x_201209.lef
+read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
+foreach model {$models} { read_lef \$model.lef }
+read_verilog $netlist
+link_design $design
+set block [ord::get_db_block]
+TCL
+  sta_constraints
+}
+
+# Buffer the open nets with buffers only, write the result and list what was added and resized.
+# The netlist is timed again in a fresh OpenSTA, because the delays OpenROAD reports after a repair
+# that follows buffer_ports differ from those of the same netlist read anew.
+repair_nets() {
+  local tag=$1 netlist=$2 buffers=$3
+  cat <<TCL
+set last_id 0
+foreach inst [\$block getInsts] {
+  set master([\$inst getId]) [[\$inst getMaster] getName]
+  if {[\$inst getId] > \$last_id} { set last_id [\$inst getId] }
+}
+foreach cell [get_lib_cells */*] {
+  if {![string match BUF* [get_name \$cell]] && ![string match HB* [get_name \$cell]]} { set_dont_use \$cell }
+}
+set_max_fanout $max_fanout [current_design]
+TCL
+  [ "$tag" = unit ] && echo "buffer_ports -inputs -outputs -buffer_cell BUFx2_ASAP7_75t_R"
+  cat <<TCL
+repair_design -pre_placement -verbose
+
+# List the cells added and resized
+set list [open $buffers w]
+set added 0
+set resized 0
+foreach inst [\$block getInsts] {
+  if {[\$inst getId] <= \$last_id} {
+    if {\$master([\$inst getId]) ne [[\$inst getMaster] getName]} {
+      puts "$tag: resized [\$inst getName] from \$master([\$inst getId]) to [[\$inst getMaster] getName]"
+      incr resized
+    }
+  } else {
+    puts \$list "[\$inst getName] [[\$inst getMaster] getName]"
+    incr added
+  }
+}
+close \$list
+puts "$tag: \$added cells added, \$resized cells resized"
+write_verilog $netlist
+puts "$tag: netlist written"
+TCL
+}
+
+# Write the OpenROAD script of one unit netlist, with the units directly inside it as timing models.
+# It times the unit alone with ideal ports, then buffers every port and the nets to the inner models
+# as a chip flow does when it closes a block. Nets inside the netlist are held, and the clock and
+# reset stay unbuffered.
+unit_buffer_script() {
+  local unit=$1 models=$2
+  read_design "chx_${unit}_netlist" "$out/$unit.v" "$models"
+  cat <<TCL
+report_checks -path_delay max -digits 1 -group_path_count 1 -fields {fanout} > $out/$unit.timing
+report_wns >> $out/$unit.timing
+
+# Hold nets that reach neither a port nor an inner unit
+set held 0
+set open 0
+foreach net [\$block getNets] {
+  set boundary [llength [\$net getBTerms]]
+  foreach iterm [\$net getITerms] {
+    if {[string match chx_*_netlist [[[\$iterm getInst] getMaster] getName]]} { set boundary 1 }
+  }
+  if {\$boundary == 0 || [\$net getName] in {clk rst_n}} {
+    \$net setDoNotTouch 1
+    incr held
+  } else {
+    incr open
+  }
+}
+puts "unit: \$held nets held, \$open nets on ports and inner units"
+TCL
+  repair_nets unit "$out/$unit.buffered.v" "$out/$unit.buffers"
+}
+
+# Write the OpenSTA script that times a buffered netlist and, for a unit, writes its timing model
+model_script() {
+  local design=$1 netlist=$2 models=$3 report=$4 model=${5:-}
+  cat <<TCL
+foreach lib {${libs[*]}} { read_liberty \$lib }
+foreach model {$models} { read_liberty \$model.lib }
+read_verilog $netlist
 link_design $design
 TCL
   sta_constraints
@@ -353,85 +465,40 @@ TCL
 report_checks -path_delay max -digits 1 -group_path_count 1 -fields {fanout} > $report
 report_wns >> $report
 TCL
+  [ -z "$model" ] || cat <<TCL
+write_timing_model -library_name ${design}_model -cell_name $design $model.lib
+puts "model: written"
+TCL
 }
 
-# Write the OpenROAD script that buffers and times the assembled build. Nets between unit netlists
-# are top-level nets, which a chip flow buffers at assembly, so only they are opened to
-# repair_design. Every net inside one unit netlist is held, and only buffers may be used, so a
-# driver of a net between units can at most be swapped for a stronger buffer.
+# Write a LEF abstract of a timing model, so that OpenROAD can hold the unit as one block
+model_lef() {
+  python3 - "$1.lib" "$1.lef" <<'PY'
+import re
+import sys
+from pathlib import Path
+
+text = Path(sys.argv[1]).read_text()
+cell = re.search(r'^\s*cell\s*\("?([^")]+)"?\)', text, re.MULTILINE)
+pins = re.findall(r'pin\("([^"]+)"\)\s*\{\s*direction\s*:\s*(\w+)', text)
+if not cell or not pins:
+    sys.exit(f"synth: FAIL, no cell or no pins in the timing model {sys.argv[1]}")
+lines = ["VERSION 5.8 ;", 'BUSBITCHARS "[]" ;', 'DIVIDERCHAR "/" ;', f"MACRO {cell.group(1)}", "  CLASS BLOCK ;",
+         "  ORIGIN 0 0 ;", "  SIZE 10.8 BY 10.8 ;"]
+for name, direction in pins:
+    lines += [f"  PIN {name}", f"    DIRECTION {direction.upper()} ;", "    USE SIGNAL ;", "    PORT",
+              "      LAYER M4 ;", "        RECT 0 0 0.024 0.024 ;", "    END", f"  END {name}"]
+lines += [f"END {cell.group(1)}", "END LIBRARY"]
+Path(sys.argv[2]).write_text("\n".join(lines) + "\n")
+PY
+}
+
+# Write the OpenROAD script that buffers the glue between the timing models of the units
 assembly_script() {
-  local netlists=$1 report=$2 buffers=$3
-  cat <<TCL
-foreach lib {${libs[*]}} { read_liberty \$lib }
-read_lef $lef_dir/asap7_tech_1x_201209.lef
-read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
-foreach netlist {$netlists} { read_verilog \$netlist }
-link_design $top
-set block [ord::get_db_block]
-
-# Hold nets whose pins all sit in one scope
-set held 0
-set open 0
-set scopes [dict create]
-foreach net [\$block getNets] {
-  set net_scopes [dict create]
-  foreach iterm [\$net getITerms] {
-    set name [[\$iterm getInst] getName]
-    dict set net_scopes [string range \$name 0 [string last / \$name]] 1
-  }
-  set scopes [dict merge \$scopes \$net_scopes]
-  if {[llength [\$net getBTerms]] == 0 && [dict size \$net_scopes] < 2} {
-    \$net setDoNotTouch 1
-    incr held
-  } else {
-    incr open
-  }
-}
-puts "assembly: [dict size \$scopes] scopes, \$held nets held inside them, \$open nets between them"
-
-# Note every existing cell, and leave only buffers to the repair
-set last_id 0
-foreach inst [\$block getInsts] {
-  set master([\$inst getId]) [[\$inst getMaster] getName]
-  if {[\$inst getId] > \$last_id} { set last_id [\$inst getId] }
-}
-puts "assembly: [array size master] cells before the repair"
-foreach cell [get_lib_cells */*] {
-  if {![string match BUF* [get_name \$cell]] && ![string match HB* [get_name \$cell]]} { set_dont_use \$cell }
-}
-TCL
-  sta_constraints
-  cat <<TCL
-set_max_fanout $max_fanout [current_design]
-
-# Buffer the nets between units
-repair_design -pre_placement -verbose
-
-# List the buffers inserted and the cells resized
-set list [open $buffers w]
-set added 0
-set resized 0
-foreach inst [\$block getInsts] {
-  if {[\$inst getId] <= \$last_id} {
-    if {\$master([\$inst getId]) ne [[\$inst getMaster] getName]} {
-      puts "assembly: resized [\$inst getName] from \$master([\$inst getId]) to [[\$inst getMaster] getName]"
-      incr resized
-    }
-  } else {
-    set nets {}
-    foreach iterm [\$inst getITerms] {
-      if {[\$iterm isOutputSignal]} { lappend nets [[\$iterm getNet] getName] }
-    }
-    puts \$list "[\$inst getName] [[\$inst getMaster] getName] \$nets"
-    incr added
-  }
-}
-close \$list
-puts "assembly: \$added cells added, \$resized cells resized"
-
-report_checks -path_delay max -digits 1 -group_path_count 1 -fields {fanout} > $report
-report_wns >> $report
-TCL
+  local models=$1
+  read_design "$top" "$out/glue.v" "$models"
+  echo 'puts "assembly: [llength [$block getNets]] nets between units"'
+  repair_nets assembly "$out/top.buffered.v" "$out/top.buffers"
 }
 
 # Read the worst slack of a report, or nothing
@@ -439,73 +506,151 @@ worst_slack() {
   awk '/slack \((MET|VIOLATED)\)/ {print $1}' "$1" | sort -g | head -1
 }
 
-# Time each unit netlist alone, with the netlists of the units inside it
-status=0
-netlists=""
-total=0
-printf '%-14s %9s %10s %13s  %s\n' unit instances cells "worst slack" netlist
-for unit in "${planned[@]}"; do
-  netlists+=" $out/$unit.v"
-  unit_netlists="$out/$unit.v"
-  if [ "${unit_contains[$unit]}" != - ]; then
-    for inner in ${unit_contains[$unit]//,/ }; do unit_netlists+=" $out/$inner.v"; done
+# Read the added and resized counts of a repair from its log, or fail
+repair_counts() {
+  local log=$1 tag=$2 buffers=$3 netlist=$4 counts inserted
+  counts=$(awk -v t="$tag:" '$1 == t && $3 == "cells" && $4 == "added," {print $2, $5}' "$log")
+  inserted=$(sed -nE 's/.*RSZ-00(27|28|38)\] Inserted ([0-9]+) .*/\2/p' "$log" | awk '{n += $1} END {print n + 0}')
+  if [ -z "$counts" ] || [ ! -f "$buffers" ] || [ ! -s "$netlist" ] || ! grep -q "^$tag: netlist written" "$log"; then
+    echo "synth: FAIL, the $tag buffering did not finish, see $log" >&2
+    return 1
   fi
-  rm -f "$out/$unit.timing"
-  sta_script "chx_${unit}_netlist" "$unit_netlists" "$out/$unit.timing" > "$out/$unit.tcl"
-  sta -no_init -no_splash -exit "$out/$unit.tcl" > "$out/$unit.sta.log" 2>&1 || true
+  set -- $counts
+  if [ "$1" -ne "$inserted" ]; then
+    echo "synth: FAIL, the repair reports $inserted buffers but $1 cells were added, see $buffers" >&2
+    return 1
+  fi
+  if awk '$2 !~ /^(BUF|HB[0-9])/' "$buffers" | grep -q .; then
+    echo "synth: FAIL, the repair added cells that are not buffers, see $buffers" >&2
+    return 1
+  fi
+  echo "$1 $2"
+}
+
+echo "synth: each unit is timed alone with ideal ports (no input drive, no output load), then with a buffer"
+echo "synth: on every port and the nets to its inner units repaired (max fanout $max_fanout); units inside a"
+echo "synth: unit are timing models written from their own buffered netlists"
+
+# Time one unit netlist, buffer its ports and write its timing model
+time_unit() {
+  local unit=$1 models=$2 counts
+  unit_buffer_script "$unit" "$models" > "$out/$unit.tcl"
+  openroad -no_init -no_splash -exit "$out/$unit.tcl" > "$out/$unit.sta.log" 2>&1 || true
+  counts=$(repair_counts "$out/$unit.sta.log" unit "$out/$unit.buffers" "$out/$unit.buffered.v" 2> "$out/$unit.fail") ||
+    return 0
+  model_script "chx_${unit}_netlist" "$out/$unit.buffered.v" "$models" "$out/$unit.ports.timing" \
+    "$out/$unit.model" > "$out/$unit.model.tcl"
+  sta -no_init -no_splash -exit "$out/$unit.model.tcl" > "$out/$unit.model.log" 2>&1 || true
+  if grep -q "^model: written" "$out/$unit.model.log" && [ -s "$out/$unit.model.lib" ]; then
+    model_lef "$out/$unit.model" 2>> "$out/$unit.fail" || rm -f "$out/$unit.model.lef"
+  fi
+  echo "$counts" > "$out/$unit.counts"
+}
+
+# Time the units, several at once, and each unit only once the units inside it have their models
+jobs=${CHX_SYNTH_JOBS:-1}
+declare -A unit_models
+for unit in "${planned[@]}"; do
+  models=""
+  if [ "${unit_contains[$unit]}" != - ]; then
+    wait
+    for inner in ${unit_contains[$unit]//,/ }; do
+      # Read only the units directly inside this one, as deeper ones are inside their models
+      direct=1
+      for other in ${unit_contains[$unit]//,/ }; do
+        [[ ",${unit_contains[$other]}," == *",$inner,"* ]] && direct=0
+      done
+      [ $direct -eq 0 ] || models+=" $out/$inner.model"
+    done
+  fi
+  unit_models[$unit]=$models
+  rm -f "$out/$unit".{timing,ports.timing,buffers,buffered.v,model.lib,model.lef,counts,fail}
+  echo "synth: timing chx_$unit"
+  time_unit "$unit" "$models" &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
+done
+wait
+
+# Report each unit; a unit without both reports, its buffer counts or its model fails the run
+status=0
+no_model=0
+total=0
+printf '%-18s %9s %10s %13s %15s %8s  %s\n' unit instances cells alone "ports buffered" buffers netlist
+for unit in "${planned[@]}"; do
   cells=$(own_cells "$out/$unit.stat")
-  total=$((total + cells * unit_instances[$unit]))
-  slack=$([ -f "$out/$unit.timing" ] && worst_slack "$out/$unit.timing" || true)
-  printf '%-14s %9s %10s %13s  %s\n' "$unit" "${unit_instances[$unit]}" "$cells" "${slack:-missing}" \
-    "${unit_source[$unit]}"
-  if [ -z "$slack" ]; then
-    echo "synth: FAIL, no timing report for chx_$unit, see $out/$unit.sta.log"
+  alone=$([ -f "$out/$unit.timing" ] && worst_slack "$out/$unit.timing" || true)
+  buffered=$([ -f "$out/$unit.ports.timing" ] && worst_slack "$out/$unit.ports.timing" || true)
+  counts=$(cat "$out/$unit.counts" 2> /dev/null || true)
+  set -- ${counts:-0 0}
+  total=$((total + (cells + $1) * unit_instances[$unit]))
+  printf '%-18s %9s %10s %13s %15s %8s  %s\n' "$unit" "${unit_instances[$unit]}" "$cells" "${alone:-missing}" \
+    "${buffered:-missing}" "${counts:+$1}" "${unit_source[$unit]}"
+  [ "$2" -eq 0 ] || sed -n 's/^unit: resized /synth:   resized /p' "$out/$unit.sta.log"
+  [ ! -s "$out/$unit.fail" ] || cat "$out/$unit.fail"
+  if [ -z "$counts" ]; then
+    echo "synth: FAIL, the port buffering of chx_$unit did not finish, see $out/$unit.sta.log"
     status=1
-  elif awk -v w="$slack" 'BEGIN { exit !(w < 0) }'; then
+  elif [ -z "$alone" ] || [ -z "$buffered" ]; then
+    echo "synth: FAIL, no timing report for chx_$unit, see $out/$unit.sta.log and $out/$unit.model.log"
     status=1
+  elif awk -v a="$alone" -v b="$buffered" 'BEGIN { exit !(a < 0 || b < 0) }'; then
+    status=1
+  fi
+  if [ ! -s "$out/$unit.model.lef" ]; then
+    echo "synth: FAIL, no timing model of chx_$unit, see $out/$unit.model.log"
+    no_model=1
   fi
 done
+[ $no_model -eq 0 ] || exit 1
 
-# Buffer and time the assembled build
-echo "synth: timing the assembled $top after buffering the nets between unit netlists (max fanout $max_fanout)"
-rm -f "$out/top.timing" "$out/top.buffers"
-assembly_script "$netlists $out/glue.v" "$out/top.timing" "$out/top.buffers" > "$out/top.tcl"
+# Find the units that the glue instances
+top_units=()
+for unit in "${planned[@]}"; do
+  inside=0
+  for other in "${planned[@]}"; do
+    [[ ",${unit_contains[$other]}," == *",$unit,"* ]] && inside=1
+  done
+  [ $inside -eq 1 ] || top_units+=("$unit")
+done
+models=""
+for unit in "${top_units[@]}"; do models+=" $out/$unit.model"; done
+
+# Buffer the glue between the unit models and time it
+echo "synth: timing the paths between the units of $top through their timing models and the buffered glue"
+echo "synth: not timed: wires, placement, clock skew, reset and recovery paths and hold, and a model's"
+echo "synth: setup and delay from an input pin do not follow the slew at that pin"
+rm -f "$out/top.timing" "$out/top.buffers" "$out/top.buffered.v"
+assembly_script "$models" > "$out/top.tcl"
 openroad -no_init -no_splash -exit "$out/top.tcl" > "$out/top.sta.log" 2>&1 || true
+counts=$(repair_counts "$out/top.sta.log" assembly "$out/top.buffers" "$out/top.buffered.v") || exit 1
+model_script "$top" "$out/top.buffered.v" "$models" "$out/top.timing" > "$out/top.model.tcl"
+sta -no_init -no_splash -exit "$out/top.model.tcl" > "$out/top.model.log" 2>&1 || true
 glue_cells=$(own_cells "$out/glue.stat")
-total=$((total + glue_cells))
-
-# Read what the repair did; a line that is missing or unread fails the run
-scopes_line=$(grep "^assembly: .* scopes, .* nets held inside them, .* nets between them$" "$out/top.sta.log" || true)
-added=$(awk '/^assembly: [0-9]+ cells added, [0-9]+ cells resized$/ {print $2}' "$out/top.sta.log")
-resized=$(awk '/^assembly: [0-9]+ cells added, [0-9]+ cells resized$/ {print $5}' "$out/top.sta.log")
-inserted=$(sed -nE 's/.*RSZ-0038\] Inserted ([0-9]+) buffers in ([0-9]+) nets\./\1 \2/p' "$out/top.sta.log")
-if [ -z "$scopes_line" ] || [ -z "$added" ] || [ ! -f "$out/top.buffers" ]; then
-  echo "synth: FAIL, the buffering of the assembled $top did not finish, see $out/top.sta.log"
-  exit 1
-fi
-echo "synth: ${scopes_line#assembly: }"
-if [ "$added" -gt 0 ] && [ -z "$inserted" ]; then
-  echo "synth: FAIL, $added cells were added but the repair's buffer count was not found, see $out/top.sta.log"
-  exit 1
-fi
-set -- ${inserted:-0 0}
-[ "$1" -eq "$added" ] ||
-  { echo "synth: FAIL, the repair reports $1 buffers but $added cells were added, see $out/top.buffers"; exit 1; }
-if awk '$2 !~ /^(BUF|HB[0-9])/' "$out/top.buffers" | grep -q .; then
-  echo "synth: FAIL, the repair added cells that are not buffers, see $out/top.buffers"
-  exit 1
-fi
-echo "synth: $1 buffers inserted on $2 nets between unit netlists, $resized cells of the unit netlists resized"
+set -- $counts
+echo "synth: $1 buffers inserted on nets between units, $2 cells resized"
 sed -n 's/^assembly: resized /synth:   resized /p' "$out/top.sta.log"
 awk '{print $2}' "$out/top.buffers" | sort | uniq -c | awk '{printf "synth:   %s %s\n", $1, $2}'
-total=$((total + added))
+total=$((total + glue_cells + $1))
+between=$([ -f "$out/top.timing" ] && worst_slack "$out/top.timing" || true)
+[ -n "$between" ] || { echo "synth: FAIL, no timing report for the assembled $top, see $out/top.model.log"; exit 1; }
 
-slack=$([ -f "$out/top.timing" ] && worst_slack "$out/top.timing" || true)
-printf '%-14s %9s %10s %13s\n' glue 1 "$glue_cells" ""
-printf '%-14s %9s %10s %13s\n' buffers 1 "$added" ""
-printf '%-14s %9s %10s %13s\n' "$top" 1 "$total" "${slack:-missing}"
-[ -n "$slack" ] || { echo "synth: FAIL, no timing report for the assembled $top, see $out/top.sta.log"; exit 1; }
-grep -E "Startpoint|Endpoint" "$out/top.timing" | head -2
+# Take the worst of every unit with its port buffers and the paths between units
+worst=$between
+where="between units"
+report=$out/top.timing
+for unit in "${planned[@]}"; do
+  slack=$(worst_slack "$out/$unit.ports.timing" || true)
+  if [ -n "$slack" ] && awk -v s="$slack" -v w="$worst" 'BEGIN { exit !(s < w) }'; then
+    worst=$slack
+    where="inside chx_$unit"
+    report=$out/$unit.ports.timing
+  fi
+done
+printf '%-18s %9s %10s %13s\n' glue 1 "$glue_cells" "$between"
+printf '%-18s %9s %10s %13s\n' buffers 1 "$1" ""
+printf '%-18s %9s %10s %13s\n' "$top" 1 "$total" "$worst"
+echo "synth: worst path $where"
+grep -E "^(Startpoint|Endpoint)" "$report" | head -2
 [ $status -eq 0 ] || { echo "synth: FAIL, a unit has negative slack or no report at $period ps"; exit 1; }
-awk -v w="$slack" 'BEGIN { exit (w < 0) }' || { echo "synth: FAIL, $top worst slack $slack ps at $period ps"; exit 1; }
-echo "synth: PASS, $top worst slack $slack ps at $period ps (synthesized, nets between units buffered, unplaced, ideal clock, data pins)"
+awk -v w="$worst" 'BEGIN { exit (w < 0) }' || { echo "synth: FAIL, $top worst slack $worst ps at $period ps"; exit 1; }
+echo "synth: PASS, $top worst slack $worst ps at $period ps (synthesized, ports and nets between units buffered, unplaced, ideal clock, data pins)"
