@@ -537,7 +537,7 @@ time_unit() {
   unit_buffer_script "$unit" "$models" > "$out/$unit.tcl"
   openroad -no_init -no_splash -exit "$out/$unit.tcl" > "$out/$unit.sta.log" 2>&1 || true
   counts=$(repair_counts "$out/$unit.sta.log" unit "$out/$unit.buffers" "$out/$unit.buffered.v" 2> "$out/$unit.fail") ||
-    return 0
+    { echo "synth: chx_$unit stopped before its ports were buffered"; return 0; }
   model_script "chx_${unit}_netlist" "$out/$unit.buffered.v" "$models" "$out/$unit.ports.timing" \
     "$out/$unit.model" > "$out/$unit.model.tcl"
   sta -no_init -no_splash -exit "$out/$unit.model.tcl" > "$out/$unit.model.log" 2>&1 || true
@@ -545,6 +545,8 @@ time_unit() {
     model_lef "$out/$unit.model" 2>> "$out/$unit.fail" || rm -f "$out/$unit.model.lef"
   fi
   echo "$counts" > "$out/$unit.counts"
+  echo "synth: chx_$unit timed, worst slack $(worst_slack "$out/$unit.timing") ps alone and" \
+    "$(worst_slack "$out/$unit.ports.timing" 2> /dev/null) ps with its ports buffered"
 }
 
 # Time the units, several at once, and each unit only once the units inside it have their models
