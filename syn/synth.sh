@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Full-build synthesis and timing
 # Usage: syn/synth.sh TOP OUT_DIR [--fresh] [--netlists-only] [--units "UNIT..."] [--reuse-from EARLIER_OUT_DIR]...
-#   (TOP is chx_top_8p or chx_top_32p; --units builds only those unit netlists and stops)
+#   (TOP is chx_top_8p or chx_top_32p; --units builds and times only those units, without the assembly)
 set -euo pipefail
 export TMPDIR=/tmp
 
@@ -337,11 +337,11 @@ for unit in "${planned[@]}"; do
   synthesize_unit "$unit" "${unit_instances[$unit]}" "${unit_module[$unit]}" "${unit_digest[$unit]}" \
     "${unit_contains[$unit]}"
 done
-if [ -n "$only_units" ]; then
-  echo "synth: netlists of${only_units% } written, nothing else built (--units)"
+if [ -n "$only_units" ] && [ $netlists_only -eq 1 ]; then
+  echo "synth: netlists of${only_units% } written, not timed (--netlists-only)"
   exit 0
 fi
-synthesize_glue
+[ -n "$only_units" ] || synthesize_glue
 if [ $netlists_only -eq 1 ]; then
   echo "synth: netlists of $top written, not timed (--netlists-only)"
   exit 0
@@ -553,6 +553,7 @@ time_unit() {
 jobs=${CHX_SYNTH_JOBS:-1}
 declare -A unit_models
 for unit in "${planned[@]}"; do
+  [ -z "$only_units" ] || [[ $only_units == *" $unit "* ]] || continue
   models=""
   if [ "${unit_contains[$unit]}" != - ]; then
     wait
@@ -579,6 +580,7 @@ no_model=0
 total=0
 printf '%-18s %9s %10s %13s %15s %8s  %s\n' unit instances cells alone "ports buffered" buffers netlist
 for unit in "${planned[@]}"; do
+  [ -z "$only_units" ] || [[ $only_units == *" $unit "* ]] || continue
   cells=$(own_cells "$out/$unit.stat")
   alone=$([ -f "$out/$unit.timing" ] && worst_slack "$out/$unit.timing" || true)
   buffered=$([ -f "$out/$unit.ports.timing" ] && worst_slack "$out/$unit.ports.timing" || true)
@@ -604,6 +606,11 @@ for unit in "${planned[@]}"; do
   fi
 done
 [ $no_model -eq 0 ] || exit 1
+if [ -n "$only_units" ]; then
+  [ $status -eq 0 ] || { echo "synth: FAIL, a unit has negative slack or no report at $period ps"; exit 1; }
+  echo "synth: PASS,${only_units% } timed alone at $period ps, the assembly not timed (--units)"
+  exit 0
+fi
 
 # Find the units that the glue instances
 top_units=()
