@@ -39,17 +39,33 @@ split_units=(${CHX_SYNTH_SPLIT_UNITS-xbar_output auction_value auction_min_tree 
 source "$repo/syn/asap7_setup.sh"
 yosys_version=$(yosys -V)
 
-# Elaborate the build with its hierarchy
+# Elaborate the build with its hierarchy, or take the elaboration of the same sources from this
+# folder or an earlier run. At 32 ports an elaboration takes several minutes on a loaded machine.
 elaborate() {
-  local files
+  local files key folder
   files=$(python3 -c "import sys; sys.path.insert(0, '$repo/dv'); from tb.runner import read_filelist; print(' '.join(str(p) for p in read_filelist('rtl/chx.f')))")
+  key=$({
+    echo "$top $yosys_version"
+    (cd "$repo" && find rtl -type f | LC_ALL=C sort | xargs sha256sum)
+  } | sha256sum | cut -d' ' -f1)
+  for folder in "$out" "${reuse_dirs[@]}"; do
+    if [ -s "$folder/elab.il" ] && [ "$(cat "$folder/elab.key" 2> /dev/null)" = "$key" ]; then
+      if [ "$folder" != "$out" ]; then
+        cp -p "$folder/elab.il" "$folder/elab.log" "$out/"
+        echo "$key" > "$out/elab.key"
+      fi
+      echo "synth: $top elaboration of the same sources taken from $folder"
+      return 0
+    fi
+  done
   echo "synth: elaborating $top"
-  rm -f "$out/elab.il"
+  rm -f "$out/elab.il" "$out/elab.key"
   (cd "$repo" && yosys -q -l "$out/elab.log" -p "
     read_slang --keep-hierarchy --top $top $files
     hierarchy -check -top $top
     write_rtlil $out/elab.il
   ") > /dev/null || { echo "synth: FAIL, elaboration stopped, see $out/elab.log"; exit 1; }
+  echo "$key" > "$out/elab.key"
 }
 
 # Plan the units of an elaborated design: one line per unit, contained units first, giving its
