@@ -86,9 +86,12 @@ timing-auction-stages:
 	    || { echo "timing-auction-stages: stage $$stage FAILED"; status=1; }; \
 	done; exit $$status
 
-# Both builds synthesized unit by unit with the hierarchy kept and timed assembled at the slow ASAP7 corner
+# Both builds synthesized unit by unit with the hierarchy kept and timed through unit timing models at the
+# slow ASAP7 corner. The 8-port units are timed three at once; the largest 32-port units take about 5 GB
+# each in OpenROAD, so those are timed one at a time.
 synth:
-	syn/synth.sh chx_top_8p $(BUILD)/synth/chx_top_8p
+	CHX_SYNTH_JOBS=3 syn/synth.sh chx_top_8p $(BUILD)/synth/chx_top_8p
+	syn/synth.sh chx_top_32p $(BUILD)/synth/chx_top_32p --reuse-from $(BUILD)/synth/chx_top_8p
 	syn/synth.sh chx_top_32p $(BUILD)/synth/chx_top_32p --reuse-from $(BUILD)/synth/chx_top_8p
 
 # Planted faults, each applied to a copy of the RTL and run against its test

@@ -65,7 +65,7 @@ In the last runs on a clean clone, on a machine shared with other builds, `make 
 | `make model` | the two Murphi models of the loop protocol and their counterexample runs, with rumur (installed with apt if missing), outside CI |
 | `make timing` | every unit alone at the slow ASAP7 corner: link_rx and link_tx per port, the 8-port crossbar and one 32-port crossbar output, slot_ctl, commit, credit, csr and fence at 32 ports, and req_track, weight and auction at 8 and 32 ports. Every row runs and the target fails at the end on any miss; `make timing-<row>` runs one row (for example `timing-req_track32`) |
 | `make timing-auction-stages` | each auction stage alone at 32 ports in a stage wrapper that gives every stage input its own flop; every stage runs and the target fails at the end on any miss |
-| `make synth` | both builds synthesized by Yosys unit by unit with the hierarchy kept (the crossbar as one netlist per output), each unit netlist and the assembled netlist timed by OpenSTA at the slow ASAP7 corner, unplaced, data pins only. A unit whose elaborated RTL and synthesis script match an earlier run is taken from that run |
+| `make synth` | both builds synthesized by Yosys unit by unit with the hierarchy kept (the crossbar as one netlist per output and the auction as one netlist per stage), each unit netlist and the paths between units timed through unit timing models by OpenSTA at the slow ASAP7 corner, unplaced, data pins only. A unit whose elaborated RTL and synthesis script match an earlier run is taken from that run |
 | `make pnr` | each unit through the OpenROAD flow on ASAP7 at the WC and BC corners, then `syn/pnr/report.py`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing or unreadable report (not in CI) |
 | `make gate-reset` | the synthesized 8-port netlist in Icarus with the ASAP7 cell models, from unknown state: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid must be known in the last 8 of 16 reset cycles and in each of 400 cycles after release, and a run without reset must show unknown outputs first (not in CI) |
 | `make gate-test` | `test_top_datapath` bring-up and traffic on every port on the synthesized 8-port netlist in Verilator with the ASAP7 combinational cell models and `dv/gate/chx_asap7_flops.v` for the flops, each unit netlist built as its own Verilator library (not in CI) |
@@ -156,25 +156,39 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | auction | 32 ports, stage 4 alone | +212.2 ps | 30,857 | stage 4 | weight terms selected in stage 4 and summed by a carry-save tree; -423.2 ps before the change |
 | auction | 32 ports, whole unit | not measured | | `auction32` | a run takes more than 95 minutes and 4 GB and was not made |
 
-`make synth` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares. The crossbar is one netlist per output (`chx_xbar_output`). Each unit netlist is timed alone. The assembled netlist is then buffered by OpenROAD `repair_design -pre_placement` (maximum fanout 16, the slew and capacitance limits of the ASAP7 library), which may insert buffer cells only and only on nets between unit netlists, and is timed by OpenSTA. All of it is unplaced and without wires at the slow ASAP7 corner against 2,083 ps, data pins only. At 8 ports, on the RTL as it stands:
+`make synth` synthesizes each unit flat on its own", the 8-port table under it and the paragraph after the table ("The assembled worst path lies inside req_track ..."). In the targets table, the `make synth` row changes "(the crossbar as one netlist per output)" to "(the crossbar as one netlist per output and the auction as one netlist per stage)" and "the assembled netlist timed" to "the paths between units timed through unit timing models".
 
-| unit | instances | cells each | worst slack alone |
-|---|---|---|---|
-| link_rx | 8 | 19,418 | +963.8 ps |
-| link_tx | 8 | 11,211 | +1,536.6 ps |
-| xbar_output | 8 | 3,880 | +1,550.9 ps |
-| slot_ctl | 1 | 33,731 | +1,281.0 ps |
-| fence | 1 | 401 | +1,684.8 ps |
-| csr | 1 | 25,812 | +1,128.4 ps |
-| req_track | 1 | 44,573 | +736.6 ps |
-| weight | 1 | 30,562 | +986.7 ps |
-| auction | 1 | 61,176 | +830.5 ps |
-| commit | 1 | 7,101 | +1,316.5 ps |
-| credit | 1 | 10,847 | +1,110.0 ps |
-| buffers between units | | 8,665 | |
-| chx_top_8p, assembled | | 498,953 | +736.6 ps |
+`make synth` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares. The crossbar is one netlist per output (`chx_xbar_output`), and the auction is one netlist per stage (`chx_auction_value`, `chx_auction_min_tree`, `chx_auction_reduce`, `chx_auction_increment` and `chx_auction_assign`) inside a netlist of its own logic. No synthesis or timing process holds more than one unit netlist.
 
-The assembled worst path lies inside req_track and is the path that limits req_track alone. Without the buffering step the assembled netlist missed by 443.4 ps, on a slot_ctl output inverter that drives 160 loads in other units. The step inserted 8,665 buffers on 7,038 nets and swapped one slot_ctl HB1xp67 driver for a BUFx2, in about 5 minutes and 3.7 GB. The 32-port run has not completed (see the known issues).
+Each unit netlist is first timed alone with ideal ports. OpenROAD then places a buffer on every port of the unit (`buffer_ports`) and repairs the nets on its ports with buffers only (`repair_design -pre_placement`, maximum fanout 16, the slew and capacitance limits of the library), as a chip flow does when it closes a block. Every other net of the unit is held. OpenSTA times the buffered unit again and writes its timing model (`write_timing_model`). A unit that contains other units is timed with their models in place of their netlists. The glue of the top is then read with the models of the units it instances, its nets are buffered the same way, and OpenSTA times the paths between units. The assembled figure is the worst of every unit with its port buffers and of the paths between units. All of it is unplaced and without wires at the slow ASAP7 corner against 2,083 ps, with an ideal clock and data pins only. Hold, reset and recovery paths are not timed. The target fails on negative slack, on a missing report, count or model, and on a unit that did not synthesize. `syn/synth.sh --units "UNIT..."` builds and times only the units you name, without the assembly.
+
+At 8 ports (`make synth`), on the RTL before the latest commit, req_track, weight and link_tx changes:
+
+| unit | instances | cells each | port buffers each | worst slack alone | worst slack with port buffers |
+|---|---|---|---|---|---|
+| link_rx | 8 | 19,418 | 1,183 | +963.8 ps | +963.8 ps |
+| link_tx | 8 | 11,211 | 1,126 | +1,536.6 ps | +1,536.6 ps |
+| xbar_output | 8 | 3,880 | 4,652 | +1,550.9 ps | +1,550.9 ps |
+| xbar, around its outputs | 1 | 0 | 8,362 | +1,756.8 ps | +1,730.7 ps |
+| slot_ctl | 1 | 33,731 | 509 | +1,281.0 ps | +1,248.4 ps |
+| fence | 1 | 401 | 147 | +1,684.8 ps | +1,670.2 ps |
+| csr | 1 | 25,812 | 953 | +1,128.4 ps | +1,128.4 ps |
+| req_track | 1 | 44,573 | 868 | +736.6 ps | +736.6 ps |
+| weight | 1 | 30,562 | 4,190 | +986.7 ps | +986.7 ps |
+| auction_value | 1 | 22,259 | 2,381 | +1,060.9 ps | +1,060.9 ps |
+| auction_min_tree | 1 | 851 | 171 | +1,135.9 ps | +1,110.3 ps |
+| auction_reduce | 1 | 8,233 | 1,373 | +1,322.8 ps | +1,295.0 ps |
+| auction_increment | 1 | 5,111 | 1,440 | +966.5 ps | +966.5 ps |
+| auction_assign | 1 | 1,690 | 1,002 | +1,241.4 ps | +1,183.9 ps |
+| auction, around its stages | 1 | 26,797 | 1,222 | +843.3 ps | +843.3 ps |
+| commit | 1 | 7,101 | 2,013 | +1,316.5 ps | +1,316.5 ps |
+| credit | 1 | 10,847 | 1,378 | +1,110.0 ps | +1,070.8 ps |
+| paths between units (13 glue cells, 31 buffers) | | | | | +861.9 ps |
+| chx_top_8p, assembled | | 575,781 in all | | | +736.6 ps |
+
+The assembled worst path lies inside req_track, from flop `_78375_` to flop `_78512_`, and is the path that limits req_track alone. The earlier method buffered the nets between units in the flat assembled netlist in one OpenROAD process (3.7 GB at 8 ports and about 20 GB at 32) and gave the same +736.6 ps on the same path, with the auction as one netlist. The worst path between units runs from a commit grant output to a credit flop. There are more cells than the 498,953 of the flat method because every port bit of every unit instance now has its own buffer. The 8-port run took 11 minutes and at most 0.5 GB with three units timed at once (`CHX_SYNTH_JOBS=3`), every netlist reused.
+
+Every slack after a repair is read by a fresh OpenSTA from the netlist that OpenROAD wrote. On the 8-port req_track, OpenROAD's own report after `buffer_ports` and `repair_design` gave +850.6 ps for a netlist that OpenSTA times at +736.6 ps, with the cells of the worst path unchanged.
 
 Layout, each unit alone through the OpenROAD flow on ASAP7, WC and BC corners, 2,083 ps, after routing and RC extraction with a propagated clock (`make pnr`; slack in ps):
 
@@ -191,8 +205,8 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 
 | check | result | target |
 |---|---|---|
-| 8-port netlist (the unit netlists of the `make synth` run above, on the current RTL, without the assembly buffers) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed unknown outputs first | `make gate-reset` |
-| bring-up and traffic on every port of the 8-port netlist (488,236 cells, unit netlists of a `make synth` run on the RTL before the slot_ctl two-step read, the req_track configuration copies and the commit and auction stage-2 changes, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held; 152 s of simulation | `make gate-test` |
+| 8-port netlist (the unit netlists of the `make synth` run above, with the auction as one netlist, on the RTL before the latest commit, req_track, weight and link_tx changes, without the assembly buffers) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed unknown outputs first | `make gate-reset` |
+| bring-up and traffic on every port of the 8-port netlist (490,288 cells, the unit netlists of a `make synth` run on the RTL before the latest commit, req_track, weight and link_tx changes with the auction as one netlist, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held. 221 s of simulation, 32 minutes in all with every unit library rebuilt, 1.5 GB at most | `make gate-test` |
 | link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
 | link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
 
@@ -220,11 +234,12 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
 - Synthesis reduces the load-when-different enable of the configuration copies in req_track and weight to a plain load of the live field, because the two are equal. The copies still stay separate registers, because they are kept apart before that step.
 - weight at 32 ports (+202.6 ps, `make timing-weight32`) was timed before its row copies were reset asynchronously and epsilon was held until the Q* tree has filled, and was not timed again after that change. weight at 8 ports was (+661.6 ps).
-- `make synth` at 32 ports has not completed after two runs, both stopped for memory. The second, with a 9.5 GB limit, synthesized link_rx (19,438 cells), link_tx (11,224), the crossbar while it was one flat module (540,249), slot_ctl (138,764), fence (1,588), csr (98,030), req_track (522,087) and weight (471,210), and was stopped in the auction. The whole auction at 32 ports needs about four times the 2.9 GB of one stage in one Yosys process, so it must be synthesized as its own stage netlists, as the crossbar is per output; that split is not built. The buffering step that closes the 8-port assembly loads the flat netlist into one OpenROAD process (3.7 GB at 8 ports) and would need about 20 GB for the 32-port netlist of about 3 million cells, so the 32-port assembly needs another method, for example buffering the glue against timing models of the units.
+- `make synth` at 32 ports has not completed. The auction is now synthesized per stage and the assembly is timed through unit timing models, so no process holds the whole auction or the flat netlist, but the 32-port units were built one ledger slot at a time and the run stopped short of the weight unit, the auction and the assembly. On the RTL before the latest commit, req_track, weight and link_tx changes these 32-port unit netlists were built, in cells: link_rx 19,438 (32 instances), link_tx 11,224 (32), xbar_output 15,500 (32), slot_ctl 162,971, fence 1,588, csr 98,030, commit 107,949, credit 50,863 and req_track 529,393 (15 minutes, 1.8 GB). Timed alone and with their ports buffered (`syn/synth.sh chx_top_32p DIR --units "UNIT..."`): link_rx +834.5 and +834.5 ps, link_tx +1,559.8 and +1,559.8 ps, fence +1,663.3 and +1,662.0 ps, csr +1,051.0 and +1,051.0 ps, xbar_output +1,482.3 and +1,482.3 ps. The crossbar around its 32 outputs (+1,835.2 ps alone) and commit (+558.8 ps alone, worst path from its `fence_scheduled` input) had not finished buffering their ports when these figures were taken, and slot_ctl, credit and req_track were not timed. The weight unit was not synthesized. Of the auction, `chx_auction_value` (349,816 cells, 32 minutes, 2.3 GB) and `chx_auction_min_tree` (3,399 cells) were built and `chx_auction_reduce` was being synthesized. req_track, commit and auction stage 2 miss alone at 32 ports in `make timing`, which places them. `make synth` is unplaced and without wires, so it can pass a unit that `make timing` fails, as commit shows, and its failure on those units has not been shown.
+- The unit timing models that the assembly uses give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer. At 8 ports the worst path between units has 125.3 ps more slack than the assembled worst path.
 - `make pnr` has finished credit and fence. link_tx was stopped at 80% of its second detailed-routing pass, with 588 violations after 2,064 at the end of the first. csr, link_rx, slot_ctl, xbar and weight were not started, because each of them (19,400 to 32,800 cells) takes longer than credit's 87 minutes and the machine held one other layout at a time. commit, req_track and auction were not laid out while their RTL was changing. The slot_ctl fast-corner hold fix therefore still has no layout figure.
 - The router's first pass leaves about 0.2 violations per instance (3,569 on credit), mostly conflicts between the access wires of two pins of one multi-input cell (32 of 41 on fence, sorted by `syn/pnr/first_pass_drc.tcl`), with M2 end-of-line keep-outs the largest group. Later passes repair them, and cell padding or a higher M2 layer adjustment did not remove them on fence, so the config template is unchanged. What limits a unit is run time and memory: a first pass of 10,000 to 15,000 instances takes 23 to 35 minutes at 4 to 5 GB.
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
-- `make gate-test` was last run on a netlist of earlier RTL (see the table above); its rerun on the current netlist was stopped while it rebuilt the unit libraries, to keep the machine for the landing checks. `make gate-test` runs one test case, not the whole `test_top_datapath`, and simulates the unit netlists and glue without the assembly buffers, which change no logic.
+- `make gate-test` passed on the 8-port netlist with the auction as one netlist. The netlist that the current `make synth` writes, with the auction as five stage netlists inside its own, was written by `dv/gate/netlist.sh` but has not been simulated. Both netlists are of the RTL before the latest commit, req_track, weight and link_tx changes, and `make gate-test` has not run on a netlist of the current RTL. It runs one test case, not the whole `test_top_datapath`.
 - Review findings not yet acted on: link_tx drives `pcs_tx_valid` from the synchronized reset, so the reset tree is a timed path to every `pcs_tx_valid` pin, and `apb_pready` in the top ANDs a reset flop's output with the reset it already follows; csr holds 633 lines of logic in one module, past the 600-line split guide; the csr counters and credit's outstanding and available registers load every cycle through their adders, without an explicit enable; the pair cell count width and cap are defined in both weight and the auction package, and the APB protection width is a literal; the auction keeps `public_flat` pragmas that the Verilator builds, which all use `--public-flat-rw`, do not need.
 - On the 32-port build bank 1 of the slot_ctl history reads through its own copy of the read address, loaded a cycle after bank 0's, and no assertion ties the copy to the read address at the fetch. A fault that only bank 1 sees would be found only by a 32-port top-level run.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
