@@ -212,7 +212,7 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished one unit, auction stage 2, req_track and commit miss 2,083 ps at 32 ports, and `make synth` has not completed at 32 ports.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished two units (credit and fence), auction stage 2, req_track and commit miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports, and `make gate-test` has not run on a netlist of the current RTL.
 
 - Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
