@@ -206,13 +206,13 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 | check | result | target |
 |---|---|---|
 | 8-port netlist (the unit netlists of the `make synth` run above, with the auction as one netlist, on the RTL before the latest commit, req_track, weight and link_tx changes, without the assembly buffers) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed unknown outputs first | `make gate-reset` |
-| bring-up and traffic on every port of the 8-port netlist (490,288 cells, the unit netlists of a `make synth` run on the RTL before the latest commit, req_track, weight and link_tx changes with the auction as one netlist, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held. 221 s of simulation, 32 minutes in all with every unit library rebuilt, 1.5 GB at most | `make gate-test` |
+| bring-up and traffic on every port of the 8-port netlist of the current RTL (492,832 cells in the unit netlists, the auction as five stage netlists inside its own, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held. 87 s of simulation, 16 minutes in all with four unit netlists synthesized again and every unit library rebuilt | `make gate-test` |
 | link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
 | link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished two units (credit and fence), auction stage 2, req_track and commit miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports, and `make gate-test` has not run on a netlist of the current RTL.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished two units (credit and fence), auction stage 2, req_track and commit miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports.
 
 - Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
@@ -239,7 +239,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - `make pnr` has finished credit and fence. link_tx was stopped at 80% of its second detailed-routing pass, with 588 violations after 2,064 at the end of the first. csr, link_rx, slot_ctl, xbar and weight were not started, because each of them (19,400 to 32,800 cells) takes longer than credit's 87 minutes and the machine held one other layout at a time. commit, req_track and auction were not laid out while their RTL was changing. The slot_ctl fast-corner hold fix therefore still has no layout figure.
 - The router's first pass leaves about 0.2 violations per instance (3,569 on credit), mostly conflicts between the access wires of two pins of one multi-input cell (32 of 41 on fence, sorted by `syn/pnr/first_pass_drc.tcl`), with M2 end-of-line keep-outs the largest group. Later passes repair them, and cell padding or a higher M2 layer adjustment did not remove them on fence, so the config template is unchanged. What limits a unit is run time and memory: a first pass of 10,000 to 15,000 instances takes 23 to 35 minutes at 4 to 5 GB.
 - The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree.
-- `make gate-test` passed on the 8-port netlist with the auction as one netlist. The netlist that the current `make synth` writes, with the auction as five stage netlists inside its own, was written by `dv/gate/netlist.sh` but has not been simulated. Both netlists are of the RTL before the latest commit, req_track, weight and link_tx changes, and `make gate-test` has not run on a netlist of the current RTL. It runs one test case, not the whole `test_top_datapath`.
+- `make gate-test` runs one test case, not the whole `test_top_datapath`.
 - Review findings not yet acted on: link_tx drives `pcs_tx_valid` from the synchronized reset, so the reset tree is a timed path to every `pcs_tx_valid` pin, and `apb_pready` in the top ANDs a reset flop's output with the reset it already follows; csr holds 633 lines of logic in one module, past the 600-line split guide; the csr counters and credit's outstanding and available registers load every cycle through their adders, without an explicit enable; the pair cell count width and cap are defined in both weight and the auction package, and the APB protection width is a literal; the auction keeps `public_flat` pragmas that the Verilator builds, which all use `--public-flat-rw`, do not need.
 - On the 32-port build bank 1 of the slot_ctl history reads through its own copy of the read address, loaded a cycle after bank 0's, and no assertion ties the copy to the read address at the fetch. A fault that only bank 1 sees would be found only by a 32-port top-level run.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4. They leave out credit, fences, the auction and commit, and the readers of the tracker's table.
