@@ -205,7 +205,7 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 
 | check | result | target |
 |---|---|---|
-| 8-port netlist (the unit netlists of the `make synth` run above, with the auction as one netlist, on the RTL before the latest commit, req_track, weight and link_tx changes, without the assembly buffers) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed unknown outputs first | `make gate-reset` |
+| 8-port netlist of the current RTL (the netlist of the `make gate-test` row below) leaves reset with every control output known, Icarus | passed, no unknown sample in 16 reset and 400 later cycles; the run without reset showed unknown outputs first | `make gate-reset` |
 | bring-up and traffic on every port of the 8-port netlist of the current RTL (492,832 cells in the unit netlists, the auction as five stage netlists inside its own, without the assembly buffers, which change no logic), Verilator | passed: every port UP in slot 21, 4,745 data cells at load 0.3 over 2,150 slots, each delivered once to its own output with the accounting held. 87 s of simulation, 16 minutes in all with four unit netlists synthesized again and every unit library rebuilt | `make gate-test` |
 | link_rx unit tests on the synthesized link_rx netlist, Verilator | 11 of 11 passed | `make gate-test-port` |
 | link_tx unit tests on the synthesized link_tx netlist, Verilator | 4 of 4 passed | `make gate-test-port` |
