@@ -49,7 +49,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-In the last runs on a clean clone, on a machine shared with other builds, `make test` took 57 minutes with 6 jobs (145 passed, 1 known failure), and `make coverage` took 30 minutes with 5 jobs, so `.ci/run` takes over an hour. That is well past the half hour that CI aims at, and within its 120-minute limit.
+In the last runs on a clean clone, on a machine shared with other builds, `make test` took 46 minutes with 6 jobs (157 passed, 1 known failure), and `make coverage` took 32 minutes with 4 jobs, so `.ci/run` takes over an hour. That is well past the half hour that CI aims at, and within its 120-minute limit.
 
 | target | what it runs |
 |---|---|
