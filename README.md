@@ -212,7 +212,7 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished two units (credit and fence), auction stage 2, req_track and commit miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished two units (credit and fence), auction stage 2, req_track and commit miss 2,083 ps at 32 ports, and `make synth` has not completed at 32 ports.
 
 - Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
@@ -233,8 +233,8 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - commit misses 2,083 ps at 32 ports by 612.2 ps (`make timing-commit32` with `CHX_KEEP_NAMES=1`, 85,249 cells) after its third attempt, against 1,732.1 ps (102,689 cells) before it in the same setup; the run without the naming passes gave -1,463.3 ps before the attempt. The worst path before ran from `voq_open_q` through the pair eligibility, the row OR of the kept edge and the first output pick into `first_offer_q`. The third attempt selects each edge's open and boost flags at capture, applies the fence and the taken outputs per row and per column outside the first pick, and masks the second output grants with the first-iteration matches in the first-accept cycle. The worst path now starts at `match_present_q`, which reaches every one of the 1,024 first-pick requests through the row masks, and crosses 13 gates and 49 wire buffers into `first_offer_q`; the next failing endpoints are `second_grant_q` (-486.2 ps) and `fill_request_q` (-439.2 ps). Folding the matching's valid bit into the captured pair flags would take `match_present_q` off that path and is not built. The 32-port figure was taken on a text of `chx_commit.sv` that differs from the committed one only in how the edge flags are written, proved equal to it by Yosys at 8 ports; the 32-port equivalence check did not finish in 20 minutes.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
 - Synthesis reduces the load-when-different enable of the configuration copies in req_track and weight to a plain load of the live field, because the two are equal. The copies still stay separate registers, because they are kept apart before that step.
-- weight at 32 ports (+202.6 ps, `make timing-weight32`) was timed before its row copies were reset asynchronously and epsilon was held until the Q* tree has filled, and was not timed again after that change. weight at 8 ports was (+661.6 ps).
-- `make synth` at 32 ports has not completed. The auction is now synthesized per stage and the assembly is timed through unit timing models, so no process holds the whole auction or the flat netlist, but the 32-port units were built one ledger slot at a time and the run stopped short of the weight unit, the auction and the assembly. On the RTL before the latest commit, req_track, weight and link_tx changes these 32-port unit netlists were built, in cells: link_rx 19,438 (32 instances), link_tx 11,224 (32), xbar_output 15,500 (32), slot_ctl 162,971, fence 1,588, csr 98,030, commit 107,949, credit 50,863 and req_track 529,393 (15 minutes, 1.8 GB). Timed alone and with their ports buffered (`syn/synth.sh chx_top_32p DIR --units "UNIT..."`): link_rx +834.5 and +834.5 ps, link_tx +1,559.8 and +1,559.8 ps, fence +1,663.3 and +1,662.0 ps, csr +1,051.0 and +1,051.0 ps, xbar_output +1,482.3 and +1,482.3 ps. The crossbar around its 32 outputs (+1,835.2 ps alone) and commit (+558.8 ps alone, worst path from its `fence_scheduled` input) had not finished buffering their ports when these figures were taken, and slot_ctl, credit and req_track were not timed. The weight unit was not synthesized. Of the auction, `chx_auction_value` (349,816 cells, 32 minutes, 2.3 GB) and `chx_auction_min_tree` (3,399 cells) were built and `chx_auction_reduce` was being synthesized. req_track, commit and auction stage 2 miss alone at 32 ports in `make timing`, which places them. `make synth` is unplaced and without wires, so it can pass a unit that `make timing` fails, as commit shows, and its failure on those units has not been shown.
+- weight at 32 ports (+202.6 ps, `make timing-weight32`) was timed before its row copies were reset asynchronously and epsilon was held until the Q* tree has filled, and was not timed again after that change. weight at 8 ports was timed after it (+661.6 ps).
+- `make synth` at 32 ports has not completed. The auction is now synthesized per stage and the assembly is timed through unit timing models, so no process holds the whole auction or the flat netlist, but the 32-port units were built one at a time on a shared machine and the run stopped short of the weight unit, the auction and the assembly. On the RTL before the latest commit, req_track, weight and link_tx changes these 32-port unit netlists were built, in cells: link_rx 19,438 (32 instances), link_tx 11,224 (32), xbar_output 15,500 (32), slot_ctl 162,971, fence 1,588, csr 98,030, commit 107,949, credit 50,863 and req_track 529,393 (15 minutes, 1.8 GB). Timed alone and with their ports buffered (`syn/synth.sh chx_top_32p DIR --units "UNIT..."`): link_rx +834.5 and +834.5 ps, link_tx +1,559.8 and +1,559.8 ps, fence +1,663.3 and +1,662.0 ps, csr +1,051.0 and +1,051.0 ps, xbar_output +1,482.3 and +1,482.3 ps. The crossbar around its 32 outputs (+1,835.2 ps alone) and commit (+558.8 ps alone, worst path from its `fence_scheduled` input) had not finished buffering their ports when these figures were taken, and slot_ctl, credit and req_track were not timed. The weight unit was not synthesized. Of the auction, `chx_auction_value` (349,816 cells, 32 minutes, 2.3 GB) and `chx_auction_min_tree` (3,399 cells) were built and `chx_auction_reduce` was being synthesized. req_track, commit and auction stage 2 miss alone at 32 ports in `make timing`, which places them. `make synth` is unplaced and without wires, so it can pass a unit that `make timing` fails, as commit shows, and its failure on those units has not been shown.
 - The unit timing models that the assembly uses give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer. At 8 ports the worst path between units has 125.3 ps more slack than the assembled worst path.
 - `make pnr` has finished credit and fence. link_tx was stopped at 80% of its second detailed-routing pass, with 588 violations after 2,064 at the end of the first. csr, link_rx, slot_ctl, xbar and weight were not started, because each of them (19,400 to 32,800 cells) takes longer than credit's 87 minutes and the machine held one other layout at a time. commit, req_track and auction were not laid out while their RTL was changing. The slot_ctl fast-corner hold fix therefore still has no layout figure.
 - The router's first pass leaves about 0.2 violations per instance (3,569 on credit), mostly conflicts between the access wires of two pins of one multi-input cell (32 of 41 on fence, sorted by `syn/pnr/first_pass_drc.tcl`), with M2 end-of-line keep-outs the largest group. Later passes repair them, and cell padding or a higher M2 layer adjustment did not remove them on fence, so the config template is unchanged. What limits a unit is run time and memory: a first pass of 10,000 to 15,000 instances takes 23 to 35 minutes at 4 to 5 GB.
