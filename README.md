@@ -115,7 +115,7 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data. Five rows were drawn from the lines changed by the latest commit, auction, req_track and slot_ctl changes; a sixth drawn row left the table because its fault turns an elaboration-time group-count check into an error at every build. Row 48 survives its test and is waived: eqy proves the mutated stage-2 module equal to the RTL at 8 ports, because the bit it sets is masked by a zero diagonal. On the current RTL, rows 1 to 8, 10 to 15, 17 to 19, 48, 51, 52 and 54 to 56 were run before the landing run: every one was caught except row 48, which is waived on its proof. The other rows were caught on the RTL before the latest changes. | `make mutants` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data, all run on the current RTL: 49 caught and row 48 waived. Five rows whose lines the latest commit and req_track changes removed left the table, and five were drawn from the changed lines. Row 48 survives its test and is waived: eqy proves the mutated stage-2 module equal to the RTL at 8 ports, because the bit it sets is masked by a zero diagonal | `make mutants` |
 | Line and branch coverage, cover points | 90% per unit, every point hit | on the current RTL: 99.8% of source lines, 99.9% of line points and 99.2% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40); 26 of 26 cover properties and 30 of 30 functional bins hit; 1,916 s with 4 jobs on a machine shared with other builds | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
