@@ -22,10 +22,9 @@ package chx_auction_pkg;
   localparam int unsigned INC_W = PRICE_W + 1;
   localparam int unsigned BID_W = PRICE_W + 2;
   localparam int unsigned CLAIM_W = 2;
-  localparam int unsigned PAIR_CELLS_W = 2;
 
   // A capped pair count of three stands for three or more cells, so it is never fully claimed
-  localparam logic [PAIR_CELLS_W-1:0] PAIR_CELLS_MANY = '1;
+  localparam pair_cells_t PAIR_CELLS_MANY = pair_cells_t'(PAIR_CELLS_MAX);
 
   // The price-folded pair compare needs one bit more than a key
   localparam int unsigned FOLD_W = KEY_W + 1;

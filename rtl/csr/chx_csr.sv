@@ -21,7 +21,7 @@ module chx_csr
     input  logic          [APB_STRB_W-1:0]               apb_pstrb,
     // Protection attributes carry no meaning for this slave.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [           2:0]               apb_pprot,
+    input  logic          [APB_PROT_W-1:0]               apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          [APB_DATA_W-1:0]               apb_prdata,
     output logic                                         apb_pready,
@@ -124,20 +124,6 @@ module chx_csr
   localparam int unsigned STATE_W = $bits(fence_state_e);
   localparam int unsigned PORTS_PER_STATE_WORD = APB_DATA_W / STATE_W;
 
-  localparam cfg_t CFG_RESET = '{
-      loop_latency: latency_t'(8),
-      eps_constant_mode: 1'b0,
-      eps_shift: 4'd8,
-      eps_const: weight_t'(1),
-      hi_shift: 4'd1,
-      age_threshold: age_t'(256),
-      boost_add: weight_t'(1024),
-      voq_limit: occ_t'(4095),
-      degrade_threshold: window_t'(64),
-      clear_threshold: window_t'(8),
-      fence_on_degrade: 1'b0
-  };
-  localparam credit_t CREDIT_LIMIT_RESET = credit_t'(64);
   localparam phase_t PHASE_LAST = phase_t'(CELL_WORDS - 1);
 
   // Interrupt causes

@@ -68,6 +68,7 @@ package chx_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
 
   // Scalar types
   typedef logic [PORT_W-1:0] port_t;
@@ -265,6 +266,27 @@ package chx_pkg;
     window_t clear_threshold;
     logic fence_on_degrade;
   } cfg_t;
+
+  // Register map reset values of the live configuration
+  localparam cfg_t CFG_RESET = '{
+      loop_latency: latency_t'(8),
+      eps_constant_mode: 1'b0,
+      eps_shift: SHIFT_W'(8),
+      eps_const: weight_t'(1),
+      hi_shift: SHIFT_W'(1),
+      age_threshold: age_t'(256),
+      boost_add: weight_t'(1024),
+      voq_limit: occ_t'(4095),
+      degrade_threshold: window_t'(64),
+      clear_threshold: window_t'(8),
+      fence_on_degrade: 1'b0
+  };
+  localparam credit_t CREDIT_LIMIT_RESET = credit_t'(64);
+
+  // Pair cell counts passed from weight to the auction, capped at three (three or more cells)
+  localparam int unsigned PAIR_CELLS_W = 2;
+  localparam int unsigned PAIR_CELLS_MAX = 3;
+  typedef logic [PAIR_CELLS_W-1:0] pair_cells_t;
 
   // CRC-16/CCITT-FALSE over header bytes 0 to 13, byte 0 first, each byte MSB first
   function automatic logic [CRC16_W-1:0] crc16_header(input logic [HDR_FIELD_W-1:0] fields);

@@ -35,8 +35,6 @@ module chx_req_track
   // Configuration copies, one per group of ports
   localparam int unsigned GROUP_PORTS = 4;
   localparam int unsigned GROUPS = (NPORTS + GROUP_PORTS - 1) / GROUP_PORTS;
-  localparam age_t AGE_THRESHOLD_RESET = age_t'(256);
-  localparam occ_t VOQ_LIMIT_RESET = occ_t'(4095);
 
   // Select phases, one cycle before the contract cycles of the four events of a slot (answer in
   // phase 2, report A in 3, report B in 0 and the grant in 1)
@@ -111,7 +109,7 @@ module chx_req_track
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        age_threshold_group_q[group] <= AGE_THRESHOLD_RESET;
+        age_threshold_group_q[group] <= CFG_RESET.age_threshold;
       end else if (age_threshold_group_q[group] != cfg.age_threshold) begin
         age_threshold_group_q[group] <= cfg.age_threshold;
       end
@@ -119,7 +117,7 @@ module chx_req_track
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        voq_limit_group_q[group] <= VOQ_LIMIT_RESET;
+        voq_limit_group_q[group] <= CFG_RESET.voq_limit;
       end else if (voq_limit_group_q[group] != cfg.voq_limit) begin
         voq_limit_group_q[group] <= cfg.voq_limit;
       end

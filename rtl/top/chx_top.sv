@@ -27,7 +27,7 @@ module chx_top
     input logic apb_pwrite,
     input logic [APB_DATA_W-1:0] apb_pwdata,
     input logic [APB_STRB_W-1:0] apb_pstrb,
-    input logic [2:0] apb_pprot,
+    input logic [APB_PROT_W-1:0] apb_pprot,
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic apb_pready,
     output logic apb_pslverr,

@@ -22,17 +22,12 @@ module chx_weight
 );
 
   localparam int unsigned PAIRS = NPORTS * NPORTS;
-  localparam int unsigned PAIR_CELLS_W = 2;
-  localparam int unsigned PAIR_CELLS_MAX = 3;
   localparam int unsigned SHIFT_SPAN_W = OCC_W + (1 << SHIFT_W) - 1;
   localparam int unsigned TREE_RADIX_W = 2;
   localparam int unsigned TREE_STAGES = ($clog2(PAIRS) + TREE_RADIX_W - 1) / TREE_RADIX_W;
   localparam weight_t EPSILON_MIN = WEIGHT_W'(1);
   localparam int unsigned TREE_FILL_W = $clog2(TREE_STAGES + 1);
-  localparam logic [SHIFT_W-1:0] HI_SHIFT_RESET = SHIFT_W'(1);
-  localparam weight_t BOOST_ADD_RESET = WEIGHT_W'(1024);
 
-  typedef logic [PAIR_CELLS_W-1:0] pair_cells_t;
   // Wide enough for the high term, the low term and boost_add together
   typedef logic [WEIGHT_W+1:0] weight_sum_t;
 
@@ -89,7 +84,7 @@ module chx_weight
     // synthesis from merging the copies back into one register that drives every row.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hi_shift_q <= HI_SHIFT_RESET;
+        hi_shift_q <= CFG_RESET.hi_shift;
       end else if (hi_shift_q != cfg.hi_shift) begin
         hi_shift_q <= cfg.hi_shift;
       end
@@ -97,7 +92,7 @@ module chx_weight
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        boost_add_q <= BOOST_ADD_RESET;
+        boost_add_q <= CFG_RESET.boost_add;
       end else if (boost_add_q != cfg.boost_add) begin
         boost_add_q <= cfg.boost_add;
       end
