@@ -28,6 +28,8 @@ module chx_csr
     output logic                                         apb_pslverr,
     input  phase_t                                       slot_phase,
     output cfg_t                                         cfg,
+    output cfg_t                                         cfg_staged,
+    output logic                                         cfg_apply,
     output logic          [    NPORTS-1:0]               cfg_admin_enable,
     output credit_t       [    NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
     output logic                                         cfg_latency_apply,
@@ -254,7 +256,7 @@ module chx_csr
   always_comb begin
     apply_request = write_access && select_q.apply && apb_pstrb[APPLY_GO_BIT/8] &&
         apb_pwdata[APPLY_GO_BIT];
-    apply_latency_change = shadow_cfg_q.loop_latency != cfg.loop_latency;
+    apply_latency_change = shadow_cfg_q.loop_latency != cfg_staged.loop_latency;
     apply_latency_in_range = int'(shadow_cfg_q.loop_latency) >= L_MIN &&
         int'(shadow_cfg_q.loop_latency) <= L_MAX;
     apply_ports_down = 1'b1;
@@ -394,21 +396,27 @@ module chx_csr
     end
   end
 
-  // Copy at the slot boundary; the copy takes the shadows before any write in
-  // the same cycle because they are read from the shadow flops
+  // Stage the shadows at the next slot boundary, reading them from the shadow flops so that a write
+  // in the same cycle is not taken. The live configuration and every unit's copy of a field load the
+  // staged set on cfg_apply, in the last cycle of the slot after that, so that no unit reads a
+  // configuration net in the cycle that loads it.
   logic apply_accepted;
   logic apply_pending_q;
-  logic apply_copy;
+  logic apply_stage;
+  logic staged_waiting_q;
+  logic staged_latency_change_q;
+  logic [NPORTS-1:0] staged_admin_enable_q;
+  credit_t [NPORTS-1:0][NCLASSES-1:0] staged_credit_limit_q;
 
   always_comb begin
     apply_accepted = apply_request && !apply_refused;
-    apply_copy = (apply_pending_q || apply_accepted) && slot_phase == PHASE_LAST;
+    apply_stage = (apply_pending_q || apply_accepted) && slot_phase == PHASE_LAST;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply_pending_q <= 1'b0;
-    end else if (apply_copy) begin
+    end else if (apply_stage) begin
       apply_pending_q <= 1'b0;
     end else if (apply_accepted) begin
       apply_pending_q <= 1'b1;
@@ -417,25 +425,44 @@ module chx_csr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cfg_staged <= CFG_RESET;
+      staged_admin_enable_q <= '0;
+      staged_credit_limit_q <= {NPORTS{{NCLASSES{CREDIT_LIMIT_RESET}}}};
+      staged_latency_change_q <= 1'b0;
+    end else if (apply_stage) begin
+      cfg_staged <= shadow_cfg_q;
+      staged_admin_enable_q <= shadow_admin_enable_q;
+      staged_credit_limit_q <= shadow_credit_limit_q;
+      staged_latency_change_q <= apply_latency_change;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_waiting_q <= 1'b0;
+    end else if (apply_stage || cfg_apply) begin
+      staged_waiting_q <= apply_stage;
+    end
+  end
+
+  // Raise the load strobe for the last cycle of the slot after the staging boundary
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_apply <= 1'b0;
+    end else begin
+      cfg_apply <= staged_waiting_q && slot_phase == PHASE_LAST - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       cfg <= CFG_RESET;
-    end else if (apply_copy) begin
-      cfg <= shadow_cfg_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       cfg_admin_enable <= '0;
-    end else if (apply_copy) begin
-      cfg_admin_enable <= shadow_admin_enable_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       cfg_credit_limit <= {NPORTS{{NCLASSES{CREDIT_LIMIT_RESET}}}};
-    end else if (apply_copy) begin
-      cfg_credit_limit <= shadow_credit_limit_q;
+    end else if (cfg_apply) begin
+      cfg <= cfg_staged;
+      cfg_admin_enable <= staged_admin_enable_q;
+      cfg_credit_limit <= staged_credit_limit_q;
     end
   end
 
@@ -444,7 +471,7 @@ module chx_csr
     if (!rst_n) begin
       cfg_latency_apply <= 1'b0;
     end else begin
-      cfg_latency_apply <= apply_copy && apply_latency_change;
+      cfg_latency_apply <= cfg_apply && staged_latency_change_q;
     end
   end
 

@@ -14,8 +14,9 @@ module chx_req_track
     /* verilator lint_on UNUSEDSIGNAL */
     // The tracker reads the VOQ limit and the age threshold only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                       cfg,
+    input  cfg_t                       cfg_staged,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       cfg_apply,
     input  report_t       [NPORTS-1:0] rx_track_report_a,
     input  report_t       [NPORTS-1:0] rx_track_report_b,
     input  answer_t       [NPORTS-1:0] slot_answer,
@@ -98,10 +99,9 @@ module chx_req_track
     end
   end
 
-  // Keep one copy of the age threshold and the VOQ limit per group of ports, loaded whenever it
-  // differs from the live field. The enable reads the group's own copy, which keeps synthesis from
-  // merging the copies. The compute stage reads the copy directly, because a second register level
-  // would give report B the old value in the cycle an apply takes effect.
+  // Keep one copy of the age threshold and the VOQ limit per group of ports, loaded from the staged
+  // set on the apply strobe, at the edge at which the live configuration loads. The enable also reads
+  // the group's own copy, which keeps synthesis from merging the copies.
   age_t [GROUPS-1:0] age_threshold_group_q;
   occ_t [GROUPS-1:0] voq_limit_group_q;
 
@@ -110,16 +110,16 @@ module chx_req_track
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         age_threshold_group_q[group] <= CFG_RESET.age_threshold;
-      end else if (age_threshold_group_q[group] != cfg.age_threshold) begin
-        age_threshold_group_q[group] <= cfg.age_threshold;
+      end else if (cfg_apply && age_threshold_group_q[group] != cfg_staged.age_threshold) begin
+        age_threshold_group_q[group] <= cfg_staged.age_threshold;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         voq_limit_group_q[group] <= CFG_RESET.voq_limit;
-      end else if (voq_limit_group_q[group] != cfg.voq_limit) begin
-        voq_limit_group_q[group] <= cfg.voq_limit;
+      end else if (cfg_apply && voq_limit_group_q[group] != cfg_staged.voq_limit) begin
+        voq_limit_group_q[group] <= cfg_staged.voq_limit;
       end
     end
 

@@ -10,6 +10,8 @@ module chx_sched_core
 
     // Configuration
     input cfg_t cfg,
+    input cfg_t cfg_staged,
+    input logic cfg_apply,
     input logic cfg_latency_apply,
     input logic [NPORTS-1:0] cfg_admin_enable,
     input credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
@@ -133,7 +135,8 @@ module chx_sched_core
       .rst_n                 (rst_n),
       .slot_phase            (slot_phase),
       .slot_count            (slot_count),
-      .cfg                   (cfg),
+      .cfg_staged            (cfg_staged),
+      .cfg_apply             (cfg_apply),
       .rx_track_report_a     (rx_track_report_a),
       .rx_track_report_b     (rx_track_report_b),
       .slot_answer           (slot_answer),
@@ -153,6 +156,8 @@ module chx_sched_core
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
+      .cfg_staged         (cfg_staged),
+      .cfg_apply          (cfg_apply),
       .track_weight_update(track_weight_update),
       .credit_available   (credit_available),
       .fence_scheduled    (fence_scheduled),

@@ -49,6 +49,8 @@ module chx_top
 
   logic rst_sync_n;
   cfg_t cfg;
+  cfg_t cfg_staged;
+  logic cfg_apply;
   logic cfg_latency_apply;
   logic [NPORTS-1:0] cfg_admin_enable;
   credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit;
@@ -132,6 +134,8 @@ module chx_top
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
       .cfg                        (cfg),
+      .cfg_staged                 (cfg_staged),
+      .cfg_apply                  (cfg_apply),
       .cfg_latency_apply          (cfg_latency_apply),
       .cfg_admin_enable           (cfg_admin_enable),
       .cfg_credit_limit           (cfg_credit_limit),
@@ -186,6 +190,8 @@ module chx_top
       .apb_pslverr                (apb_pslverr),
       .slot_phase                 (slot_phase),
       .cfg                        (cfg),
+      .cfg_staged                 (cfg_staged),
+      .cfg_apply                  (cfg_apply),
       .cfg_admin_enable           (cfg_admin_enable),
       .cfg_credit_limit           (cfg_credit_limit),
       .cfg_latency_apply          (cfg_latency_apply),

@@ -10,7 +10,9 @@ module chx_weight
     // The weight unit reads the weight and epsilon fields only.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                                 cfg,
+    input  cfg_t                                                 cfg_staged,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                 cfg_apply,
     input  est_update_t [NPORTS-1:0]                             track_weight_update,
     input  logic        [NPORTS-1:0][NCLASSES-1:0]               credit_available,
     input  logic        [NPORTS-1:0]                             fence_scheduled,
@@ -80,21 +82,22 @@ module chx_weight
     weight_t                                 boost_add_q;
 
     // Each row keeps its own copy of the shift and the boost so that no configuration net spans the array.
-    // A copy loads whenever it differs from the field. That enable reads the row's own copy and keeps
-    // synthesis from merging the copies back into one register that drives every row.
+    // A copy loads from the staged set on the apply strobe, at the edge at which the live configuration
+    // loads. The enable also reads the row's own copy, which keeps synthesis from merging the copies
+    // back into one register that drives every row.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hi_shift_q <= CFG_RESET.hi_shift;
-      end else if (hi_shift_q != cfg.hi_shift) begin
-        hi_shift_q <= cfg.hi_shift;
+      end else if (cfg_apply && hi_shift_q != cfg_staged.hi_shift) begin
+        hi_shift_q <= cfg_staged.hi_shift;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         boost_add_q <= CFG_RESET.boost_add;
-      end else if (boost_add_q != cfg.boost_add) begin
-        boost_add_q <= cfg.boost_add;
+      end else if (cfg_apply && boost_add_q != cfg_staged.boost_add) begin
+        boost_add_q <= cfg_staged.boost_add;
       end
     end
 
