@@ -4,11 +4,11 @@ import numpy as np
 import pytest
 from scipy.optimize import linear_sum_assignment
 
-from model import loop_model, mwm_model, weight_model
+from model import auction_memory_study, loop_model, mwm_model, weight_model
 from model.auction_model import AuctionContexts, discount, run_matching
 from model.commit_model import CommitModel
 from model.credit_model import CreditModel
-from model.params import CLASS_HI, CLASS_LO, PRICE_MAX, WEIGHT_MAX
+from model.params import CLASS_HI, CLASS_LO, NITER, PRICE_MAX, WEIGHT_MAX
 from model.tracker_model import TrackerModel
 
 ALL8 = 0xFF
@@ -216,6 +216,54 @@ def test_contexts_carry_prices_and_pointer():
     expect("context 1 started", contexts.started, [0, 1, 0, 0])
     second = contexts.start(1, [[10] * 4 for _ in range(4)], 1, 0xF)
     expect("second matching", second, run_matching([[10] * 4 for _ in range(4)], 1, 0xF, first["prices"], 1, 4))
+
+
+def test_auction_dominant_row_32_ports_outruns_four_iterations():
+    """The 32-port dominant_row unit case replayed in the model for its 60 slots. No matching converges
+    (0 of 60 started, 55 delivered), as in the RTL. The prices neither cycle nor grow: the largest is 639
+    and none saturates. Every matching needs more than four iterations to seat all 32 inputs from its
+    carried prices (5 to 2,958), and 44 leave unowned an output that an earlier dominant row bid out of
+    the light rows' reach. From zero prices 10 of the 60 seat every input within four iterations."""
+    case = auction_memory_study.run_case(32, 60, needed=True)
+    print(f"carried prices: {case['converged']} of {case['started']} converged, largest price"
+          f" {case['largest_price']}, {case['stranded']} stranded, iterations needed {min(case['needed'])} to"
+          f" {max(case['needed'], key=lambda n: n or 0)}")
+    expect("started", case["started"], 60)
+    expect("delivered", case["delivered"], 55)
+    expect("converged", case["converged"], 0)
+    expect("saturations", case["saturations"], 0)
+    assert case["largest_price"] < 7 * PRICE_SPREAD_MAX, f"price {case['largest_price']} past the renormalized bound"
+    expect("matchings with an unowned output out of reach", case["stranded"], 44)
+    assert None not in case["needed"], "a matching did not seat every input within the study's cap"
+    assert min(case["needed"]) > NITER, f"a matching seats every input in {min(case['needed'])} iterations"
+    expect("seated within four from zero prices", sum(n <= NITER for n in case["needed_from_zero"]), 10)
+    zeroed = auction_memory_study.run_case(32, 60, carry=False)
+    print(f"prices zeroed at every start: {zeroed['converged']} of {zeroed['started']} converged")
+    expect("converged with prices zeroed at every start", zeroed["converged"], 10)
+
+
+def test_auction_dominant_row_8_ports_converges_after_reset_only():
+    """The 8-port dominant_row unit case (300 slots) converges in 6 matchings, all started in the first
+    8 slots, before the first dominant row moves on and leaves its output dear."""
+    case = auction_memory_study.run_case(8, 300)
+    print(f"{case['converged']} of {case['started']} converged, in slots {case['converged_slots']}")
+    expect("converged", case["converged"], 6)
+    assert max(case["converged_slots"]) < 8, f"converged in slots {case['converged_slots']}"
+
+
+def test_auction_held_light_rows_32_ports():
+    """Held for 128 matchings of one context at epsilon 1, carried prices settle weights of 0 to 8191 at
+    32 ports (122 converged) but not 31 light rows of 0 to 20 with one dominant row (5 converged). Those
+    prices repeat no state and stay at or below 134. The same shape at 8 ports converges in 86."""
+    light = auction_memory_study.held_case(32, auction_memory_study.light_matrix(32, 1, True), 1, 128)
+    spread = auction_memory_study.held_case(32, auction_memory_study.spread_matrix(32, 1), 1, 128)
+    small = auction_memory_study.held_case(8, auction_memory_study.light_matrix(8, 1, True), 1, 128)
+    print(f"32 ports light {light}, 32 ports spread {spread}, 8 ports light {small}")
+    expect("32 ports light rows converged", light["converged"], 5)
+    expect("32 ports light rows repeated states", light["repeats"], 0)
+    expect("32 ports light rows largest price", light["largest_price"], 134)
+    expect("32 ports spread weights converged", spread["converged"], 122)
+    expect("8 ports light rows converged", small["converged"], 86)
 
 
 # Tracker
