@@ -1,7 +1,7 @@
 Churu-XBAR registers
 ====================
 
-You configure and monitor Churu-XBAR through an APB4 slave on the block's own clock. Configuration registers are shadowed: you write the shadows, then write ``APPLY``, and every shadow is copied to the live configuration at the next slot boundary, all at once. Counters and port states are read directly. One interrupt line, ``irq``, reports port state changes, degraded ports, protocol errors and counter saturation.
+You configure and monitor Churu-XBAR through an APB4 slave on the block's own clock. Configuration registers are shadowed: you write the shadows, then write ``APPLY``, and every shadow reaches the live configuration at the second slot boundary after that write, all at once. Counters and port states are read directly. One interrupt line, ``irq``, reports port state changes, degraded ports, protocol errors and counter saturation.
 
 The C header ``sw/chx_regs.h`` gives every address, field mask and shift below, with a macro for the per-port registers.
 
@@ -355,14 +355,16 @@ Applying the configuration
 
 A read of a shadow register returns the shadow, not the live value. The live configuration drives the block and changes only through ``APPLY``.
 
-When you write ``APPLY`` with bit 0 set (and ``apb_pstrb[0]`` set), the slave checks the request in the first access cycle. If it is accepted, the live configuration takes every shadow at the next slot boundary: the new values drive the block from the first phase-0 cycle after that access cycle. If the access cycle is itself in phase 3, the copy happens at the end of that cycle. The copy takes the shadows as they stood before any write in the same cycle. A write to ``APPLY`` with bit 0 clear does nothing.
+When you write ``APPLY`` with bit 0 set (and ``apb_pstrb[0]`` set), the slave checks the request in the first access cycle. An accepted apply takes effect at the second slot boundary after that cycle: if the first access cycle is in slot ``s``, whatever its phase, the live configuration holds its old values up to cycle ``4s + 7`` and the new values from cycle ``4s + 8``. Every field changes at that one clock edge, in every unit that keeps a copy of it. The apply takes the shadows as they stood before the ``APPLY`` write, and a shadow write that follows it waits for the next apply. A write to ``APPLY`` with bit 0 clear does nothing.
 
-The apply is refused, with ``apb_pslverr`` and no copy, when:
+You can apply again before an earlier apply has taken effect. An apply accepted in slot ``s + 1`` takes effect from cycle ``4s + 12``, so the fields of the earlier apply drive the block for exactly one slot. Two applies accepted in one slot act as one.
+
+The apply is refused, with ``apb_pslverr`` and no effect, when:
 
 * the ``LOOP_LATENCY`` shadow is outside 2 to 64, or
-* the ``LOOP_LATENCY`` shadow differs from the live latency while any port is not DOWN or any grant is in flight.
+* the ``LOOP_LATENCY`` shadow differs from the latency of the last accepted apply (the live latency if none is waiting) while any port is not DOWN or any grant is in flight.
 
-A refused apply leaves the shadows as they are, so you can correct them and apply again. To change the loop latency, clear ``ADMIN_ENABLE`` and apply, wait until every port reads DOWN in ``PORT_STATE_0`` and ``PORT_STATE_1`` and the grants already issued have reached their answer slots (``L`` slots after the last grant), then write ``LOOP_LATENCY`` and apply. A copy that changes the loop latency also clears the grant history of the slot controller. Other fields can be applied at any time, with traffic running.
+A refused apply leaves the shadows as they are, so you can correct them and apply again. To change the loop latency, clear ``ADMIN_ENABLE`` and apply, wait until every port reads DOWN in ``PORT_STATE_0`` and ``PORT_STATE_1`` and the grants already issued have reached their answer slots (``L`` slots after the last grant), then write ``LOOP_LATENCY`` and apply. An apply that changes the loop latency also clears the grant history of the slot controller when it takes effect. Other fields can be applied at any time, with traffic running.
 
 Counters
 --------

@@ -247,16 +247,21 @@ module chx_csr
   credit_t [NPORTS-1:0][NCLASSES-1:0] shadow_credit_limit_q;
 
   // Apply check; the error response covers the refusal
+  logic                               apply_pending_q;
   logic                               apply_request;
   logic                               apply_latency_change;
+  logic                               request_latency_change;
   logic                               apply_latency_in_range;
   logic                               apply_ports_down;
   logic                               apply_refused;
 
+  // An APPLY pending in the slot of its access holds the same shadows as a second APPLY in that slot,
+  // because no write fits between the two, so the second one changes no latency of its own.
   always_comb begin
     apply_request = write_access && select_q.apply && apb_pstrb[APPLY_GO_BIT/8] &&
         apb_pwdata[APPLY_GO_BIT];
     apply_latency_change = shadow_cfg_q.loop_latency != cfg_staged.loop_latency;
+    request_latency_change = apply_latency_change && !apply_pending_q;
     apply_latency_in_range = int'(shadow_cfg_q.loop_latency) >= L_MIN &&
         int'(shadow_cfg_q.loop_latency) <= L_MAX;
     apply_ports_down = 1'b1;
@@ -266,7 +271,7 @@ module chx_csr
       end
     end
     apply_refused = !apply_latency_in_range ||
-        (apply_latency_change && !(apply_ports_down && slot_none_in_flight));
+        (request_latency_change && !(apply_ports_down && slot_none_in_flight));
   end
 
   // Every register select but apply names a mapped, writable register, so a
@@ -398,10 +403,9 @@ module chx_csr
 
   // Stage the shadows at the next slot boundary, reading them from the shadow flops so that a write
   // in the same cycle is not taken. The live configuration and every unit's copy of a field load the
-  // staged set on cfg_apply, in the last cycle of the slot after that, so that no unit reads a
-  // configuration net in the cycle that loads it.
+  // staged set on cfg_apply, in the last cycle of the slot after that, so that a copy placed far from
+  // csr changes at the same edge as the live field.
   logic apply_accepted;
-  logic apply_pending_q;
   logic apply_stage;
   logic staged_waiting_q;
   logic staged_latency_change_q;

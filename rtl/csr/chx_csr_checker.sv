@@ -14,12 +14,15 @@ module chx_csr_checker
     input logic                                   apb_pslverr,
     input phase_t                                 slot_phase,
     input cfg_t                                   cfg,
+    input cfg_t                                   cfg_staged,
+    input logic                                   cfg_apply,
     input logic    [    NPORTS-1:0]               cfg_admin_enable,
     input credit_t [    NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
     input logic                                   cfg_latency_apply
 );
 
   localparam phase_t PHASE_FIRST = '0;
+  localparam phase_t PHASE_LAST = phase_t'(CELL_WORDS - 1);
 
   // Checks start after the first reset: before it, random initial state can look like an access in flight.
   // The initial value exists in simulation only, as this checker does.
@@ -51,6 +54,39 @@ module chx_csr_checker
   ) |-> slot_phase == PHASE_FIRST)
   else $error("csr: live configuration changed in phase %0d", slot_phase);
 
+  // The live set loads only on the apply strobe, in the last cycle of a slot
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) cfg_apply |-> slot_phase == PHASE_LAST)
+  else $error("csr: cfg_apply in phase %0d", slot_phase);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$stable(
+      cfg
+  ) || !$stable(
+      cfg_admin_enable
+  ) || !$stable(
+      cfg_credit_limit
+  ) |-> $past(
+      cfg_apply
+  ))
+  else $error("csr: live configuration changed without cfg_apply");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $past(
+      cfg_apply
+  ) |-> cfg == $past(
+      cfg_staged
+  ))
+  else $error("csr: live configuration differs from the staged set after cfg_apply");
+
+  // The staged set moves at a slot boundary, and at least a slot before the strobe that loads it
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$stable(
+      cfg_staged
+  ) |-> slot_phase == PHASE_FIRST)
+  else $error("csr: staged configuration changed in phase %0d", slot_phase);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) cfg_latency_apply |-> $past(
+      cfg_apply
+  ))
+  else $error("csr: latency apply without cfg_apply");
+
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       cfg_latency_apply |-> slot_phase == PHASE_FIRST &&
       int'(cfg.loop_latency) >= L_MIN && int'(cfg.loop_latency) <= L_MAX)
@@ -76,6 +112,8 @@ bind chx_csr chx_csr_checker #(
     .apb_pslverr      (apb_pslverr),
     .slot_phase       (slot_phase),
     .cfg              (cfg),
+    .cfg_staged       (cfg_staged),
+    .cfg_apply        (cfg_apply),
     .cfg_admin_enable (cfg_admin_enable),
     .cfg_credit_limit (cfg_credit_limit),
     .cfg_latency_apply(cfg_latency_apply)

@@ -3,7 +3,8 @@
 Every transfer takes one wait state: the slave acts in the first access cycle (PSEL, PENABLE, no PREADY)
 and answers with PREADY in the next. A read returns the value of the setup cycle. Writes take effect at
 the end of the first access cycle. An
-accepted apply copies the shadows at the end of the next phase-3 cycle, from that cycle on.
+accepted apply whose first access cycle is in slot s stages the shadows at the end of cycle 4s + 3, raises
+cfg_apply in cycle 4s + 7, and the live configuration holds the new values from cycle 4s + 8.
 Counters saturate, and a clearing write counts the events of its own cycle. A counter that reaches
 0xFFFFFFFF in cycle c sets IRQ_STATUS.counter_saturation at the end of cycle c+1."""
 
@@ -118,6 +119,12 @@ class CsrModel:
         self.irq_status = 0
         self.irq_enable = 0
         self.saturated_before = False
+        self.staged = dict(SHADOW_RESET)
+        self.admin_staged = 0
+        self.credit_staged = [CREDIT_LIMIT_RESET] * self.nports
+        self.staged_latency_change = False
+        self.staged_waiting = False
+        self.apply = False
         self.apply_pending = False
         self.latency_apply = False
         self.pready = False
@@ -128,7 +135,8 @@ class CsrModel:
 
     def expect(self):
         return dict(pready=self.pready, pslverr=self.pslverr, prdata=self.prdata, live=dict(self.live),
-                    admin=self.admin_live, credit=list(self.credit_live), latency_apply=self.latency_apply,
+                    admin=self.admin_live, credit=list(self.credit_live), staged=dict(self.staged),
+                    apply=self.apply, latency_apply=self.latency_apply,
                     irq=bool(self.irq_status & self.irq_enable))
 
     def decode(self, addr):
@@ -177,7 +185,9 @@ class CsrModel:
         if not L_MIN <= latency <= L_MAX:
             return True
         busy = any(state != 0 for state in inputs.fence_state) or not inputs.none_in_flight
-        return latency != self.live["LOOP_LATENCY"] and busy
+        # An APPLY pending in the same slot carries the same shadows, so it is the reference
+        accepted = latency if self.apply_pending else self.staged["LOOP_LATENCY"]
+        return latency != accepted and busy
 
     def step(self, apb, inputs):
         """Apply the inputs of the current cycle and advance to the next."""
@@ -239,15 +249,25 @@ class CsrModel:
         self.saturated_before = saturated
         self.irq_status = (self.irq_status & ~irq_clear) | cause
 
-        # Copy at the slot boundary, from the shadows before this cycle's write
-        copy = (self.apply_pending or apply_accepted) and inputs.phase == 3
-        self.latency_apply = copy and self.shadow["LOOP_LATENCY"] != self.live["LOOP_LATENCY"]
-        if copy:
-            self.live = dict(self.shadow)
-            self.admin_live = self.admin_shadow
-            self.credit_live = list(self.credit_shadow)
-            self.apply_pending = False
+        # Stage at the slot boundary from the shadows before this cycle's write, load the live set from the
+        # staged set at the end of the phase-3 cycle of the next slot
+        stage = (self.apply_pending or apply_accepted) and inputs.phase == 3
+        copy = self.apply
+        self.latency_apply = self.apply and self.staged_latency_change
+        if self.apply:
+            self.live = dict(self.staged)
+            self.admin_live = self.admin_staged
+            self.credit_live = list(self.credit_staged)
             self.copies += 1
+        self.apply = self.staged_waiting and inputs.phase == 2
+        if stage or copy:
+            self.staged_waiting = stage
+        if stage:
+            self.staged_latency_change = self.shadow["LOOP_LATENCY"] != self.staged["LOOP_LATENCY"]
+            self.staged = dict(self.shadow)
+            self.admin_staged = self.admin_shadow
+            self.credit_staged = list(self.credit_shadow)
+            self.apply_pending = False
         elif apply_accepted:
             self.apply_pending = True
 
@@ -269,4 +289,4 @@ class CsrModel:
         self.pready = bool(access)
         self.pslverr = bool(access and error)
         self.prdata = read_data if access and not apb.pwrite and not error else 0
-        return dict(access=access, error=error, copy=copy)
+        return dict(access=access, error=error, copy=copy, stage=stage)

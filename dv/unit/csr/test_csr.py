@@ -1,8 +1,9 @@
 """Unit tests of the register block against the cycle model in csr_model.py.
 
-Every cycle the APB response (PREADY, PSLVERR, PRDATA), the live configuration, the latency apply pulse
-and irq are compared with the model. Directed tests also check their own expected values: reset values
-from the register description, the cycle of the copy after APPLY, refusals, saturation and clears."""
+Every cycle the APB response (PREADY, PSLVERR, PRDATA), the staged and live configuration, the apply strobe,
+the latency apply pulse and irq are compared with the model. Directed tests also check their own expected
+values: reset values from the register description, the cycle at which an APPLY reaches the live
+configuration, refusals, saturation and clears."""
 
 import os
 import random
@@ -84,7 +85,11 @@ class Bench:
         self.deposits = []
         self.seen = {}
         self.copy_cycles = []
+        self.stage_cycles = []
+        self.strobe_cycles = []
         self.apply_pulses = []
+        self.live_change_cycles = []
+        self.live_history = {}
         self.cycle_budget = 0
 
     async def start(self, cycle_budget, first_transfers=()):
@@ -137,6 +142,7 @@ class Bench:
         self.current = None
         self.apb_state = "idle"
         self.gap = 0
+        self.live_history = {}
 
     def submit(self, *transfers):
         self.queue.extend(transfers)
@@ -258,6 +264,10 @@ class Bench:
         result = self.model.step(apb, inputs)
         if result["copy"]:
             self.copy_cycles.append(self.cycle + 1)
+        if result["stage"]:
+            self.stage_cycles.append(self.cycle + 1)
+        if expected["apply"]:
+            self.strobe_cycles.append(self.cycle)
         if expected["latency_apply"]:
             self.apply_pulses.append(self.cycle)
         await RisingEdge(dut.clk)
@@ -306,6 +316,15 @@ class Bench:
             got = (credit >> (CREDIT_W * NCLASSES * port)) & 0xFFFFFFFF
             assert got == expected["credit"][port], (
                 f"{where}: credit limit of port {port} 0x{got:08X}, expected 0x{expected['credit'][port]:08X}")
+        staged = cfg_fields(int(dut.cfg_staged.value))
+        want = live_fields(expected["staged"])
+        assert staged == want, f"{where}: staged cfg {staged}, expected {want}"
+        strobe = int(dut.cfg_apply.value)
+        assert strobe == int(expected["apply"]), f"{where}: cfg_apply {strobe}, expected {int(expected['apply'])}"
+        live = (tuple(sorted(cfg.items())), admin, credit)
+        if self.cycle - 1 in self.live_history and self.live_history[self.cycle - 1] != live:
+            self.live_change_cycles.append(self.cycle)
+        self.live_history[self.cycle] = live
         pulse = int(dut.cfg_latency_apply.value)
         assert pulse == int(expected["latency_apply"]), f"{where}: cfg_latency_apply {pulse}"
         irq = int(dut.irq.value)
@@ -429,33 +448,115 @@ async def test_write_strobes(dut):
 
 
 @cocotb.test()
-async def test_apply_at_slot_boundary(dut):
-    """Shadows reach the live configuration exactly at the first slot boundary after the APPLY access."""
+async def test_apply_at_second_boundary(dut):
+    """An APPLY whose first access cycle is in slot s, in any phase, stages the shadows at the end of cycle
+    4s + 3 and strobes cfg_apply in cycle 4s + 7. The live configuration holds the old values in cycle 4s + 7
+    and the new ones from cycle 4s + 8."""
     bench = Bench(dut, seed=23)
-    await bench.start(1200)
+    await bench.start(1600)
     for access_phase in range(4):
         for _ in range(4):
             await bench.write(global_addr("EPSILON"), bench.random.getrandbits(32))
             await bench.write(port_addr("CREDIT_LIMIT", bench.nports - 1), bench.random.getrandbits(32))
-            await bench.write(global_addr("ADMIN_ENABLE"), bench.random.getrandbits(32))
+            await bench.write(global_addr("ADMIN_ENABLE"), bench.random.getrandbits(32) | 1)
             # Align the APPLY access cycle to the phase under test
             while (bench.cycle + 1) % 4 != access_phase:
                 await bench.cycles(1)
-            copies = len(bench.copy_cycles)
+            marks = (len(bench.stage_cycles), len(bench.strobe_cycles), len(bench.live_change_cycles))
+            before = bench.live_history[bench.cycle - 1]
             transfer = await bench.write(global_addr("APPLY"), 1)
-            await bench.cycles(4)
+            await bench.cycles(8)
             assert not transfer.error, f"APPLY in phase {access_phase}: PSLVERR"
             assert transfer.access_cycle % 4 == access_phase
-            boundary = transfer.access_cycle + (4 - transfer.access_cycle % 4)
-            assert bench.copy_cycles[copies:] == [boundary], (
-                f"APPLY accessed in cycle {transfer.access_cycle}: live changed in cycles {bench.copy_cycles[copies:]}, "
-                f"expected {boundary}")
+            slot = transfer.access_cycle // 4
+            where = f"APPLY accessed in cycle {transfer.access_cycle} (slot {slot})"
+            assert bench.stage_cycles[marks[0]:] == [4 * slot + 4], (
+                f"{where}: staged set changed in cycles {bench.stage_cycles[marks[0]:]}, expected {4 * slot + 4}")
+            assert bench.strobe_cycles[marks[1]:] == [4 * slot + 7], (
+                f"{where}: cfg_apply in cycles {bench.strobe_cycles[marks[1]:]}, expected {4 * slot + 7}")
+            assert bench.live_change_cycles[marks[2]:] == [4 * slot + 8], (
+                f"{where}: live configuration changed in cycles {bench.live_change_cycles[marks[2]:]}, "
+                f"expected {4 * slot + 8}")
+            assert bench.live_history[4 * slot + 7] == before, f"{where}: cycle {4 * slot + 7} lost the old values"
+            dut._log.info("apply: access cycle %d phase %d, live from cycle %d", transfer.access_cycle,
+                          access_phase, 4 * slot + 8)
     # A write without bit 0, or without byte lane 0, copies nothing
     copies = len(bench.copy_cycles)
     await bench.write(global_addr("APPLY"), 0xFFFFFFFE)
     await bench.write(global_addr("APPLY"), 1, strobe=0xE)
-    await bench.cycles(8)
+    await bench.cycles(12)
     assert bench.copy_cycles[copies:] == [], f"APPLY without go bit copied in cycles {bench.copy_cycles[copies:]}"
+
+
+@cocotb.test()
+async def test_apply_in_consecutive_slots(dut):
+    """Two APPLYs in consecutive slots s and s + 1: the second stages while the first waits, the first set
+    is live in cycles 4s + 8 to 4s + 11 and the second from 4s + 12. A latency change in each pulses
+    cfg_latency_apply in 4s + 8 and 4s + 12, and a later APPLY is checked against the staged latency."""
+    bench = Bench(dut, seed=30)
+    await bench.start(2000)
+    apply = global_addr("APPLY")
+    epsilon = global_addr("EPSILON")
+    latency = global_addr("LOOP_LATENCY")
+    # (phase of the first access, epsilon words, latencies); one shadow write fits between the two APPLYs
+    cases = []
+    for first_phase in (0, 1):
+        cases.append((first_phase, [bench.random.getrandbits(32) & SHADOW_MASKS["EPSILON"] for _ in range(2)], (8, 8)))
+    cases += [(0, [0x10080] * 2, (5, 40)), (1, [0x10080] * 2, (64, 2))]
+    await bench.cycles(1)
+    for first_phase, words, latencies in cases:
+        live_latency = bench.seen["cfg"]["loop_latency"]
+        await bench.write(epsilon, words[0])
+        await bench.write(latency, latencies[0])
+        while (bench.cycle + 1) % 4 != first_phase:
+            await bench.cycles(1)
+        marks = (len(bench.live_change_cycles), len(bench.apply_pulses))
+        between = Transfer(True, epsilon, words[1]) if words[0] != words[1] else Transfer(True, latency, latencies[1])
+        first, _, second = bench.submit(Transfer(True, apply, 1), between, Transfer(True, apply, 1))
+        await bench.until_idle(16)
+        slot = first.access_cycle // 4
+        where = f"APPLYs accessed in cycles {first.access_cycle} and {second.access_cycle}"
+        assert not first.error and not second.error, f"{where}: refused"
+        assert second.access_cycle // 4 == slot + 1, f"{where}: not in consecutive slots"
+        assert bench.live_change_cycles[marks[0]:] == [4 * slot + 8, 4 * slot + 12], (
+            f"{where}: live configuration changed in cycles {bench.live_change_cycles[marks[0]:]}, "
+            f"expected {4 * slot + 8} and {4 * slot + 12}")
+        for cycle, index in ((4 * slot + 7, None), (4 * slot + 8, 0), (4 * slot + 11, 0), (4 * slot + 12, 1)):
+            fields = dict(bench.live_history[cycle][0])
+            got = {name: fields[name] for name in ("eps_constant_mode", "eps_shift", "eps_const", "loop_latency")}
+            if index is None:
+                assert got["loop_latency"] == live_latency, f"{where}: cycle {cycle} live {got} before the first apply"
+                continue
+            want = live_fields({**SHADOW_RESET, "EPSILON": words[index], "LOOP_LATENCY": latencies[index]})
+            assert got == {name: want[name] for name in got}, f"{where}: cycle {cycle} live {got}, expected {want}"
+        want_pulses = [4 * slot + 8] if latencies[0] != live_latency else []
+        want_pulses += [4 * slot + 12] if latencies[1] != latencies[0] else []
+        assert bench.apply_pulses[marks[1]:] == want_pulses, (
+            f"{where}: latency apply in cycles {bench.apply_pulses[marks[1]:]}, expected {want_pulses}")
+        dut._log.info("consecutive applies: slots %d and %d, live from cycles %d and %d, latency pulses %s",
+                      slot, slot + 1, 4 * slot + 8, 4 * slot + 12, want_pulses)
+
+    # A latency change is checked against the last accepted APPLY, staged or not. The second APPLY below
+    # falls in phase 3 of the first one's slot, before the staging boundary.
+    await bench.write(latency, 9)
+    while (bench.cycle + 1) % 4 != 0:
+        await bench.cycles(1)
+    staged_change, same_as_accepted = bench.submit(Transfer(True, apply, 1), Transfer(True, apply, 1))
+    while staged_change.access_cycle is None or bench.cycle <= staged_change.access_cycle:
+        await bench.cycles(1)
+    bench.fence_state[0] = FENCE_UP
+    await bench.until_idle()
+    after_staging = await bench.write(apply, 1)
+    await bench.write(latency, 2)
+    back_to_live = await bench.write(apply, 1)
+    await bench.cycles(12)
+    assert staged_change.access_cycle % 4 == 0 and same_as_accepted.access_cycle == staged_change.access_cycle + 3
+    assert not staged_change.error, "latency change refused with every port down"
+    assert not same_as_accepted.error, "APPLY of the pending latency refused with a port up"
+    assert not after_staging.error, "APPLY of the staged latency refused with a port up"
+    assert back_to_live.error, "APPLY that changes the accepted latency accepted with a port up"
+    assert bench.seen["cfg"]["loop_latency"] == 9
+    bench.fence_state[0] = FENCE_DOWN
 
 
 @cocotb.test()
@@ -470,7 +571,7 @@ async def test_refused_apply(dut):
         await bench.write(latency, bad)
         copies = len(bench.copy_cycles)
         transfer = await bench.write(apply, 1)
-        await bench.cycles(4)
+        await bench.cycles(8)
         assert transfer.error, f"L={bad}: apply accepted"
         assert bench.copy_cycles[copies:] == [], f"L={bad}: refused apply still copied"
         assert bench.seen["cfg"]["loop_latency"] == 8
@@ -491,7 +592,7 @@ async def test_refused_apply(dut):
     await bench.write(latency, 8)
     await bench.write(global_addr("VOQ_LIMIT"), 100)
     transfer = await bench.write(apply, 1)
-    await bench.cycles(4)
+    await bench.cycles(8)
     assert not transfer.error and bench.seen["cfg"]["voq_limit"] == 100
     assert bench.apply_pulses == [], f"latency apply pulsed in cycles {bench.apply_pulses} without a latency change"
 
@@ -500,7 +601,7 @@ async def test_refused_apply(dut):
     for new_latency in (64, 2, 33):
         await bench.write(latency, new_latency)
         transfer = await bench.write(apply, 1)
-        await bench.cycles(4)
+        await bench.cycles(8)
         assert not transfer.error, f"L={new_latency}: apply refused with every port down"
         assert bench.seen["cfg"]["loop_latency"] == new_latency
         assert bench.apply_pulses and bench.apply_pulses[-1] == bench.copy_cycles[-1], (
