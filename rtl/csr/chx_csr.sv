@@ -2,6 +2,7 @@
 
 module chx_csr
   import chx_pkg::*;
+  import chx_csr_pkg::*;
 #(
     parameter int unsigned NPORTS = 8
 ) (
@@ -36,10 +37,7 @@ module chx_csr
     input  logic                                         slot_none_in_flight,
     input  fence_state_e  [    NPORTS-1:0]               fence_state,
     input  rx_events_t    [    NPORTS-1:0]               rx_csr_events,
-    // Header errors are counted from link_rx, which sees every cell, granted or not.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_events_t  [    NPORTS-1:0]               slot_csr_events,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  track_events_t [    NPORTS-1:0]               track_csr_events,
     input  logic          [    NPORTS-1:0]               credit_csr_freed_refused,
     input  logic          [    NPORTS-1:0]               commit_csr_dropped_edge,
@@ -52,7 +50,6 @@ module chx_csr
 );
 
   typedef logic [APB_DATA_W-1:0] word_data_t;
-  typedef logic [CNT_W-1:0] counter_t;
 
   // Global register byte addresses
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
@@ -81,35 +78,6 @@ module chx_csr
   localparam logic [PAGE_W-1:0] OFFSET_COUNTER_FIRST = 8'h40;
   localparam int unsigned PORT_SEL_W = $clog2(NPORTS);
 
-  // Per-port counters in address order from OFFSET_COUNTER_FIRST
-  typedef enum int unsigned {
-    PORT_CELLS_RX,
-    PORT_FORWARDED,
-    PORT_HEADER_ERRORS,
-    PORT_MISMATCHES,
-    PORT_UNEXPECTED,
-    PORT_EMPTY_SLOTS,
-    PORT_PAYLOAD_ERRORS,
-    PORT_FRAMING_ERRORS,
-    PORT_FENCED,
-    PORT_PCS_ERRORS,
-    PORT_PROTOCOL_ERRORS,
-    PORT_RECONCILES,
-    PORT_DROPPED_EDGES,
-    PORT_COUNTERS
-  } port_counter_e;
-
-  typedef enum int unsigned {
-    GLOBAL_MATCHINGS,
-    GLOBAL_CONVERGED,
-    GLOBAL_PRICE_SATURATIONS,
-    GLOBAL_COUNTERS
-  } global_counter_e;
-
-  // A protocol-error count takes three simultaneous events
-  localparam int unsigned EVENT_W = 2;
-  typedef logic [EVENT_W-1:0] event_count_t;
-
   // Field positions and reset values
   localparam word_data_t ID_WORD = {24'h434858, 8'(NPORTS)};
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
@@ -127,13 +95,6 @@ module chx_csr
   localparam int unsigned PORTS_PER_STATE_WORD = APB_DATA_W / STATE_W;
 
   localparam phase_t PHASE_LAST = phase_t'(CELL_WORDS - 1);
-
-  // Interrupt causes
-  localparam int unsigned IRQ_STATE_CHANGE = 0;
-  localparam int unsigned IRQ_DEGRADED = 1;
-  localparam int unsigned IRQ_PROTOCOL_ERROR = 2;
-  localparam int unsigned IRQ_COUNTER_SATURATION = 3;
-  localparam int unsigned IRQ_W = 4;
 
   // Byte lanes of a write
   word_data_t write_mask;
@@ -479,38 +440,6 @@ module chx_csr
     end
   end
 
-  // Counter events
-  event_count_t [         NPORTS-1:0][PORT_COUNTERS-1:0] port_event_count;
-  event_count_t [GLOBAL_COUNTERS-1:0]                    global_event_count;
-  logic         [         NPORTS-1:0]                    port_protocol_event;
-
-  always_comb begin
-    for (int unsigned port = 0; port < NPORTS; port++) begin
-      port_event_count[port][PORT_CELLS_RX] = event_count_t'(rx_csr_events[port].cell_received);
-      port_event_count[port][PORT_FORWARDED] = event_count_t'(slot_csr_events[port].forwarded);
-      port_event_count[port][PORT_HEADER_ERRORS] = event_count_t'(rx_csr_events[port].header_error);
-      port_event_count[port][PORT_MISMATCHES] = event_count_t'(slot_csr_events[port].mismatch);
-      port_event_count[port][PORT_UNEXPECTED] = event_count_t'(slot_csr_events[port].unexpected);
-      port_event_count[port][PORT_EMPTY_SLOTS] = event_count_t'(slot_csr_events[port].empty_slot);
-      port_event_count[port][PORT_PAYLOAD_ERRORS] =
-          event_count_t'(rx_csr_events[port].payload_error);
-      port_event_count[port][PORT_FRAMING_ERRORS] =
-          event_count_t'(rx_csr_events[port].framing_error);
-      port_event_count[port][PORT_FENCED] = event_count_t'(slot_csr_events[port].fenced);
-      port_event_count[port][PORT_PCS_ERRORS] = event_count_t'(rx_csr_events[port].pcs_error);
-      port_event_count[port][PORT_PROTOCOL_ERRORS] =
-          event_count_t'(track_csr_events[port].bad_report_port) +
-          event_count_t'(track_csr_events[port].occupancy_clamp) +
-          event_count_t'(credit_csr_freed_refused[port]);
-      port_event_count[port][PORT_RECONCILES] = event_count_t'(track_csr_events[port].reconcile);
-      port_event_count[port][PORT_DROPPED_EDGES] = event_count_t'(commit_csr_dropped_edge[port]);
-      port_protocol_event[port] = port_event_count[port][PORT_PROTOCOL_ERRORS] != '0;
-    end
-    global_event_count[GLOBAL_MATCHINGS] = event_count_t'(commit_csr_matching);
-    global_event_count[GLOBAL_CONVERGED] = event_count_t'(commit_csr_converged);
-    global_event_count[GLOBAL_PRICE_SATURATIONS] = event_count_t'(auction_csr_price_saturated);
-  end
-
   // Counter clears
   logic [         NPORTS-1:0][PORT_COUNTERS-1:0] port_counter_clear;
   logic [GLOBAL_COUNTERS-1:0]                    global_counter_clear;
@@ -527,148 +456,70 @@ module chx_csr
     global_counter_clear[GLOBAL_PRICE_SATURATIONS] = write_access && select_q.price_saturations;
   end
 
-  // Saturating counters; a clear counts the events of its own cycle
+  // Counters
   counter_t [         NPORTS-1:0][PORT_COUNTERS-1:0] port_counter_q;
-  counter_t [         NPORTS-1:0][PORT_COUNTERS-1:0] port_counter_next;
-  logic     [         NPORTS-1:0][PORT_COUNTERS-1:0] port_counter_saturating;
   counter_t [GLOBAL_COUNTERS-1:0]                    global_counter_q;
-  counter_t [GLOBAL_COUNTERS-1:0]                    global_counter_next;
-  logic     [GLOBAL_COUNTERS-1:0]                    global_counter_saturating;
+  logic     [         NPORTS-1:0]                    port_protocol_event;
+  logic     [         NPORTS-1:0]                    port_saturated_q;
+  logic                                              global_saturated_q;
 
-  function automatic counter_t counter_step(input counter_t count, input event_count_t events,
-                                            input logic clear);
-    logic [CNT_W:0] sum;
-    sum = {1'b0, count} + (CNT_W + 1)'(events);
-    if (clear) begin
-      return counter_t'(events);
-    end else if (sum[CNT_W]) begin
-      return '1;
-    end
-    return sum[CNT_W-1:0];
-  endfunction
+  chx_csr_counters #(
+      .NPORTS(NPORTS)
+  ) u_counters (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .rx_csr_events              (rx_csr_events),
+      .slot_csr_events            (slot_csr_events),
+      .track_csr_events           (track_csr_events),
+      .credit_csr_freed_refused   (credit_csr_freed_refused),
+      .commit_csr_dropped_edge    (commit_csr_dropped_edge),
+      .commit_csr_matching        (commit_csr_matching),
+      .commit_csr_converged       (commit_csr_converged),
+      .auction_csr_price_saturated(auction_csr_price_saturated),
+      .port_counter_clear         (port_counter_clear),
+      .global_counter_clear       (global_counter_clear),
+      .port_counter_q             (port_counter_q),
+      .global_counter_q           (global_counter_q),
+      .port_protocol_event        (port_protocol_event),
+      .port_saturated_q           (port_saturated_q),
+      .global_saturated_q         (global_saturated_q)
+  );
 
-  // Saturation is decided from the count and the event number, not from the
-  // sum, to keep the carry chain off the interrupt path. A clear never
-  // saturates, because at most three events follow it.
-  function automatic logic counter_saturates(input counter_t count, input event_count_t events,
-                                             input logic clear);
-    logic [EVENT_W:0] low_sum;
-    low_sum = {1'b0, count[EVENT_W-1:0]} + (EVENT_W + 1)'(events);
-    return !clear && &count[CNT_W-1:EVENT_W] && count[EVENT_W-1:0] != '1 &&
-        low_sum >= (EVENT_W + 1)'({EVENT_W{1'b1}});
-  endfunction
-
-  always_comb begin
-    for (int unsigned port = 0; port < NPORTS; port++) begin
-      for (int unsigned index = 0; index < PORT_COUNTERS; index++) begin
-        port_counter_next[port][index] = counter_step(
-          port_counter_q[port][index],
-          port_event_count[port][index],
-          port_counter_clear[port][index]
-        );
-        port_counter_saturating[port][index] = counter_saturates(
-          port_counter_q[port][index],
-          port_event_count[port][index],
-          port_counter_clear[port][index]
-        );
-      end
-    end
-    for (int unsigned index = 0; index < GLOBAL_COUNTERS; index++) begin
-      global_counter_next[index] = counter_step(global_counter_q[index], global_event_count[index],
-                                                global_counter_clear[index]);
-      global_counter_saturating[index] = counter_saturates(
-          global_counter_q[index], global_event_count[index], global_counter_clear[index]);
-    end
-  end
-
-  for (genvar port = 0; port < NPORTS; port++) begin : g_port_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_counter_q[port] <= '0;
-      end else begin
-        port_counter_q[port] <= port_counter_next[port];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      global_counter_q <= '0;
-    end else begin
-      global_counter_q <= global_counter_next;
-    end
-  end
-
-  // Saturation flags, registered beside each port's counters because one
-  // reduction over every counter spans the die; IRQ_STATUS takes them a cycle
-  // later.
-  logic [NPORTS-1:0] port_saturated_q;
-  logic              global_saturated_q;
-
-  for (genvar port = 0; port < NPORTS; port++) begin : g_port_saturated
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_saturated_q[port] <= 1'b0;
-      end else begin
-        port_saturated_q[port] <= |port_counter_saturating[port];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      global_saturated_q <= 1'b0;
-    end else begin
-      global_saturated_q <= |global_counter_saturating;
-    end
-  end
-
-  // Interrupt causes and write-one-to-clear status
-  logic       [IRQ_W-1:0] irq_cause;
+  // Interrupts
+  logic                   irq_status_write;
+  logic                   irq_enable_write;
   logic       [IRQ_W-1:0] irq_status_q;
   logic       [IRQ_W-1:0] irq_enable_q;
-  logic       [IRQ_W-1:0] irq_enable_write;
-  logic       [IRQ_W-1:0] irq_status_clear;
   word_data_t             irq_status_word;
   word_data_t             irq_enable_word;
 
-  always_comb begin
-    irq_cause[IRQ_STATE_CHANGE] = |fence_csr_state_change;
-    irq_cause[IRQ_DEGRADED] = |fence_csr_degraded;
-    irq_cause[IRQ_PROTOCOL_ERROR] = |port_protocol_event;
-    irq_cause[IRQ_COUNTER_SATURATION] = |port_saturated_q || global_saturated_q;
-  end
+  chx_csr_irq #(
+      .NPORTS(NPORTS)
+  ) u_irq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fence_csr_state_change(fence_csr_state_change),
+      .fence_csr_degraded    (fence_csr_degraded),
+      .port_protocol_event   (port_protocol_event),
+      .port_saturated        (port_saturated_q),
+      .global_saturated      (global_saturated_q),
+      .status_write          (irq_status_write),
+      .enable_write          (irq_enable_write),
+      .write_data            (apb_pwdata[IRQ_W-1:0]),
+      .write_lanes           (write_mask[IRQ_W-1:0]),
+      .irq_status_q          (irq_status_q),
+      .irq_enable_q          (irq_enable_q),
+      .irq                   (irq)
+  );
 
   always_comb begin
+    irq_status_write = write_access && select_q.irq_status;
+    irq_enable_write = write_access && select_q.irq_enable;
     irq_status_word = '0;
     irq_status_word[IRQ_W-1:0] = irq_status_q;
     irq_enable_word = '0;
     irq_enable_word[IRQ_W-1:0] = irq_enable_q;
-    irq_enable_write = (irq_enable_q & ~write_mask[IRQ_W-1:0]) |
-        (apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0]);
-    irq_status_clear = '0;
-    if (write_access && select_q.irq_status) begin
-      irq_status_clear = apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
-    end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_status_clear) | irq_cause;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_enable_q <= '0;
-    end else if (write_access && select_q.irq_enable) begin
-      irq_enable_q <= irq_enable_write;
-    end
-  end
-
-  assign irq = |(irq_status_q & irq_enable_q);
 
   // Port states, two bits a port
   word_data_t [1:0] port_state_word;

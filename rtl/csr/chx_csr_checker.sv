@@ -55,7 +55,8 @@ module chx_csr_checker
   else $error("csr: live configuration changed in phase %0d", slot_phase);
 
   // The live set loads only on the apply strobe, in the last cycle of a slot
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) cfg_apply |-> slot_phase == PHASE_LAST)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      cfg_apply |-> slot_phase == PHASE_LAST)
   else $error("csr: cfg_apply in phase %0d", slot_phase);
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !$stable(

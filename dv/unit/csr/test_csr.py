@@ -275,7 +275,7 @@ class Bench:
 
     def deposit_counters(self, deposits):
         """Load counter flops of one port through the hierarchy, to reach saturation in a few cycles."""
-        handle = self.dut.port_counter_q
+        handle = self.dut.u_counters.port_counter_q
         word = int(handle.value)
         for port, index, value in deposits:
             offset = 32 * (port * len(PORT_COUNTERS) + index)
@@ -285,7 +285,7 @@ class Bench:
 
     def deposit_global_counter(self, index, value):
         """Load one global counter flop through the hierarchy."""
-        handle = self.dut.global_counter_q
+        handle = self.dut.u_counters.global_counter_q
         offset = 32 * index
         handle.value = (int(handle.value) & ~(COUNTER_MAX << offset)) | (value << offset)
         self.model.global_counters[index] = value

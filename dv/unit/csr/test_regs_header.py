@@ -1,4 +1,5 @@
-"""Register map agreement between doc/registers.rst, sw/chx_regs.h, rtl/csr/chx_csr.sv and the csr cycle model."""
+"""Register map agreement between doc/registers.rst, sw/chx_regs.h, rtl/csr (chx_csr.sv and its package) and the csr
+cycle model."""
 
 import re
 from pathlib import Path
@@ -11,6 +12,7 @@ REPO = Path(__file__).resolve().parents[3]
 REGISTERS_DOC = REPO / "doc" / "registers.rst"
 REGS_HEADER = REPO / "sw" / "chx_regs.h"
 CSR_RTL = REPO / "rtl" / "csr" / "chx_csr.sv"
+CSR_PKG = REPO / "rtl" / "csr" / "chx_csr_pkg.sv"
 PORT_BASE = 0x1000
 PORT_STRIDE = 0x100
 COUNTER_FIRST_OFFSET = 0x40
@@ -98,9 +100,9 @@ def header_values(path=REGS_HEADER):
     return chx
 
 
-def rtl_map(path=CSR_RTL):
+def rtl_map(path=CSR_RTL, package=CSR_PKG):
     """Global addresses, port counter order and version fields of the csr RTL."""
-    text = Path(path).read_text()
+    text = Path(path).read_text() + Path(package).read_text()
     addresses = {name: int(value, 16) for name, value in
                  re.findall(r"localparam logic \[APB_ADDR_W-1:0\] ADDR_(\w+) = 16'h([0-9A-Fa-f]+);", text)}
     enum = re.search(r"typedef enum int unsigned \{(.*?)\} port_counter_e;", text, re.S).group(1)
@@ -128,10 +130,10 @@ def field_rows(fields):
             yield register.strip(), plain(field), plain(bits), reset
 
 
-def check_global(doc=REGISTERS_DOC, header=REGS_HEADER, rtl=CSR_RTL):
+def check_global(doc=REGISTERS_DOC, header=REGS_HEADER, rtl=CSR_RTL, package=CSR_PKG):
     global_rows, _, _ = doc_tables(doc)
     chx = header_values(header)
-    addresses, _, _ = rtl_map(rtl)
+    addresses, _, _ = rtl_map(rtl, package)
     print(f"global registers: {len(global_rows)} rows in the register description")
     assert global_rows, "no global register rows parsed"
     for address, name_cell, _, reset, _ in global_rows:
@@ -147,10 +149,10 @@ def check_global(doc=REGISTERS_DOC, header=REGS_HEADER, rtl=CSR_RTL):
     assert header_addresses == set(addresses), f"header-only or RTL-only addresses: {header_addresses ^ set(addresses)}"
 
 
-def check_ports(doc=REGISTERS_DOC, header=REGS_HEADER, rtl=CSR_RTL):
+def check_ports(doc=REGISTERS_DOC, header=REGS_HEADER, rtl=CSR_RTL, package=CSR_PKG):
     _, port_rows, _ = doc_tables(doc)
     chx = header_values(header)
-    _, counters, _ = rtl_map(rtl)
+    _, counters, _ = rtl_map(rtl, package)
     print(f"per-port registers: {len(port_rows)} rows, {len(counters)} counters in the RTL")
     assert port_rows, "no per-port register rows parsed"
     assert counters == list(PORT_COUNTERS), f"RTL counter order {counters} differs from the model's"
@@ -242,7 +244,7 @@ PLANTED = {
     "header_address": ("header", "CHX_VERSION_ADDR            0x004Cu", "CHX_VERSION_ADDR            0x0048u"),
     "header_field": ("header", "CHX_WINDOW_CLEAR_MASK       0x07FF0000u", "CHX_WINDOW_CLEAR_MASK       0x03FF0000u"),
     "doc_reset": ("doc", "     - 0x00010080", "     - 0x00010081"),
-    "rtl_counter_order": ("rtl", "    PORT_MISMATCHES,\n    PORT_UNEXPECTED,",
+    "rtl_counter_order": ("package", "    PORT_MISMATCHES,\n    PORT_UNEXPECTED,",
                           "    PORT_UNEXPECTED,\n    PORT_MISMATCHES,"),
     "rtl_address": ("rtl", "ADDR_VERSION = 16'h004C", "ADDR_VERSION = 16'h0048"),
 }
@@ -252,14 +254,14 @@ PLANTED = {
 def test_planted_disagreement_is_found(tmp_path, name):
     """Each check fails on a copy of one source with one address, field, reset or order changed."""
     target, old, new = PLANTED[name]
-    source = {"header": REGS_HEADER, "doc": REGISTERS_DOC, "rtl": CSR_RTL}[target]
+    source = {"header": REGS_HEADER, "doc": REGISTERS_DOC, "rtl": CSR_RTL, "package": CSR_PKG}[target]
     text = source.read_text()
     assert text.count(old) == 1, f"{name}: planted text not found exactly once in {source.name}"
     copy = tmp_path / source.name
     copy.write_text(text.replace(old, new))
-    paths = {"doc": REGISTERS_DOC, "header": REGS_HEADER, "rtl": CSR_RTL, target: copy}
+    paths = {"doc": REGISTERS_DOC, "header": REGS_HEADER, "rtl": CSR_RTL, "package": CSR_PKG, target: copy}
     print(f"planted {name} in a copy of {source.name}")
     with pytest.raises(AssertionError):
-        check_global(paths["doc"], paths["header"], paths["rtl"])
-        check_ports(paths["doc"], paths["header"], paths["rtl"])
+        check_global(paths["doc"], paths["header"], paths["rtl"], paths["package"])
+        check_ports(paths["doc"], paths["header"], paths["rtl"], paths["package"])
         check_fields(paths["doc"], paths["header"])
