@@ -111,21 +111,41 @@ module chx_csr_counters
     end
   end
 
+  // Load a counter only on an event or a clear
+  logic [         NPORTS-1:0][PORT_COUNTERS-1:0] port_counter_load;
+  logic [GLOBAL_COUNTERS-1:0]                    global_counter_load;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      for (int unsigned index = 0; index < PORT_COUNTERS; index++) begin
+        port_counter_load[port][index] = port_counter_clear[port][index] ||
+            port_event_count[port][index] != '0;
+      end
+    end
+    for (int unsigned index = 0; index < GLOBAL_COUNTERS; index++) begin
+      global_counter_load[index] = global_counter_clear[index] || global_event_count[index] != '0;
+    end
+  end
+
   for (genvar port = 0; port < NPORTS; port++) begin : g_port_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_counter_q[port] <= '0;
-      end else begin
-        port_counter_q[port] <= port_counter_next[port];
+    for (genvar index = 0; index < PORT_COUNTERS; index++) begin : g_counter
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          port_counter_q[port][index] <= '0;
+        end else if (port_counter_load[port][index]) begin
+          port_counter_q[port][index] <= port_counter_next[port][index];
+        end
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      global_counter_q <= '0;
-    end else begin
-      global_counter_q <= global_counter_next;
+  for (genvar index = 0; index < GLOBAL_COUNTERS; index++) begin : g_global_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        global_counter_q[index] <= '0;
+      end else if (global_counter_load[index]) begin
+        global_counter_q[index] <= global_counter_next[index];
+      end
     end
   end
 

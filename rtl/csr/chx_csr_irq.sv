@@ -43,7 +43,7 @@ module chx_csr_irq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
-    end else begin
+    end else if (irq_cause != '0 || irq_status_clear != '0) begin
       irq_status_q <= (irq_status_q & ~irq_status_clear) | irq_cause;
     end
   end
