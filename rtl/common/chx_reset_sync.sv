@@ -5,7 +5,8 @@ module chx_reset_sync #(
 ) (
     input  logic clk,
     input  logic rst_async_n,
-    output logic rst_sync_n
+    output logic rst_sync_n,
+    output logic rst_early_n
 );
 
   logic [STAGES-1:0] sync_q;
@@ -19,6 +20,10 @@ module chx_reset_sync #(
     end
   end
 
-  assign rst_sync_n = sync_q[STAGES-1];
+  assign rst_sync_n  = sync_q[STAGES-1];
+
+  // Release one edge ahead of rst_sync_n, for output registers that must be loaded by the edge at which
+  // the rest of the logic leaves reset
+  assign rst_early_n = sync_q[STAGES-2];
 
 endmodule

@@ -194,9 +194,15 @@ module chx_link_tx
     end
   end
 
-  // Valid follows the synchronized reset, itself a register, so it is high from cycle 0 on
-  always_comb begin
-    pcs_tx_valid = rst_n;
+  // Valid register
+  // The top releases the transmit links one edge ahead of the rest of the block, so valid rises in
+  // cycle 0 from a register and the reset tree stays off the valid pin.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcs_tx_valid <= 1'b0;
+    end else if (!pcs_tx_valid) begin
+      pcs_tx_valid <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

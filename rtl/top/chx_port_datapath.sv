@@ -7,6 +7,8 @@ module chx_port_datapath
 ) (
     input logic   clk,
     input logic   rst_n,
+    // Transmit links leave reset one edge ahead of rst_n.
+    input logic   rst_tx_n,
     input phase_t slot_phase,
     input slot_t  slot_count,
     input cfg_t   cfg,
@@ -93,7 +95,7 @@ module chx_port_datapath
   for (genvar port = 0; port < NPORTS; port++) begin : g_tx
     chx_link_tx u_link_tx (
         .clk                (clk),
-        .rst_n              (rst_n),
+        .rst_n              (rst_tx_n),
         .slot_phase         (slot_phase),
         .slot_count         (slot_count),
         .cfg                (cfg),

@@ -48,6 +48,7 @@ module chx_top
 );
 
   logic rst_sync_n;
+  logic rst_tx_n;
   cfg_t cfg;
   cfg_t cfg_staged;
   logic cfg_apply;
@@ -90,7 +91,8 @@ module chx_top
   chx_reset_sync u_reset_sync (
       .clk        (clk),
       .rst_async_n(rst_n),
-      .rst_sync_n (rst_sync_n)
+      .rst_sync_n (rst_sync_n),
+      .rst_early_n(rst_tx_n)
   );
 
   // Port datapath
@@ -99,6 +101,7 @@ module chx_top
   ) u_datapath (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
+      .rst_tx_n             (rst_tx_n),
       .slot_phase           (slot_phase),
       .slot_count           (slot_count),
       .cfg                  (cfg),

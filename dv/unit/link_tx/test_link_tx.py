@@ -5,6 +5,10 @@ cycle 4s+k+2, cell information held in 4s+5 to 4s+8), the grant strobe at phase 
 held in 4s+2 to 4s+5, and freed counts, fence state and loop latency that change at random cycles.
 Every cycle it checks pcs_tx_valid and pcs_tx_sop, and every cell it compares byte for byte with the
 model: header fields, CRC-16 (binascii.crc_hqx), payload of forwarded cells, zero payload of idle cells.
+
+The top releases the link's reset one edge ahead of the rest of the block, so the bench runs one lead
+cycle with the slot inputs still at their reset values before cycle 0. The link must send nothing in the
+lead cycle, and pcs_tx_valid must be high from cycle 0 on.
 """
 
 import os
@@ -22,6 +26,7 @@ SLOT_CYCLES = 4
 SLOT_MOD = 1 << 16
 FIRST_SOP_CYCLE = 3
 RESET_CYCLES = 6
+LEAD_CYCLES = 1  # cycles between the link's reset release and cycle 0 of the block
 LOAD_CYCLE_OF_SLOT = 1  # cycle 4t+1 holds every input of the header of tx slot t
 WATCHDOG_CYCLES = 4000
 FENCE_STATES = 4
@@ -50,6 +55,7 @@ class LinkTxBench:
         self.grants_checked = 0
         self.latencies_seen = set()
         self.quiet_words_checked = 0
+        self.lead_cycles_checked = 0
         self._restart()
 
     def _restart(self):
@@ -91,6 +97,14 @@ class LinkTxBench:
             self._check_quiet_word("in reset")
         await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        for lead in range(LEAD_CYCLES):
+            await FallingEdge(self.dut.clk)
+            valid = int(self.dut.pcs_tx_valid.value)
+            sop = int(self.dut.pcs_tx_sop.value)
+            assert valid == 0 and sop == 0, (
+                f"lead cycle {lead} after the link's reset: pcs_tx_valid {valid} pcs_tx_sop {sop}, want 0 0")
+            self._check_quiet_word(f"lead cycle {lead} after the link's reset")
+            self.lead_cycles_checked += 1
         self._restart()
 
     def _drive_reset_values(self):
@@ -283,8 +297,9 @@ async def reset_in_mid_traffic(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_CYCLES * CLOCK_PS, timeout_unit="ps")
 async def words_zero_until_first_cell(dut):
-    """Reset under data traffic at each phase of a slot, from a random initial state: pcs_tx_data is zero
-    in reset and in cycles 0 to 2 after it, and never shows a word of the cell that the reset cut."""
+    """Reset under data traffic at each phase of a slot, from a random initial state: pcs_tx_valid is low in
+    reset and in the lead cycle and high from cycle 0, and pcs_tx_data is zero in reset, in the lead cycle and
+    in cycles 0 to 2, so it never shows a word of the cell that the reset cut."""
     bench = LinkTxBench(dut, seed=5, forward_rate=1.0)
     await bench.start()
     for phase in range(SLOT_CYCLES):
@@ -296,6 +311,7 @@ async def words_zero_until_first_cell(dut):
     await bench.run(20)
     assert bench.cells_checked - checked_before >= 19
     assert bench.quiet_words_checked >= 4 * 3 + 14, f"only {bench.quiet_words_checked} zero words checked"
+    assert bench.lead_cycles_checked == 5 * LEAD_CYCLES, f"{bench.lead_cycles_checked} lead cycles checked"
 
 
 def test_link_tx():

@@ -248,7 +248,10 @@ class XbarBench:
         phase = cycle % SLOT_CYCLES
         valid = dut.pcs_tx_valid.value.to_unsigned()
         sop = dut.pcs_tx_sop.value.to_unsigned()
-        assert valid == all_ports, f"cycle {cycle}: pcs_tx_valid {valid:#x}, want every port high"
+        # The harness releases the links with the crossbar, an edge later than the top does, so their
+        # registered valid rises in cycle 1 here
+        want_valid = all_ports if cycle >= 1 else 0
+        assert valid == want_valid, f"cycle {cycle}: pcs_tx_valid {valid:#x}, want {want_valid:#x}"
         want_sop = all_ports if cycle >= FIRST_SOP_CYCLE and phase == FIRST_SOP_CYCLE else 0
         assert sop == want_sop, f"cycle {cycle} phase {phase}: pcs_tx_sop {sop:#x}, want {want_sop:#x}"
         if cycle < FIRST_SOP_CYCLE:
