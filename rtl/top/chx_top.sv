@@ -85,7 +85,6 @@ module chx_top
   slot_t trace_slot_core;
   match_info_t trace_info;
   port_t [NPORTS-1:0] trace_match_port;
-  logic csr_pready;
 
   // Reset release
   chx_reset_sync u_reset_sync (
@@ -189,7 +188,7 @@ module chx_top
       .apb_pstrb                  (apb_pstrb),
       .apb_pprot                  (apb_pprot),
       .apb_prdata                 (apb_prdata),
-      .apb_pready                 (csr_pready),
+      .apb_pready                 (apb_pready),
       .apb_pslverr                (apb_pslverr),
       .slot_phase                 (slot_phase),
       .cfg                        (cfg),
@@ -212,9 +211,6 @@ module chx_top
       .fence_csr_degraded         (fence_csr_degraded),
       .irq                        (irq)
   );
-
-  // The APB port accepts no transfer while its logic is in reset
-  assign apb_pready = csr_pready & rst_sync_n;
 
   // Trace fields
   always_comb begin
