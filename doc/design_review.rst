@@ -156,6 +156,26 @@ Closure review
      - Medium
      - The top-level environment samples the test plan's points at the ports with cocotb-coverage (``dv/tb/funcov.py``): cell fate by reason, a report and a grant as the count wraps, every fence transition under traffic, credit at zero and at its limit per class, both epsilon modes, converged and unconverged matchings and each reset case.
      - ``make coverage`` (fails on a point never hit), in CI
+   * - CR-5
+     - csr held 633 lines of logic in one module, past the 600-line split guide, with the counter bank and the interrupt status mixed into the APB decode.
+     - Low
+     - The counters are placed in ``chx_csr_counters`` and the interrupt causes, status and enables in ``chx_csr_irq``, with the counter and cause numbering in ``chx_csr_pkg``. ``chx_csr`` keeps the decode, shadows, apply and read path in 530 lines of logic. Behaviour is unchanged.
+     - ``dv/unit/csr`` on both builds, ``dv/unit/csr/test_regs_header.py`` (reads the counter order from the package); passes
+   * - CR-6
+     - Every csr counter (13 per port and 3 global, 32 bits each) loaded its adder output in every cycle, with no explicit enable, so synthesis could not gate the clock of a bank that is idle in most cycles.
+     - Low
+     - A counter loads only in a cycle with an event or a clearing write, and ``IRQ_STATUS`` only with a cause or a clear. Saturation and clear-on-write keep their results and their cycles.
+     - ``dv/unit/csr`` (``test_counters``, ``test_saturation_cycle``: one to three events from below the maximum, at it, and with a same-cycle clear, checked every cycle against the model); passes
+   * - CR-7
+     - link_tx drove ``pcs_tx_valid`` from the synchronized reset through a continuous assignment, so the reset buffer tree was a timed path to every transmit valid pin.
+     - Medium
+     - ``pcs_tx_valid`` is a flop with an asynchronous reset in each link. The reset synchronizer gives a second output, released one edge ahead of the block reset, and the top resets the transmit links from it, so valid still rises in cycle 0 and the pins keep their specified behaviour. That release comes from the first synchronizer stage, and of the link flops only the valid register loads a value other than its reset value at the edge after it. In the crossbar unit harness the links leave reset with the crossbar, so valid rises there in cycle 1.
+     - ``dv/unit/link_tx`` (valid and data low in the lead cycle after the link's reset, valid high from cycle 0), ``dv/unit/xbar``, ``dv/tests/test_top_reset.py``, ``dv/tests/test_top_reset_edges.py``; passes at 8 ports (the 32-port crossbar unit case and the 32-port top-level reset tests were not run on this change). ``make timing-link_tx``: +1,247.8 ps
+   * - CR-8
+     - The top ANDed ``apb_pready`` with the synchronized reset, which already holds the csr ready flop low, so the reset tree was a timed path to the APB ready pin.
+     - Low
+     - ``apb_pready`` comes straight from the csr flop. That flop is reset by the block reset, so no transfer is accepted while the logic behind the port is in reset, and the first is accepted in cycle 0.
+     - ``dv/tests/test_top_reset.py`` (APB held off in reset, access in cycle 0), ``dv/tests/test_top_reset_edges.py``, ``dv/tests/test_top_register_access.py``; passes at 8 ports
 
 Protocol models
 ---------------
