@@ -165,7 +165,7 @@ Closure review
      - Every csr counter (13 per port and 3 global, 32 bits each) loaded its adder output in every cycle, with no explicit enable, so synthesis could not gate the clock of a bank that is idle in most cycles.
      - Low
      - A counter loads only in a cycle with an event or a clearing write, and ``IRQ_STATUS`` only with a cause or a clear. Saturation and clear-on-write keep their results and their cycles.
-     - ``dv/unit/csr`` (``test_counters``, ``test_saturation_cycle``: one to three events from below the maximum, at it, and with a same-cycle clear, checked every cycle against the model); passes
+     - ``dv/unit/csr`` (``test_counters``, ``test_saturation_cycle``: one to three events from below the maximum, at it, and with a same-cycle clear, checked every cycle against the model); passes. ``make timing-csr32``: +420.9 ps, 96,291 cells
    * - CR-7
      - link_tx drove ``pcs_tx_valid`` from the synchronized reset through a continuous assignment, so the reset buffer tree was a timed path to every transmit valid pin.
      - Medium
