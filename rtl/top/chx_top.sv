@@ -48,6 +48,7 @@ module chx_top
 );
 
   logic rst_sync_n;
+  logic rst_tx_n;
   cfg_t cfg;
   cfg_t cfg_staged;
   logic cfg_apply;
@@ -84,13 +85,13 @@ module chx_top
   slot_t trace_slot_core;
   match_info_t trace_info;
   port_t [NPORTS-1:0] trace_match_port;
-  logic csr_pready;
 
   // Reset release
   chx_reset_sync u_reset_sync (
       .clk        (clk),
       .rst_async_n(rst_n),
-      .rst_sync_n (rst_sync_n)
+      .rst_sync_n (rst_sync_n),
+      .rst_early_n(rst_tx_n)
   );
 
   // Port datapath
@@ -99,6 +100,7 @@ module chx_top
   ) u_datapath (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
+      .rst_tx_n             (rst_tx_n),
       .slot_phase           (slot_phase),
       .slot_count           (slot_count),
       .cfg                  (cfg),
@@ -186,7 +188,7 @@ module chx_top
       .apb_pstrb                  (apb_pstrb),
       .apb_pprot                  (apb_pprot),
       .apb_prdata                 (apb_prdata),
-      .apb_pready                 (csr_pready),
+      .apb_pready                 (apb_pready),
       .apb_pslverr                (apb_pslverr),
       .slot_phase                 (slot_phase),
       .cfg                        (cfg),
@@ -209,9 +211,6 @@ module chx_top
       .fence_csr_degraded         (fence_csr_degraded),
       .irq                        (irq)
   );
-
-  // The APB port accepts no transfer while its logic is in reset
-  assign apb_pready = csr_pready & rst_sync_n;
 
   // Trace fields
   always_comb begin
