@@ -8,7 +8,7 @@ One parameter, ``NPORTS``, selects the build. The large build has 32 ports and t
 Clock, reset and slots
 ----------------------
 
-The block has one clock (480 MHz, 2.083 ns) and one active-low reset, ``rst_n``. ``rst_n`` is asserted asynchronously and released through a two-stage synchronizer, so the logic leaves reset two rising edges after ``rst_n`` rises. A reset returns every register of the block to its reset value: every port is DOWN, every counter is zero, the configuration takes its reset values, and no grant is in flight.
+The block has one clock (480 MHz, 2.083 ns) and one active-low reset, ``rst_n``. ``rst_n`` is asserted asynchronously and released through a three-stage synchronizer, so the logic leaves reset three rising edges after ``rst_n`` rises. A reset returns every register of the block to its reset value: every port is DOWN, every counter is zero, the configuration takes its reset values, and no grant is in flight.
 
 Cycles are counted from the first rising edge at which the logic is out of reset (cycle 0). A slot is four cycles. Slot ``s`` is cycles ``4s`` to ``4s+3`` and the phase of cycle ``c`` is ``c mod 4``. Slot numbers wrap at 2\ :sup:`16`. Stamps are slot numbers mod 256.
 

@@ -12,8 +12,8 @@ from tb.env import Env, diagonal_rates, uniform_rates
 from tb.top_run import BUILDS, cases, run_top
 from test_top_csr import GLOBAL_RESET, ID_MAGIC, check_reset_values
 
-# The logic leaves reset at the second rising edge after rst_n rises; that edge starts cycle 0
-CYCLE0_EDGE = 2
+# The logic leaves reset at the third rising edge after rst_n rises; that edge starts cycle 0
+CYCLE0_EDGE = 3
 RESET_LOAD = 0.8
 TRAFFIC_SLOTS = {8: 600, 32: 200}
 HELD_OFF_CYCLES = 6
@@ -29,7 +29,7 @@ async def start_env(dut, watchdog_slots, **kwargs):
 
 
 def check_cycle0(env):
-    """pcs_tx_valid rose exactly at cycle 0, the second rising edge after rst_n rose (the driver checks
+    """pcs_tx_valid rose exactly at cycle 0, the third rising edge after rst_n rose (the driver checks
     that it stays high and that pcs_tx_sop marks cycles 4t + 3)."""
     if env.first_valid_edge != CYCLE0_EDGE:
         env.fail(f"pcs_tx_valid rose {env.first_valid_edge} rising edges after rst_n, expected {CYCLE0_EDGE}")

@@ -14,7 +14,7 @@ from tb.apb import COUNTER_NAMES, GLOBAL_COUNTERS
 from test_top_csr import CREDIT_LIMIT_RESET, GLOBAL_RESET, ID_MAGIC
 from test_top_reset import change_configuration
 
-CYCLE0_EDGE = 2
+CYCLE0_EDGE = 3
 RESET_LOAD = 0.8
 TRAFFIC_SLOTS = {8: 400, 32: 160}
 # Long enough for a full report round on either build

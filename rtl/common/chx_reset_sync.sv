@@ -1,7 +1,7 @@
 // Reset synchronizer
 
 module chx_reset_sync #(
-    parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 3
 ) (
     input  logic clk,
     input  logic rst_async_n,
@@ -23,7 +23,8 @@ module chx_reset_sync #(
   assign rst_sync_n  = sync_q[STAGES-1];
 
   // Release one edge ahead of rst_sync_n, for output registers that must be loaded by the edge at which
-  // the rest of the logic leaves reset
+  // the rest of the logic leaves reset. The tap is taken after two stages, never from the first, which
+  // can still be resolving on the release edge.
   assign rst_early_n = sync_q[STAGES-2];
 
 endmodule
