@@ -26,6 +26,14 @@ COUNTER_NAMES = (
     "DROPPED_EDGES",
 )
 GLOBAL_COUNTERS = ("MATCHINGS", "CONVERGED", "PRICE_SATURATIONS")
+# An accepted APPLY is staged at the next slot boundary and live from the one after it
+APPLY_LIVE_SLOTS = 2
+CYCLES_PER_SLOT = 4
+
+
+def apply_live_cycle(access_cycle):
+    """First cycle driven by the configuration of an APPLY whose first access cycle is `access_cycle`."""
+    return CYCLES_PER_SLOT * (access_cycle // CYCLES_PER_SLOT + APPLY_LIVE_SLOTS)
 
 
 class RegisterMap:
@@ -77,17 +85,21 @@ class ApbMaster:
     """APB4 master on the top's apb_* ports. Drives at falling edges; samples pready in the access cycle.
 
     ``read``/``write`` wait for pready up to `timeout_cycles` access cycles and fail beyond it. Each
-    transfer returns (data, pslverr); ``expect_error`` makes PSLVERR required instead of forbidden."""
+    transfer returns (data, pslverr); ``expect_error`` makes PSLVERR required instead of forbidden.
+    `cycle` returns the current cycle of the block; ``log`` keeps every transfer with its first access
+    cycle, and an accepted APPLY changes the tracked live configuration from ``apply_live_cycle`` of it."""
 
-    def __init__(self, dut, regs, timeout_cycles=64):
+    def __init__(self, dut, regs, cycle, timeout_cycles=64):
         self.dut = dut
         self.regs = regs
+        self.cycle = cycle
         self.timeout_cycles = timeout_cycles
         self.log = []
         self.nports = len(dut.pcs_rx_valid)
         self.shadow = {}
-        self.live = {}
-        self._limits = None
+        self._applies = []
+        self._limits = (None, None)
+        self.last_access_cycle = None
         self.reset_configuration()
         dut.apb_psel.value = 0
         dut.apb_penable.value = 0
@@ -113,8 +125,11 @@ class ApbMaster:
         dut.apb_penable.value = 0
         await FallingEdge(dut.clk)
         dut.apb_penable.value = 1
+        first_access = None
         for access_cycle in range(1, self.timeout_cycles + 1):
             await ReadOnly()
+            if first_access is None:
+                first_access = self.cycle()
             if int(dut.apb_pready.value):
                 read_data = int(dut.apb_prdata.value)
                 slverr = int(dut.apb_pslverr.value)
@@ -125,9 +140,10 @@ class ApbMaster:
         await FallingEdge(dut.clk)
         dut.apb_psel.value = 0
         dut.apb_penable.value = 0
-        self.log.append((addr, write, data, read_data, slverr, access_cycle))
+        self.log.append((addr, write, data, read_data, slverr, access_cycle, first_access))
+        self.last_access_cycle = first_access
         if write and not slverr:
-            self._track_write(addr, data, strb)
+            self._track_write(addr, data, strb, first_access)
         return read_data, slverr
 
     # Live configuration, as far as the cover points need it
@@ -138,31 +154,41 @@ class ApbMaster:
         self.shadow = {regs.addr("EPSILON"): regs["EPSILON_RESET"]}
         for port in range(self.nports):
             self.shadow[regs.port_addr("CREDIT_LIMIT", port)] = regs["CREDIT_LIMIT_RESET"]
-        self.live = dict(self.shadow)
-        self._limits = None
+        self._applies = [(0, dict(self.shadow))]
+        self._limits = (None, None)
 
-    def _track_write(self, addr, data, strb):
+    def _track_write(self, addr, data, strb, access_cycle):
         if addr in self.shadow:
             mask = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
             self.shadow[addr] = (self.shadow[addr] & ~mask | data & mask) & 0xFFFFFFFF
         elif addr == self.regs.addr("APPLY") and data & self.regs["APPLY_GO_MASK"] and strb & 1:
-            self.live = dict(self.shadow)
-            self._limits = None
+            self._applies.append((apply_live_cycle(access_cycle), dict(self.shadow)))
 
-    def epsilon_constant_mode(self):
-        """True when the live EPSILON selects constant mode."""
-        return bool(self.live[self.regs.addr("EPSILON")] & self.regs["EPSILON_CONSTANT_MODE_MASK"])
+    def live_at(self, cycle=None):
+        """Tracked live values of `cycle` (default the current cycle)."""
+        cycle = self.cycle() if cycle is None else cycle
+        values = self._applies[0][1]
+        for first, applied in self._applies:
+            if cycle is not None and first <= cycle:
+                values = applied
+        return values
+
+    def epsilon_constant_mode(self, cycle=None):
+        """True when the EPSILON live in `cycle` (default the current cycle) selects constant mode."""
+        return bool(self.live_at(cycle)[self.regs.addr("EPSILON")] & self.regs["EPSILON_CONSTANT_MODE_MASK"])
 
     def credit_limits(self):
         """Live credit limits {output: (class 0, class 1)}."""
-        if self._limits is None:
+        live = self.live_at()
+        if self._limits[0] is not live:
             regs = self.regs
-            self._limits = {}
+            limits = {}
             for port in range(self.nports):
-                value = self.live[regs.port_addr("CREDIT_LIMIT", port)]
+                value = live[regs.port_addr("CREDIT_LIMIT", port)]
                 class1 = value >> regs["CREDIT_LIMIT_CLASS1_SHIFT"] & 0xFFFF
-                self._limits[port] = (value & regs["CREDIT_LIMIT_CLASS0_MASK"], class1)
-        return self._limits
+                limits[port] = (value & regs["CREDIT_LIMIT_CLASS0_MASK"], class1)
+            self._limits = (live, limits)
+        return self._limits[1]
 
     async def read(self, addr, expect_error=False, aligned=False):
         """Read `addr`; fail on an unexpected PSLVERR (or a missing expected one)."""

@@ -39,6 +39,12 @@ UP_TIMEOUT_SLOTS = 200
 PORT_FIELD_W = 5
 # Cells that entered this recently, or still queued, make a reset one in mid-traffic
 RESET_TRAFFIC_SLOTS = 8
+FRAME_CYCLES = 16
+MATCHING_CYCLES = 16
+CONTEXT_START_STEP = 5
+TRACE_AFTER_DELIVERY_CYCLES = 4
+# A matching latches epsilon in the cycle before its start, from the epsilon fields of the cycle before that
+EPSILON_FIELD_LEAD = 2
 
 
 @dataclass
@@ -54,6 +60,17 @@ class TraceRecord:
     match: dict
     match_weight: int
     grants: dict
+
+
+def matching_start(record):
+    """Start cycle of a traced matching, or None if none fits. Its grants are strobed in cycle 4m + 7 for the
+    matching delivered in slot m, the first phase-3 cycle at or after start + 16, and context k starts in
+    frame cycle 5k mod 16."""
+    delivered = record.cycle - TRACE_AFTER_DELIVERY_CYCLES
+    for start in range(delivered - MATCHING_CYCLES - 3, delivered - MATCHING_CYCLES + 1):
+        if start % FRAME_CYCLES == CONTEXT_START_STEP * record.context % FRAME_CYCLES:
+            return start
+    return None
 
 
 def diagonal_rates(nports, load, low_fraction=0.0):
@@ -96,7 +113,7 @@ class Env:
         self.seed = seed
         self.progress_slots = progress_slots
         self.regs = RegisterMap()
-        self.apb = ApbMaster(dut, self.regs)
+        self.apb = ApbMaster(dut, self.regs, lambda: self.cycle)
         self.phases = list(phases) if phases is not None else [port % 4 for port in range(self.nports)]
         self.error_rng = np.random.Generator(np.random.PCG64(seed * 7919 + 17))
         self.pcs = [PcsPort(port, self.phases[port], self.error_rng) for port in range(self.nports)]
@@ -424,7 +441,9 @@ class Env:
         )
         self.trace.append(record)
         self.trace_by_slot[record.slot] = record
-        self.coverage.matching(record, self.apb.epsilon_constant_mode())
+        start = matching_start(record)
+        fields_cycle = cycle if start is None else start - EPSILON_FIELD_LEAD
+        self.coverage.matching(record, self.apb.epsilon_constant_mode(fields_cycle))
 
     def _drive_rx(self, cycle):
         dut = self.dut
@@ -515,8 +534,9 @@ class Env:
     async def configure(self, latency=None, admin_enable=None, registers=None, credit_limits=None, apply=True):
         """Write shadows (LOOP_LATENCY, ADMIN_ENABLE, named registers, per-port CREDIT_LIMIT) and APPLY.
 
-        `registers` is {header name: value}; `credit_limits` is {port: (class 0, class 1)}. The cards
-        take the new L from the slot boundary the apply lands on."""
+        `registers` is {header name: value}; `credit_limits` is {port: (class 0, class 1)}. The new values
+        drive the block from ``apply_live_cycle`` of the APPLY's first access cycle. The cards take a new L
+        at once, since L changes only while every port is DOWN and no grant is in flight."""
         regs = self.regs
         if latency is not None:
             await self.apb.write_reg("LOOP_LATENCY", latency)
