@@ -6,6 +6,7 @@ import cocotb
 import pytest
 
 from model.params import NCONTEXTS, WEIGHT_W
+from tb.apb import apply_live_cycle
 from tb.env import Env, diagonal_rates
 from tb.top_run import run_top
 from test_top_sched import finish, start_sched, unpack
@@ -33,10 +34,11 @@ WRAP_PLAN = (
     (0, 1, AGE_MOD + 60, False),
     (2, 3, AGE_MOD + WRAP_THRESHOLD + 90, True),
 )
-# Snapshot starts counted from the cycle in which the APPLY write returns: the new credit is in the
-# weight matrix that the first of them latches, and no grant that it allows is in the last of them
-OBSERVE_FIRST_CYCLES = 4
-OBSERVE_LAST_CYCLES = 12
+# Snapshot starts counted from the first cycle of the new credit limit: a start latches the weights of
+# the cycle before it, which use the credit of the cycle before that, and the first grant that the new
+# credit allows (edge check in the first live cycle) reaches the weight matrix nine cycles later
+OBSERVE_FIRST_CYCLES = 2
+OBSERVE_LAST_CYCLES = 9
 WRAP_TAIL_SLOTS = 40
 
 
@@ -162,18 +164,18 @@ async def age_wrap_drops_boost(dut):
         probe.pairs = {(ingress, output)}
         probe.seen = []
         await env.configure(credit_limits={output: (CREDIT_FULL, CREDIT_FULL)})
-        returned = env.cycle
-        await env.wait_slots(OBSERVE_LAST_CYCLES // 4 + 2)
+        live = apply_live_cycle(env.apb.last_access_cycle)
+        await env.wait_slot((live + OBSERVE_LAST_CYCLES) // 4 + 2)
         probe.pairs = set()
-        window = [entry for entry in probe.seen if returned + OBSERVE_FIRST_CYCLES <= entry[0] <= returned + OBSERVE_LAST_CYCLES]
+        window = [entry for entry in probe.seen if live + OBSERVE_FIRST_CYCLES <= entry[0] <= live + OBSERVE_LAST_CYCLES]
         expected = WRAP_CELLS + (BOOST_ADD if boosted else 0)
         weights = [entry[4] for entry in window]
         env.log.info(
             f"slot {env.slot}: pair ({ingress}, {output}) at age {age}: snapshots {weights} from cycle "
-            f"{returned + OBSERVE_FIRST_CYCLES} to {returned + OBSERVE_LAST_CYCLES}, expected {expected}"
+            f"{live + OBSERVE_FIRST_CYCLES} to {live + OBSERVE_LAST_CYCLES}, expected {expected}"
         )
         if not window:
-            problems.append(f"pair ({ingress}, {output}) at age {age}: no context started from cycle {returned + OBSERVE_FIRST_CYCLES}")
+            problems.append(f"pair ({ingress}, {output}) at age {age}: no context started from cycle {live + OBSERVE_FIRST_CYCLES}")
         elif any(weight != expected for weight in weights):
             state = "boosted" if boosted else "not boosted"
             problems.append(

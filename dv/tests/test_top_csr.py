@@ -7,8 +7,8 @@ import cocotb
 import pytest
 
 from tb import crc
-from tb.apb import COUNTER_NAMES
-from tb.env import Env, uniform_rates
+from tb.apb import COUNTER_NAMES, apply_live_cycle
+from tb.env import EPSILON_FIELD_LEAD, Env, matching_start, uniform_rates
 from tb.pcs import HEADER_BIT
 from tb.top_run import cases, run_top
 
@@ -124,8 +124,9 @@ async def reset_values_and_decode(dut):
 async def shadow_and_apply(dut):
     """A shadow write has no effect until APPLY: the ports stay DOWN with ADMIN_ENABLE written but not
     applied, and reading the shadow returns the written value. APPLY brings them up. Constant-mode epsilon
-    applied reaches the trace exactly: epsilon 1 before the apply (no traffic, Q* 0) and 5 in every matching
-    that started after it, and 5 in every weighted matching under uniform load 0.5, whose accounting holds.
+    applied reaches the trace exactly: with no traffic (Q* 0) a matching shows epsilon 1 when the epsilon fields
+    it latched were those of a cycle before the apply was live (the second slot boundary after the APPLY
+    access) and 5 from then on, and 5 in every weighted matching under uniform load 0.5, whose accounting holds.
     Byte strobes write only their bytes."""
     env = await start_env(dut, 4000)
     apb = env.apb
@@ -147,11 +148,19 @@ async def shadow_and_apply(dut):
     if set(unapplied) != {1}:
         env.fail(f"slot {env.slot}: epsilon {sorted(set(unapplied))} before APPLY, expected 1 (no traffic)")
     await apb.write_reg("APPLY", 1)
-    applied_cycle = env.cycle
+    live = apply_live_cycle(apb.last_access_cycle)
     await env.wait_slots(2 * MATCHING_SETTLE_SLOTS)
-    for record in env.trace:
-        if record.cycle >= applied_cycle + 4 * MATCHING_SETTLE_SLOTS and record.epsilon != EPSILON_CONSTANT:
-            env.fail(f"tx slot {record.slot}: epsilon {record.epsilon} after APPLY, expected {EPSILON_CONSTANT}")
+    wrong = []
+    for record in env.trace[before:]:
+        start = matching_start(record)
+        if start is None:
+            env.fail(f"cycle {record.cycle}: no start of context {record.context} fits the trace")
+        expected = EPSILON_CONSTANT if start - EPSILON_FIELD_LEAD >= live else 1
+        if record.epsilon != expected:
+            wrong.append(f"tx slot {record.slot} (started cycle {start}): epsilon {record.epsilon}, expected {expected}")
+    env.log.info(f"slot {env.slot}: APPLY in cycle {apb.last_access_cycle}, live from cycle {live}, {len(env.trace) - before} matchings checked")
+    if wrong:
+        env.fail(f"constant-mode epsilon applied in cycle {apb.last_access_cycle}, live from cycle {live}: {wrong[:4]}")
 
     # Offer traffic in constant mode
     first = env.slot + 2

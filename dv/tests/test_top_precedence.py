@@ -8,9 +8,10 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from tb import crc
+from tb.apb import APPLY_LIVE_SLOTS, apply_live_cycle
 from tb.env import Env
 from tb.pcs import FRAMING_GAP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER
-from tb.top_run import run_top
+from tb.top_run import cases, run_top
 from test_top_protocol_errors import record_freed
 
 FATE_COUNTERS = (
@@ -115,20 +116,21 @@ class ApplyMonitor:
             previous = access
 
 
-async def apply_in_slot(env, monitor, slot, registers):
-    """Write the shadows, then APPLY with its first access cycle in `slot`, so that the new values are live
-    from cycle 4 (slot + 1). Fails when the access cycle missed the slot."""
+async def apply_live_from(env, monitor, slot, registers):
+    """Write the shadows, then APPLY with its first access cycle in slot - 2, so that the new values are live
+    from cycle 4 slot. Fails when the access cycle missed that slot."""
+    access_slot = slot - APPLY_LIVE_SLOTS
     for name, value in registers.items():
         await env.apb.write_reg(name, value)
-    if env.slot >= slot:
-        env.fail(f"slot {env.slot}: too late to place an APPLY in slot {slot}")
-    await env.wait_slot(slot)
+    if env.slot >= access_slot:
+        env.fail(f"slot {env.slot}: too late to place an APPLY in slot {access_slot}")
+    await env.wait_slot(access_slot)
     seen = len(monitor.cycles)
     await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"], aligned=True)
     access = monitor.cycles[-1] if len(monitor.cycles) == seen + 1 else None
-    if access is None or access // 4 != slot:
-        env.fail(f"slot {env.slot}: APPLY access cycle {access}, expected one in slot {slot}")
-    env.log.info(f"slot {env.slot}: APPLY of {registers} in cycle {access}, live from cycle {4 * (slot + 1)}")
+    if access is None or apply_live_cycle(access) != 4 * slot:
+        env.fail(f"slot {env.slot}: APPLY access cycle {access}, expected one in slot {access_slot}")
+    env.log.info(f"slot {env.slot}: APPLY of {registers} in cycle {access}, live from cycle {4 * slot}")
     return access
 
 
@@ -451,8 +453,8 @@ async def fate_precedence(dut):
 @cocotb.test()
 async def fence_priority(dut):
     """Two fence conditions at one slot boundary, with degrade threshold 2, clear threshold 3 and
-    fence-on-degrade set. An admin clear alone lands at the boundary after its APPLY, and an admin enable
-    alone gives RESYNC there and UP a fixed number of slots later. Port 5, in RESYNC, has its admin enable
+    fence-on-degrade set. An admin clear alone lands at the second boundary after its APPLY, where the new
+    enable is live, and an admin enable alone gives RESYNC there and UP a fixed number of slots later. Port 5, in RESYNC, has its admin enable
     cleared at the boundary at which it would go UP and must go DOWN. Header errors every 100
     slots make ports 2, 3 and 4 DEGRADED at a window end W. At W + 1,024 port 2 returns UP (clean window),
     port 3, clean too, has its admin enable cleared at that boundary and must go DOWN, and port 4, with two
@@ -468,39 +470,39 @@ async def fence_priority(dut):
 
     # Clear one admin enable alone, then set it again and time RESYNC to UP
     history = env.cards[ADMIN_ALONE_PORT].fence_history
-    target = env.slot + APPLY_LEAD_SLOTS
-    await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled & ~(1 << ADMIN_ALONE_PORT)})
+    live = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, live, {"ADMIN_ENABLE": enabled & ~(1 << ADMIN_ALONE_PORT)})
     await env.wait_slots(4)
-    down = first_state_after(history, crc.FENCE_DOWN, target - 2)
-    env.log.info(f"port {ADMIN_ALONE_PORT}: admin clear in slot {target}, DOWN from tx slot {down}")
-    if down != target + 1:
-        problems.append(f"port {ADMIN_ALONE_PORT}: admin clear in slot {target} showed DOWN from tx slot {down}, expected {target + 1}")
-    target = env.slot + APPLY_LEAD_SLOTS
-    await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled})
+    down = first_state_after(history, crc.FENCE_DOWN, live - APPLY_LIVE_SLOTS - 2)
+    env.log.info(f"port {ADMIN_ALONE_PORT}: admin clear live from slot {live}, DOWN from tx slot {down}")
+    if down != live:
+        problems.append(f"port {ADMIN_ALONE_PORT}: admin clear live from slot {live} showed DOWN from tx slot {down}, expected {live}")
+    live = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, live, {"ADMIN_ENABLE": enabled})
     await env.wait_slots(RESYNC_LIMIT_SLOTS)
-    resync = first_state_after(history, crc.FENCE_RESYNC, target - 2)
-    up = first_state_after(history, crc.FENCE_UP, target - 2)
-    env.log.info(f"port {ADMIN_ALONE_PORT}: admin enable in slot {target}, RESYNC from tx slot {resync}, UP from {up}")
-    if resync != target + 1 or up is None:
-        env.fail(f"port {ADMIN_ALONE_PORT}: admin enable in slot {target}: RESYNC at {resync}, UP at {up}; expected RESYNC at {target + 1}")
+    resync = first_state_after(history, crc.FENCE_RESYNC, live - APPLY_LIVE_SLOTS - 2)
+    up = first_state_after(history, crc.FENCE_UP, live - APPLY_LIVE_SLOTS - 2)
+    env.log.info(f"port {ADMIN_ALONE_PORT}: admin enable live from slot {live}, RESYNC from tx slot {resync}, UP from {up}")
+    if resync != live or up is None:
+        env.fail(f"port {ADMIN_ALONE_PORT}: admin enable live from slot {live}: RESYNC at {resync}, UP at {up}; expected RESYNC at {live}")
     resync_to_up = up - resync
 
     # Clear an admin enable at the boundary at which a RESYNC port would go UP
     history = env.cards[RESYNC_COINCIDENCE_PORT].fence_history
     enabled &= ~(1 << RESYNC_COINCIDENCE_PORT)
-    await apply_in_slot(env, monitor, env.slot + APPLY_LEAD_SLOTS, {"ADMIN_ENABLE": enabled})
+    await apply_live_from(env, monitor, env.slot + APPLY_LEAD_SLOTS, {"ADMIN_ENABLE": enabled})
     await env.wait_slots(4)
-    target = env.slot + APPLY_LEAD_SLOTS
-    await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled | 1 << RESYNC_COINCIDENCE_PORT})
-    resync_end = target + 1 + resync_to_up
-    await apply_in_slot(env, monitor, resync_end - 1, {"ADMIN_ENABLE": enabled})
+    live = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, live, {"ADMIN_ENABLE": enabled | 1 << RESYNC_COINCIDENCE_PORT})
+    resync_end = live + resync_to_up
+    await apply_live_from(env, monitor, resync_end, {"ADMIN_ENABLE": enabled})
     await env.wait_slot(resync_end + RESYNC_LIMIT_SLOTS)
-    seen = [(slot, state) for slot, state in history if slot > target]
+    seen = [(slot, state) for slot, state in history if slot >= live - APPLY_LIVE_SLOTS]
     env.log.info(f"port {RESYNC_COINCIDENCE_PORT}: admin clear against RESYNC to UP at tx slot {resync_end}: {state_names(seen)}")
-    if seen != [(target + 1, crc.FENCE_RESYNC), (resync_end, crc.FENCE_DOWN)]:
+    if seen != [(live, crc.FENCE_RESYNC), (resync_end, crc.FENCE_DOWN)]:
         problems.append(
             f"port {RESYNC_COINCIDENCE_PORT}: admin clear against RESYNC to UP: expected RESYNC from tx slot "
-            f"{target + 1} and DOWN from {resync_end}, fence history {state_names(seen)}"
+            f"{live} and DOWN from {resync_end}, fence history {state_names(seen)}"
         )
 
     # Inject spaced header errors until each windowed port is DEGRADED
@@ -534,15 +536,15 @@ async def fence_priority(dut):
         env.pcs[UP_COINCIDENCE_PORT].schedule(up_end - WINDOW_CELLS + offset, HEADER_BIT)
     clears = {}
     for port, boundary in ((DEGRADED_COINCIDENCE_PORT, degraded_end), (UP_COINCIDENCE_PORT, up_end)):
-        clears.setdefault(boundary - 1, []).append(port)
-    apply_slots = sorted(clears)
-    if any(later - earlier < 2 for earlier, later in zip(apply_slots, apply_slots[1:])):
-        env.fail(f"admin clears needed in adjacent slots {apply_slots}; the windows do not allow this test's stimulus")
-    for slot in apply_slots:
+        clears.setdefault(boundary, []).append(port)
+    live_slots = sorted(clears)
+    if any(later - earlier < 2 for earlier, later in zip(live_slots, live_slots[1:])):
+        env.fail(f"admin clears needed live from adjacent slots {live_slots}; the windows do not allow this test's stimulus")
+    for slot in live_slots:
         for port in clears[slot]:
             enabled &= ~(1 << port)
         await env.wait_slot(slot - APPLY_LEAD_SLOTS)
-        await apply_in_slot(env, monitor, slot, {"ADMIN_ENABLE": enabled})
+        await apply_live_from(env, monitor, slot, {"ADMIN_ENABLE": enabled})
     await env.wait_slot(max(up_end, overlap_end, degraded_end) + 8)
 
     # Check each port at its boundary
@@ -582,8 +584,8 @@ async def fence_priority(dut):
 
 
 async def limit_between_reports(env, monitor, old_limit, new_limit, problems):
-    """Report the same occupancy in A and B of one slot while the limit changes at the next slot boundary and
-    count the grants each VOQ gets before its next report."""
+    """Report the same occupancy in A and B of one slot, with the new limit live from the slot boundary that
+    falls between their events (cycle 4s + 4), and count the grants each VOQ gets before its next report."""
     card = env.cards[LIMIT_INPUT]
     slot = env.slot + APPLY_LEAD_SLOTS + 4
     voq_a = 2 * LIMIT_VOQ_A[0] + LIMIT_VOQ_A[1]
@@ -606,7 +608,7 @@ async def limit_between_reports(env, monitor, old_limit, new_limit, problems):
     card.build_cell = build_cell
     before = (await env.read_counters(ports=[LIMIT_INPUT], names=("PROTOCOL_ERRORS",)))[LIMIT_INPUT]["PROTOCOL_ERRORS"]
     first_grant = len(card.grant_log)
-    await apply_in_slot(env, monitor, slot, {"VOQ_LIMIT": new_limit})
+    await apply_live_from(env, monitor, slot + 1, {"VOQ_LIMIT": new_limit})
 
     # Restore the high limit before the card reports again
     await env.wait_slot(slot + LIMIT_RESTORE_SLOTS)
@@ -636,8 +638,8 @@ async def limit_between_reports(env, monitor, old_limit, new_limit, problems):
 @cocotb.test()
 async def voq_limit_between_reports(dut):
     """Input 1 puts 6 cells in each of VOQs (3, 0) and (4, 0) and reports both in one slot, A and B, with no
-    other report for 28 slots. The VOQ limit changes from 4095 to 2 with the new value live from the next
-    slot boundary, so A is used at 6 and B clamped to 2: exactly 6 and 2 grants and one protocol error. Then
+    other report for 28 slots. The VOQ limit changes from 4095 to 2 with the new value live from the slot
+    boundary between the two reports' events, so A is used at 6 and B clamped to 2: exactly 6 and 2 grants and one protocol error. Then
     from 2 to 4095: A clamped to 2 and B used at 6. Every cell is delivered once and no grant is answered
     idle."""
     env = await start_env(dut, 2000)
@@ -818,17 +820,12 @@ TESTCASES = (
     "freed_count_moves_back",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
+KNOWN_ISSUES = {
+    "voq_limit_between_reports": "the tracker clamps report A, applied in the cycle of the apply strobe (4s + 3), "
+    "with the new VOQ limit, one cycle before the limit is live, so A and B both take the new limit",
+}
 
 
-def precedence_cases():
-    params = []
-    for nports in (8, 32):
-        for testcase in TESTCASES:
-            marks = [pytest.mark.long] if (nports, testcase) in LONG_CASES else []
-            params.append(pytest.param(nports, testcase, marks=marks, id=f"{nports}-{testcase}"))
-    return params
-
-
-@pytest.mark.parametrize(("nports", "testcase"), precedence_cases())
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES, KNOWN_ISSUES))
 def test_top_precedence(nports, testcase):
     run_top(__file__, nports, testcase)

@@ -7,7 +7,7 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from tb import crc
-from tb.apb import COUNTER_NAMES, GLOBAL_COUNTERS
+from tb.apb import COUNTER_NAMES, GLOBAL_COUNTERS, apply_live_cycle
 from tb.env import Env, diagonal_rates, uniform_rates
 from tb.pcs import FRAMING_GAP, HEADER_BIT, PCS_HEADER, PCS_PAYLOAD
 from tb.top_run import cases, run_top
@@ -73,7 +73,7 @@ def check_wait_states(env):
     """Every transfer so far took exactly one wait state (pready high in the second access cycle)."""
     slow = [entry for entry in env.apb.log if entry[5] != ACCESS_CYCLES]
     if slow:
-        addr, write, _, _, _, cycles = slow[0]
+        addr, write, _, _, _, cycles = slow[0][:6]
         env.fail(f"APB {'write' if write else 'read'} {addr:#06x} took {cycles} access cycles, expected {ACCESS_CYCLES}")
 
 
@@ -150,7 +150,8 @@ async def register_fields(dut):
     """Every read-write register, CREDIT_LIMIT of every port included, keeps exactly its listed bits
     through whole-word and single-byte writes, and VERSION reads release 1.0. Shadow writes of
     ADMIN_ENABLE and LOOP_LATENCY change no port state. APPLY reads zero and does nothing when bit 0 or
-    apb_pstrb[0] is clear. An APPLY with both set brings the enabled ports up, and PORT_STATE_0 and
+    apb_pstrb[0] is clear. An APPLY with both set brings the enabled ports up, every port entering RESYNC
+    at the second slot boundary after the APPLY access, and PORT_STATE_0 and
     PORT_STATE_1 then show every port UP and nothing above the last port. IRQ_STATUS clears only the
     bytes whose strobe is set. apb_pprot is ignored, and every transfer takes exactly one wait state."""
     env = await start_env(dut, 4000)
@@ -191,6 +192,8 @@ async def register_fields(dut):
     # Apply with go and strobe set
     env.log.info(f"slot {env.slot}: apply the admin enable")
     await apb.write_reg("APPLY", 1, strb=0b0001)
+    access = apb.last_access_cycle
+    live_slot = apply_live_cycle(access) // 4
     await env.wait_slots(APPLY_WAIT_SLOTS)
     while any(card.fence_state != crc.FENCE_UP for card in env.cards):
         if env.slot > 4 * APPLY_WAIT_SLOTS + 400:
@@ -200,6 +203,15 @@ async def register_fields(dut):
     if states != [crc.FENCE_UP] * env.nports:
         env.fail(f"slot {env.slot}: PORT_STATE shows {states} with every downlink header UP")
     check_unused_state_bits(env, words)
+
+    # Check that the enable took effect at the second slot boundary after the APPLY access
+    entered = {
+        card.port: next((slot for slot, state in card.fence_history if state == crc.FENCE_RESYNC), None) for card in env.cards
+    }
+    env.log.info(f"slot {env.slot}: APPLY access in cycle {access}, RESYNC from tx slots {entered}")
+    late = {port: slot for port, slot in entered.items() if slot != live_slot}
+    if late:
+        env.fail(f"APPLY access in cycle {access}: RESYNC from tx slots {late}, expected {live_slot}")
 
     # Clear IRQ_STATUS byte by byte
     status = await apb.read_reg("IRQ_STATUS")

@@ -5,7 +5,7 @@ import os
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
 from tb import crc
 from tb.env import CLOCK_PS, Env, diagonal_rates
@@ -31,6 +31,8 @@ NOISE_CYCLES = 24
 NOISE_SEED = 4242
 IRQ_ENABLE_ALL = 0xF
 AGE_THRESHOLD_WRITTEN = 0x0321
+# A reset asserted in the cycle after the transfer ends is three cycles after the APPLY access cycle
+APPLY_RESET_GAP = 3
 RX_ERROR_COUNTERS = ("CELLS_RX", "HEADER_ERRORS", "PCS_ERRORS", "FRAMING_ERRORS", "PAYLOAD_ERRORS", "PROTOCOL_ERRORS", "UNEXPECTED")
 
 
@@ -259,9 +261,49 @@ async def write_in_first_cycle_after_traffic_reset(dut):
     await env.check_accounting()
 
 
+@cocotb.test()
+async def reset_while_apply_pending(dut):
+    """An accepted APPLY of ADMIN_ENABLE for every port, with every port DOWN and sending good headers, is
+    cut by a reset three cycles after its access cycle: once with the access at phase 0, so the reset lands
+    before the staging boundary, and once at phase 1, so the reset lands after staging and before the live
+    configuration loads. After each reset no port leaves DOWN and every register reads its reset value,
+    so the cut apply never lands. The ports then come up through an ordinary apply."""
+    env = await start_env(dut, 4000)
+    everyone = (1 << env.nports) - 1
+    await env.wait_slots(QUIET_SLOTS)
+    for phase, cut in ((0, "before staging"), (1, "after staging, before the live load")):
+        await env.apb.write_reg("ADMIN_ENABLE", everyone)
+        await env.wait_slot(env.slot + 2)
+        setup_phase = (phase - 1) % 4
+        if setup_phase:
+            await ClockCycles(dut.clk, setup_phase, rising=False)
+        await env.apb.write_reg("APPLY", 1, aligned=True)
+        access = env.apb.last_access_cycle
+        await ReadOnly()
+        reset_cycle = env.cycle + 1
+        env.log.info(f"APPLY access in cycle {access} (phase {access % 4}), reset asserted in cycle {reset_cycle}, {cut}")
+        if access % 4 != phase or reset_cycle != access + APPLY_RESET_GAP:
+            env.fail(f"APPLY access in cycle {access} and reset in cycle {reset_cycle}, expected phase {phase} and a gap of {APPLY_RESET_GAP}")
+        await env.reset(offset_ps=300)
+        check_cycle0(env)
+        env.new_epoch()
+        await env.wait_slots(QUIET_SLOTS)
+        check_quiet(env)
+        await check_registers_after_reset(env)
+    await env.bring_up()
+
+
 @pytest.mark.parametrize(
     ("nports", "testcase"),
-    cases(["reset_pulse_between_clock_edges", "receive_ignored_in_reset", "write_in_first_cycle_after_traffic_reset"], ()),
+    cases(
+        [
+            "reset_pulse_between_clock_edges",
+            "receive_ignored_in_reset",
+            "write_in_first_cycle_after_traffic_reset",
+            "reset_while_apply_pending",
+        ],
+        (),
+    ),
 )
 def test_top_reset_edges(nports, testcase):
     run_top(__file__, nports, testcase)
