@@ -19,10 +19,19 @@ class VoqRecord:
     in_flight: int = 0
     age_stamp: int = 0
     boost: bool = False
+    unreported: bool = False
+    held: int = 0
 
     def estimate(self):
-        """Return max(0, Q - ((G - C) mod 4096))."""
+        """Return the live estimate max(0, Q - ((G - C) mod 4096)). While the VOQ waits for its first report
+        after its input entered RESYNC, the live value is the one the last event left."""
+        if self.unreported:
+            return self.held
         return max(0, self.occupancy - (self.charged - self.report_count) % OCC_MOD)
+
+    def seen_by_event(self):
+        """Return the estimate an event starts from: zero while the VOQ is unreported."""
+        return 0 if self.unreported else self.estimate()
 
 
 @dataclass
@@ -64,12 +73,23 @@ class TrackerModel:
     def answer(self, ingress, output, cls, forwarded, now):
         """Apply the answer slot of a grant: F falls, and G falls unless the cell was forwarded."""
         record = self.records[ingress][output][cls]
-        before = record.estimate()
+        before = record.seen_by_event()
         record.in_flight -= 1
         if not forwarded:
             record.charged = (record.charged - 1) % OCC_MOD
             self.events[ingress].write_offs += 1
+        record.held = 0
         self._age(record, before, now, stamp=False)
+
+    def resync(self, ingress):
+        """Mark every VOQ of `ingress` unreported as its port enters RESYNC. The records are kept and the live
+        estimate and boost stay as the last event left them, and every event takes the estimate as zero
+        until the VOQ's next accepted report. An answer or grant in that time leaves an estimate of zero."""
+        for output in range(self.nports):
+            for record in self.records[ingress][output]:
+                if not record.unreported:
+                    record.held = record.estimate()
+                    record.unreported = True
 
     def report(self, ingress, output, cls, occupancy, grant_count, now):
         """Apply one report field: clamp, reconcile G to C + F, take Q and C. Return False if refused."""
@@ -77,7 +97,7 @@ class TrackerModel:
             self.events[ingress].bad_report_ports += 1
             return False
         record = self.records[ingress][output][cls]
-        before = record.estimate()
+        before = record.seen_by_event()
         if occupancy > self.voq_limit:
             occupancy = self.voq_limit
             self.events[ingress].occupancy_clamps += 1
@@ -86,25 +106,30 @@ class TrackerModel:
             self.events[ingress].reconciles += 1
         record.occupancy = occupancy
         record.report_count = grant_count % OCC_MOD
+        record.unreported = False
         self._age(record, before, now, stamp=False)
         return True
 
     def grant(self, ingress, output, cls, now):
         """Charge a grant: G and F rise and the age stamp restarts."""
         record = self.records[ingress][output][cls]
-        before = record.estimate()
+        before = record.seen_by_event()
         record.charged = (record.charged + 1) % OCC_MOD
         record.in_flight += 1
+        record.held = 0
         self._age(record, before, now, stamp=True)
 
-    def apply_slot(self, now, answers, reports, grants):
+    def apply_slot(self, now, answers, reports, grants, resyncs=()):
         """Apply the events of slot `now` in the specified order: answer, report A, report B, grant.
-        The answer and report A fall in slot `now`, report B and the grant in its next slot.
+        The answer and report A fall in slot `now`, report B and the grant in its next slot. The ports in
+        `resyncs` entered RESYNC at the start of slot `now`, so their VOQs are unreported before the answer.
 
         answers: per ingress None or (output, cls, forwarded).
         reports: per ingress [A, B], each None or (output, cls, occupancy, grant_count); a field left out
         of a shorter list is not valid.
         grants: per ingress None or (output, cls)."""
+        for ingress in resyncs:
+            self.resync(ingress)
         for ingress in range(self.nports):
             if answers[ingress] is not None:
                 self.answer(ingress, *answers[ingress], now)

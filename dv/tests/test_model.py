@@ -359,6 +359,55 @@ def test_tracker_slot_of_report_b_and_grant():
     expect("T from the grant", record.age_stamp, 21)
 
 
+def test_tracker_unreported_after_resync():
+    """After its input enters RESYNC a VOQ keeps the live estimate and boost of its last event until an event
+    reaches it. Every event until the VOQ's next accepted report takes the estimate as zero, so an answer or
+    grant leaves zero and no boost, and the first report that leaves a nonzero estimate sets T again: an
+    age that had passed the threshold restarts. A refused report names no VOQ and the record is kept."""
+    tracker = TrackerModel(8, age_threshold=20)
+    record = tracker.record(4, 2, CLASS_HI)
+    other = tracker.record(4, 5, CLASS_LO)
+    held = tracker.record(4, 6, CLASS_HI)
+    tracker.report(4, 2, CLASS_HI, 6, 0, now=10)
+    tracker.report(4, 5, CLASS_LO, 3, 7, now=10)
+    tracker.report(4, 6, CLASS_HI, 2, 0, now=10)
+    tracker.report(4, 2, CLASS_HI, 6, 0, now=40)
+    tracker.report(4, 6, CLASS_HI, 2, 0, now=40)
+    expect("boost before RESYNC", record.boost, True)
+    tracker.grant(4, 2, CLASS_HI, now=40)
+
+    # Enter RESYNC at slot 50: the answer of the slot comes first and sees zero
+    answers = [None] * 8
+    answers[4] = (2, CLASS_HI, False)
+    reports = [[] for _ in range(8)]
+    reports[4] = [(8, CLASS_HI, 1, 0), (5, CLASS_LO, 3, 7)]
+    tracker.apply_slot(50, answers, reports, [None] * 8, resyncs=[4])
+    expect("estimate left by an answer while unreported", tracker.estimate(4, 2, CLASS_HI), 0)
+    expect("boost left by an answer while unreported", record.boost, False)
+    expect("record kept: G after the write-off", record.charged, 0)
+    expect("record kept: Q", record.occupancy, 6)
+    expect("T kept while unreported", record.age_stamp, 40)
+    expect("live estimate with no event since RESYNC", tracker.estimate(4, 6, CLASS_HI), 2)
+    expect("live boost with no event since RESYNC", held.boost, True)
+    expect("other VOQ reported by B", other.unreported, False)
+    expect("T of the other VOQ from report B", other.age_stamp, 51)
+
+    # Grant while unreported, then report
+    tracker.grant(4, 2, CLASS_HI, now=52)
+    expect("estimate left by a grant while unreported", tracker.estimate(4, 2, CLASS_HI), 0)
+    tracker.answer(4, 2, CLASS_HI, forwarded=True, now=55)
+    tracker.report(4, 2, CLASS_HI, 5, 1, now=60)
+    expect("estimate after the report", tracker.estimate(4, 2, CLASS_HI), 5)
+    expect("T set by the first report", record.age_stamp, 60)
+    expect("boost restarts", record.boost, False)
+    tracker.report(4, 2, CLASS_HI, 5, 1, now=80)
+    expect("boost at the threshold again", record.boost, True)
+    tracker.report(4, 6, CLASS_HI, 2, 0, now=61)
+    expect("T of a held VOQ set by its first report", held.age_stamp, 61)
+    expect("boost of a held VOQ cleared by its first report", held.boost, False)
+    expect("other inputs untouched", tracker.record(3, 2, CLASS_HI).unreported, False)
+
+
 # Weight
 
 
