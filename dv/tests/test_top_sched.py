@@ -37,6 +37,7 @@ from tb.env import Env, diagonal_rates, uniform_rates
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PCS_HEADER
 from tb.runner import BUILD, run
 from tb.top_run import DEFAULT_VERILATOR_SEED, FILELISTS, run_top, toplevel
+from test_top_fence import check_port_isolated, check_readmission
 
 EXAMPLES_KEPT = 5
 HEADER_DESTROYING = (HEADER_BIT, PCS_HEADER, FRAMING_GAP, FRAMING_SOP)
@@ -139,6 +140,7 @@ class SchedMonitor:
             "exact": 0, "within window": 0, "nonzero": 0, "unknown": 0, "starts": 0, "starts_without_window": 0
         }
         self.saturation_log = []
+        self.resyncs = []
         self.renormalized = [0] * NCONTEXTS
         self.price_peak = 0
         self.enabled = False
@@ -283,18 +285,28 @@ class SchedMonitor:
                 if seen not in allowed:
                     estimates = [self.tracker.estimate(i, j, c) for c in range(NCLASSES)]
                     boosts = [int(self.tracker.record(i, j, c).boost) for c in range(NCLASSES)]
+                    ages = [(latch_slot - self.tracker.record(i, j, c).age_stamp) % AGE_MOD for c in range(NCLASSES)]
                     self.violation(
                         "snapshot weight",
                         f"cycle {started.cycle} context {started.context} pair ({i}, {j}): snapshot {seen}, models "
-                        f"{sorted(allowed)} over the window (now estimates {estimates}, boosts {boosts}, "
-                        f"hi_shift {self.hi_shift}, boost_add {self.boost_add})",
+                        f"{sorted(allowed)} over the window (now estimates {estimates}, boosts {boosts}, ages at the "
+                        f"latch slot {ages}, hi_shift {self.hi_shift}, boost_add {self.boost_add})",
                     )
 
-    def _apply_tracker(self, slot, answers, reports, grants):
+    def _apply_tracker(self, slot, answers, reports, grants, resyncs):
         """Apply the slot's events in the specified order and keep, per pair, every pair-cell value the
         weight unit can show during the slot (after each event), for the last DISCOUNT_STABLE_SLOTS slots.
-        The estimates after the slot's reports and before its grant are kept as commit's view."""
+        The estimates after the slot's reports and before its grant are kept as commit's view. The inputs
+        in `resyncs` entered RESYNC at the start of the slot, before its answer."""
         n = self.n
+        for i in resyncs:
+            stamps = {
+                (o, c): (self.tracker.record(i, o, c).age_stamp, self.tracker.estimate(i, o, c))
+                for o in range(n)
+                for c in range(NCLASSES)
+            }
+            self.resyncs.append((slot, i, stamps))
+            self.tracker.resync(i)
         seen = [[{self._pair_cells(i, o)} for o in range(n)] for i in range(n)]
         weights = [[{self._pair_weight(i, o, slot)} for o in range(n)] for i in range(n)]
         view = [None] * n
@@ -326,9 +338,23 @@ class SchedMonitor:
         self.pair_cells.pop(slot - max(DISCOUNT_STABLE_SLOTS, WEIGHT_STABLE_SLOTS) - 1, None)
         self.pair_weights.pop(slot - WEIGHT_STABLE_SLOTS - 1, None)
 
+    @staticmethod
+    def _scheduled(card, tx_slot):
+        """True when the downlink headers up to `tx_slot` last showed the card's port UP or DEGRADED. The
+        header of tx slot t shows the state of cycle 4t + 1, which holds through cycle 4t + 4."""
+        state = None
+        for slot, seen in card.fence_history:
+            if slot > tx_slot:
+                break
+            state = seen
+        return state in (crc.FENCE_UP, crc.FENCE_DEGRADED)
+
     def _raw_estimate(self, i, o, c):
-        """Q - ((G - C) mod 4096) of VOQ (i, o, c) in the tracker model, before the floor at zero."""
+        """Q - ((G - C) mod 4096) of VOQ (i, o, c) in the tracker model, before the floor at zero, or the live
+        estimate that the last event left while the VOQ is unreported after a RESYNC."""
         record = self.tracker.record(i, o, c)
+        if record.unreported:
+            return record.estimate()
         return record.occupancy - (record.charged - record.report_count) % OCC_MOD
 
     def claims(self, context, latch_cycle):
@@ -484,6 +510,8 @@ class SchedMonitor:
         answered = self.traced.pop(done - self.env.latency, {})
         answers = [None] * n
         reports = [[] for _ in range(n)]
+        resyncs = [card.port for card in self.env.cards if (done, crc.FENCE_RESYNC) in card.fence_history[-2:]]
+        scheduled = [self._scheduled(card, done - 1) for card in self.env.cards]
         for i in range(n):
             header, cell_type = self.uplink.pop((i, done), (None, crc.CELL_IDLE))
             if (i, done) in self.destroyed_headers:
@@ -491,11 +519,12 @@ class SchedMonitor:
                 header = None
             if i in answered:
                 o, c = answered[i]
-                forwarded = (
-                    header is not None and cell_type == crc.CELL_DATA and header.dest == o and header.cls == c
-                )
-                answers[i] = (o, c, forwarded)
-                self.credit.answer(o, c, forwarded)
+                served = header is not None and cell_type == crc.CELL_DATA and header.dest == o and header.cls == c
+
+                # A fenced slot returns the credit, and writes the grant off only if the card did not serve it
+                fenced = not (scheduled[i] and scheduled[o])
+                answers[i] = (o, c, served)
+                self.credit.answer(o, c, served and not fenced)
             if header is None:
                 continue
             for report in (header.report_a, header.report_b):
@@ -513,7 +542,7 @@ class SchedMonitor:
                     f"{self.credit.available(o, c)} (granted {self.credit.granted[o][c]}, freed {self.credit.freed[o][c]})",
                 )
             self.credit.grant(o, c)
-        self._apply_tracker(done, answers, reports, grants)
+        self._apply_tracker(done, answers, reports, grants, resyncs)
 
         # Check the weights of starts whose latch slot has been replayed
         while self.weight_pending and (self.weight_pending[0].cycle - 1) // CYCLES_PER_SLOT <= done:
@@ -584,6 +613,15 @@ RENORM_EPSILON = 1 | WEIGHT_MAX << 16
 RENORM_SLOTS = 400
 # A matching's last write-back is 16 cycles after its start; the rest covers the APB read
 SATURATION_SETTLED_CYCLES = 24
+READMIT_PORT = 5
+READMIT_LOAD = 0.6
+READMIT_LOW_FRACTION = 0.5
+READMIT_AGE_THRESHOLD = 64
+READMIT_WARMUP_SLOTS = 200
+READMIT_DOWN_SLOTS = 150
+READMIT_UP_LIMIT_SLOTS = 80
+READMIT_AFTER_SLOTS = 400
+READMIT_WATCHDOG_SLOTS = 4000
 
 
 def arrival_seed():
@@ -1070,6 +1108,88 @@ async def credit_wrap_lost_returns(dut):
     monitor.enabled = False
     finish(env, monitor, extra)
 
+def restarted_ages(monitor, port, resync_slot, up_slot):
+    """VOQs of `port` that held cells when it entered RESYNC with an age at or past the threshold at `up_slot`
+    counted from their old T, and that a report in RESYNC gave a new T, so their boost at readmission
+    follows from the RESYNC rule alone."""
+    entries = [stamps for slot, i, stamps in monitor.resyncs if i == port and slot == resync_slot]
+    if not entries:
+        return []
+    restarted = []
+    for (o, c), (old_stamp, old_estimate) in entries[-1].items():
+        record = monitor.tracker.record(port, o, c)
+        old_age = (up_slot - old_stamp) % AGE_MOD
+        new_age = (up_slot - record.age_stamp) % AGE_MOD
+        estimate = monitor.tracker.estimate(port, o, c)
+        if old_estimate or estimate:
+            monitor.env.log.info(
+                f"VOQ ({port}, {o}, {c}) at UP slot {up_slot}: estimate {old_estimate} at RESYNC and {estimate} now, "
+                f"age {old_age} from the old stamp {old_stamp}, {new_age} from the stamp {record.age_stamp}"
+            )
+        if old_estimate and estimate and old_age >= monitor.age_threshold > new_age:
+            restarted.append((o, c))
+    return restarted
+
+
+@cocotb.test()
+async def readmission_weights(dut):
+    """Use case 3 with the snapshot weight check on: under uniform load 0.6 with half the cells in the low
+    class and AGE_THRESHOLD 64, port 5 is admin-disabled for 150 slots, so its VOQs fill and age past the
+    threshold, then enabled again. Its VOQs count as unreported from RESYNC on, and the reports that
+    readmit it set their age stamps again, so they come back unboosted. Every snapshot weight, matching and
+    grant before, during and after the outage agrees with the tracker, weight, auction and credit models;
+    the port leaves every matching while DOWN, is readmitted after a full report round with no stale grant,
+    at least one of its VOQs had its age restarted by a RESYNC report, and every cell is delivered once or
+    counted as fenced."""
+    port = READMIT_PORT
+    registers = {"AGE_THRESHOLD": READMIT_AGE_THRESHOLD}
+    env, monitor = await start_sched(dut, READMIT_WATCHDOG_SLOTS, registers=registers)
+    n = env.nports
+    everyone = (1 << n) - 1
+    first = env.slot + 1
+    last = first + READMIT_WARMUP_SLOTS + READMIT_DOWN_SLOTS + READMIT_AFTER_SLOTS
+    env.set_load(uniform_rates(n, READMIT_LOAD, READMIT_LOW_FRACTION), first, last)
+    await env.wait_slot(first + READMIT_WARMUP_SLOTS)
+    monitor.enabled = True
+
+    # Take the port down under traffic, then readmit it
+    await env.configure(admin_enable=everyone & ~(1 << port))
+    fence_slot = env.slot
+    env.log.info(f"slot {fence_slot}: port {port} admin-disabled")
+    await env.wait_slot(fence_slot + READMIT_DOWN_SLOTS)
+    await env.configure(admin_enable=everyone)
+    readmit_slot = env.slot
+    env.log.info(f"slot {readmit_slot}: port {port} admin-enabled")
+    history = env.cards[port].fence_history
+    while not [slot for slot, state in history if slot >= readmit_slot and state == crc.FENCE_UP]:
+        if env.slot > readmit_slot + READMIT_UP_LIMIT_SLOTS:
+            env.fail(f"slot {env.slot}: port {port} not UP {READMIT_UP_LIMIT_SLOTS} slots after readmission: {history[-4:]}")
+        await env.wait_slots(1)
+    check_port_isolated(env, port, fence_slot, "admin", readmit_slot)
+    resync_slot, up_slot = check_readmission(env, port, readmit_slot)
+
+    # Compare the ages at UP, before the port's first grant reaches the tracker model
+    await env.wait_slot(up_slot + 2)
+    restarted = restarted_ages(monitor, port, resync_slot, up_slot)
+    env.log.info(
+        f"port {port}: RESYNC at tx slot {resync_slot}, UP at {up_slot}; VOQs whose age the RESYNC reports "
+        f"restarted: {restarted}"
+    )
+
+    # Run on, then drain
+    await env.wait_slot(last)
+    monitor.enabled = False
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    check_readmission(env, port, readmit_slot)
+    extra = []
+    if not restarted:
+        extra.append(f"port {port}: no VOQ had its age restarted by a RESYNC report, so the rule was not exercised")
+    if not monitor.weight_checks["exact"]:
+        extra.append(f"no snapshot weight checked exactly: {monitor.weight_checks}")
+    finish(env, monitor, extra)
+
+
 # pytest wrappers: the 8-port build, load 0.95 in CI and 0.90 and 0.98 as long runs
 LOADS = [pytest.param(0.9, marks=pytest.mark.long), 0.95, pytest.param(0.98, marks=pytest.mark.long)]
 
@@ -1166,6 +1286,12 @@ def test_top_sched(testcase):
 def test_top_sched_renormalization(nports):
     """Carried prices and PRICE_SATURATIONS against the auction model with renormalization at work."""
     run_top(__file__, nports, "price_renormalization")
+
+
+@pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
+def test_top_sched_readmission(nports):
+    """A port taken down under traffic and readmitted through RESYNC, with the snapshot weight check on."""
+    run_top(__file__, nports, "readmission_weights")
 
 
 @pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
