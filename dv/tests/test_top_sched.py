@@ -264,10 +264,15 @@ class SchedMonitor:
             return
         claims = self.claims(started.context, latch_cycle)
         ports = scheduled_ports(started.scheduled, self.n)
+        weighed = self._weighed(latch_cycle)
         for i in ports:
             for j in ports:
                 weight_values = set().union(*(window[i][j] for window in weights))
                 cell_values = set().union(*(window[i][j] for window in cells))
+
+                # Expect zero where the weight matrix still had the port out of its scheduled mask
+                if i not in weighed or j not in weighed:
+                    weight_values, cell_values = {0}, {0}
                 if UNKNOWN in weight_values | cell_values:
                     self.weight_checks["unknown"] += self.enabled
                     continue
@@ -338,6 +343,13 @@ class SchedMonitor:
         self.pair_cells.pop(slot - max(DISCOUNT_STABLE_SLOTS, WEIGHT_STABLE_SLOTS) - 1, None)
         self.pair_weights.pop(slot - WEIGHT_STABLE_SLOTS - 1, None)
 
+    def _weighed(self, latch_cycle):
+        """Ports whose rows and columns the weight matrix latched in `latch_cycle` can weigh: those scheduled
+        in the cycle before it. A port that enters the scheduled set at a slot boundary is in the latched
+        mask one cycle before its weights are."""
+        mask_cycle = latch_cycle - 1
+        return {card.port for card in self.env.cards if self._scheduled(card, (mask_cycle - 1) // CYCLES_PER_SLOT)}
+
     @staticmethod
     def _scheduled(card, tx_slot):
         """True when the downlink headers up to `tx_slot` last showed the card's port UP or DEGRADED. The
@@ -391,7 +403,7 @@ class SchedMonitor:
         if any(cells is None for cells in window):
             return
         claims = self.claims(started.context, latch_cycle)
-        ports = set(scheduled_ports(started.scheduled, self.n))
+        ports = set(scheduled_ports(started.scheduled, self.n)) & self._weighed(latch_cycle)
         for i in ports:
             for j in ports:
                 values = set().union(*(cells[i][j] for cells in window))
@@ -620,6 +632,8 @@ READMIT_AGE_THRESHOLD = 64
 READMIT_WARMUP_SLOTS = 200
 READMIT_DOWN_SLOTS = 150
 READMIT_UP_LIMIT_SLOTS = 80
+READMIT_SETTLE_SLOTS = 150
+READMIT_LATENCY = 8
 READMIT_AFTER_SLOTS = 400
 READMIT_WATCHDOG_SLOTS = 4000
 
@@ -1134,16 +1148,17 @@ def restarted_ages(monitor, port, resync_slot, up_slot):
 @cocotb.test()
 async def readmission_weights(dut):
     """Use case 3 with the snapshot weight check on: under uniform load 0.6 with half the cells in the low
-    class and AGE_THRESHOLD 64, port 5 is admin-disabled for 150 slots, so its VOQs fill and age past the
-    threshold, then enabled again. Its VOQs count as unreported from RESYNC on, and the reports that
-    readmit it set their age stamps again, so they come back unboosted. Every snapshot weight, matching and
-    grant before, during and after the outage agrees with the tracker, weight, auction and credit models;
-    the port leaves every matching while DOWN, is readmitted after a full report round with no stale grant,
-    at least one of its VOQs had its age restarted by a RESYNC report, and every cell is delivered once or
-    counted as fenced."""
+    class, L = 8 and AGE_THRESHOLD 64, port 5 is admin-disabled for 150 slots, so its VOQs fill and age past
+    the threshold, then enabled again. Its VOQs count as unreported from RESYNC on, and the reports that
+    readmit it set their age stamps again, so they come back unboosted. 150 slots after UP the port is
+    disabled and enabled again at once, so grants reclaimed by the fence reach their answer slots while it
+    is in RESYNC. Every snapshot weight, matching and grant before, during and after both outages agrees
+    with the tracker, weight, auction and credit models; the port leaves every matching while DOWN, is
+    readmitted each time after a full report round with no stale grant, at least one of its VOQs had its
+    age restarted by a RESYNC report, and every cell is delivered once or counted as fenced."""
     port = READMIT_PORT
     registers = {"AGE_THRESHOLD": READMIT_AGE_THRESHOLD}
-    env, monitor = await start_sched(dut, READMIT_WATCHDOG_SLOTS, registers=registers)
+    env, monitor = await start_sched(dut, READMIT_WATCHDOG_SLOTS, latency=READMIT_LATENCY, registers=registers)
     n = env.nports
     everyone = (1 << n) - 1
     first = env.slot + 1
@@ -1176,15 +1191,39 @@ async def readmission_weights(dut):
         f"restarted: {restarted}"
     )
 
+    # Take the port down again and enable it at once, so reclaimed grants reach their answer slots in RESYNC
+    await env.wait_slot(up_slot + READMIT_SETTLE_SLOTS)
+    await env.configure(admin_enable=everyone & ~(1 << port))
+    await env.configure(admin_enable=everyone)
+    again_slot = env.slot
+    while not [slot for slot, state in history if slot >= again_slot and state == crc.FENCE_UP]:
+        if env.slot > again_slot + READMIT_UP_LIMIT_SLOTS:
+            env.fail(f"slot {env.slot}: port {port} not UP {READMIT_UP_LIMIT_SLOTS} slots after its second readmission: {history[-4:]}")
+        await env.wait_slots(1)
+    resync_again, up_again = check_readmission(env, port, again_slot)
+    in_resync = [
+        grant.answer_slot
+        for card in env.cards
+        for grant in card.grant_log
+        if (card.port == port or grant.port == port) and resync_again <= grant.answer_slot < up_again
+    ]
+    env.log.info(f"port {port}: RESYNC again at tx slot {resync_again}, UP at {up_again}, answer slots in RESYNC {in_resync}")
+
     # Run on, then drain
     await env.wait_slot(last)
     monitor.enabled = False
     await env.drain()
     await env.check_accounting(allow_fabric_drops=True)
     check_readmission(env, port, readmit_slot)
+    check_readmission(env, port, again_slot)
     extra = []
     if not restarted:
         extra.append(f"port {port}: no VOQ had its age restarted by a RESYNC report, so the rule was not exercised")
+    if not in_resync:
+        extra.append(f"port {port}: no grant reached its answer slot while the port was in RESYNC the second time")
+    resynced = [slot for slot, i, _ in monitor.resyncs if i == port and slot > fence_slot]
+    if resynced != [resync_slot, resync_again]:
+        extra.append(f"port {port}: the monitor replayed RESYNC entries in slots {resynced}, headers show {[resync_slot, resync_again]}")
     if not monitor.weight_checks["exact"]:
         extra.append(f"no snapshot weight checked exactly: {monitor.weight_checks}")
     finish(env, monitor, extra)
