@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from tb import crc
 from tb.apb import APPLY_LIVE_SLOTS, apply_live_cycle
@@ -580,6 +580,79 @@ async def fence_priority(dut):
         env.fail("; ".join(problems))
 
 
+# Applies close together
+
+
+def access_cycles(env, count):
+    """First access cycles of the last `count` APB transfers."""
+    return [entry[6] for entry in env.apb.log[-count:]]
+
+
+async def back_to_back_case(env, port, slot, write_phase, problems, what, expected):
+    """Write a cleared ADMIN_ENABLE bit of `port`, APPLY with its access in cycle 4 slot + write_phase - 3,
+    then write the bit set again with its access in cycle 4 slot + write_phase. With `write_phase` 3 the write
+    lands at the staging edge and nothing else follows; with 4 (phase 0 of the next slot) a second APPLY
+    follows in the last cycle of that slot. `expected` is the whole fence history from slot `slot` on, as
+    (tx slot or None for any, state)."""
+    dut = env.dut
+    everyone = all_ports(env)
+    history = env.cards[port].fence_history
+    await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+    if env.slot >= slot - 1:
+        env.fail(f"slot {env.slot}: too late to place the applies in slot {slot}")
+    await env.wait_slot(slot - 1)
+    await ClockCycles(dut.clk, write_phase, rising=False)
+    await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"], aligned=True)
+    await env.apb.write_reg("ADMIN_ENABLE", everyone, aligned=True)
+    transfers = 2
+    if write_phase == 4:
+        await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"], aligned=True)
+        transfers = 3
+    cycles = access_cycles(env, transfers)
+    planned = [4 * slot + write_phase - 3, 4 * slot + write_phase, 4 * slot + 7][:transfers]
+    if cycles != planned:
+        env.fail(f"{what}: APB access cycles {cycles}, planned {planned}")
+    await env.wait_slot(slot + RESYNC_LIMIT_SLOTS)
+    seen = [(tx_slot, state) for tx_slot, state in history if tx_slot >= slot]
+    env.log.info(f"port {port}: {what}, access cycles {cycles}: fence history {state_names(seen)}")
+    matched = len(seen) == len(expected) and all(
+        state == want and slot_wanted in (None, tx_slot) for (tx_slot, state), (slot_wanted, want) in zip(seen, expected)
+    )
+    if not matched:
+        problems.append(f"port {port}: {what}: access cycles {cycles}, fence history {state_names(seen)}, expected {state_names(expected)}")
+
+
+@cocotb.test()
+async def applies_back_to_back(dut):
+    """Port 6 under no traffic. An APPLY of its cleared admin enable with its access at phase 0 of slot s,
+    followed by a shadow write that sets the bit again with its access at phase 3, the staging edge: the
+    apply takes the shadows as they stood before the write, so the port is DOWN from tx slot s + 2 and stays
+    DOWN until the next apply. Then an APPLY of the cleared bit at phase 1 of slot s, the bit written set
+    again in slot s + 1 and a second APPLY in the last cycle of slot s + 1: the first apply drives the block
+    for exactly slot s + 2, so the port is DOWN from tx slot s + 2 and RESYNC from s + 3, and later UP."""
+    env = await start_env(dut, 2000)
+    problems = []
+    port = ADMIN_ALONE_PORT
+    await env.bring_up()
+
+    # Write a shadow at the staging edge of an apply
+    slot = env.slot + APPLY_LEAD_SLOTS
+    await back_to_back_case(
+        env, port, slot, 3, problems, "shadow write at the staging edge", [(slot + APPLY_LIVE_SLOTS, crc.FENCE_DOWN)]
+    )
+    await env.configure(admin_enable=all_ports(env))
+    await env.wait_slots(RESYNC_LIMIT_SLOTS)
+
+    # Apply again in the next slot
+    slot = env.slot + APPLY_LEAD_SLOTS
+    await back_to_back_case(
+        env, port, slot, 4, problems, "applies in consecutive slots",
+        [(slot + 2, crc.FENCE_DOWN), (slot + 3, crc.FENCE_RESYNC), (None, crc.FENCE_UP)],
+    )
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # VOQ limit between reports A and B
 
 
@@ -815,6 +888,7 @@ async def freed_count_moves_back(dut):
 TESTCASES = (
     "fate_precedence",
     "fence_priority",
+    "applies_back_to_back",
     "voq_limit_between_reports",
     "freed_count_moves_back_held",
     "freed_count_moves_back",
