@@ -82,6 +82,12 @@ FREED_SPACING_SLOTS = 13
 FREED_AFTER_SLOTS = 60
 FREED_HELD_BACKLOG = 60
 
+# Credit limit at a slot boundary
+CREDIT_STEP_LIMIT = 4
+CREDIT_STEP_BACKLOG = 30
+CREDIT_STEP_SETTLE_SLOTS = 60
+CREDIT_STEP_AFTER_SLOTS = 20
+
 
 async def start_env(dut, watchdog_slots, **kwargs):
     env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")), **kwargs)
@@ -653,6 +659,47 @@ async def applies_back_to_back(dut):
         env.fail("; ".join(problems))
 
 
+@cocotb.test()
+async def credit_limit_at_boundary(dut):
+    """Inputs 1 and 3 hold backlogs for output 2, whose card holds every cell it receives, with a class-0
+    credit limit of 4: output 2 takes 4 cells and no more. The limit is then raised to 5, live from slot v.
+    Commit reads the credit in the first cycle of slot v for the grants of tx slot v + 1, so exactly one
+    more grant to output 2 follows, in tx slot v + 1."""
+    env = await start_env(dut, 2000)
+    monitor = ApplyMonitor(env)
+    egress = env.cards[FREED_OUTPUT]
+    await env.bring_up()
+    await env.configure(credit_limits={FREED_OUTPUT: (CREDIT_STEP_LIMIT, CREDIT_STEP_LIMIT)})
+    egress.drain_rate = 0.0
+    for port in FREED_INPUTS:
+        env.cards[port].add_cells(FREED_OUTPUT, 0, CREDIT_STEP_BACKLOG, env.slot)
+    await env.wait_slots(CREDIT_STEP_SETTLE_SLOTS)
+    if egress.held[0] != CREDIT_STEP_LIMIT:
+        env.fail(f"slot {env.slot}: port {FREED_OUTPUT} holds {egress.held[0]} class-0 cells, limit {CREDIT_STEP_LIMIT}")
+
+    # Raise the limit by one, live from a chosen slot
+    live = env.slot + APPLY_LEAD_SLOTS
+    raised = CREDIT_STEP_LIMIT + 1 | CREDIT_STEP_LIMIT << env.regs["CREDIT_LIMIT_CLASS1_SHIFT"]
+    await env.apb.write_reg("CREDIT_LIMIT", raised, port=FREED_OUTPUT)
+    await apply_live_from(env, monitor, live, {})
+    await env.wait_slot(live + CREDIT_STEP_AFTER_SLOTS)
+    granted = [
+        grant.tx_slot
+        for card in env.cards
+        for grant in card.grant_log
+        if (grant.port, grant.cls) == (FREED_OUTPUT, 0) and grant.tx_slot >= live - CREDIT_STEP_SETTLE_SLOTS // 2
+    ]
+    env.log.info(f"slot {env.slot}: class-0 limit of output {FREED_OUTPUT} raised live from slot {live}, grants in tx slots {granted}")
+    problems = []
+    if granted != [live + 1]:
+        problems.append(f"output {FREED_OUTPUT}: limit raised by one live from slot {live}, grants in tx slots {granted}, expected [{live + 1}]")
+    egress.drain_rate = float("inf")
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # VOQ limit between reports A and B
 
 
@@ -889,6 +936,7 @@ TESTCASES = (
     "fate_precedence",
     "fence_priority",
     "applies_back_to_back",
+    "credit_limit_at_boundary",
     "voq_limit_between_reports",
     "freed_count_moves_back_held",
     "freed_count_moves_back",
@@ -897,6 +945,8 @@ LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
     "voq_limit_between_reports": "the tracker clamps report A, applied in the cycle of the apply strobe (4s + 3), "
     "with the new VOQ limit, one cycle before the limit is live, so A and B both take the new limit",
+    "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
+    "credit, so the grant that the new limit allows comes one tx slot late",
 }
 
 
