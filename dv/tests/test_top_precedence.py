@@ -69,6 +69,15 @@ LIMIT_HIGH = 4095
 LIMIT_QUIET_SLOTS = 28
 LIMIT_RESTORE_SLOTS = 20
 
+# Age threshold between reports
+AGE_INPUT = 1
+AGE_OUTPUTS = (3, 4)
+AGE_HIGH_CELLS = 80
+AGE_LOW_CELLS = 3
+AGE_OLD_THRESHOLD = 4095
+AGE_NEW_THRESHOLD = 10
+AGE_LOW_WAIT_SLOTS = 40
+
 # Freed count moving back
 FREED_OUTPUT = 2
 FREED_INPUTS = (1, 3)
@@ -932,12 +941,75 @@ async def freed_count_moves_back(dut):
     await check_credit_and_cells(env, freed_seen, problems)
 
 
+# Age threshold between reports A and B
+
+
+@cocotb.test()
+async def age_threshold_between_reports(dut):
+    """Input 1 holds 80 high-class cells for each of outputs 3 and 4 and 3 low-class cells in each of VOQs
+    (3, 1) and (4, 1), with AGE_THRESHOLD 4095, so commit keeps granting the high class and the low-class
+    VOQs age unboosted. 40 slots later the card reports (3, 1) in report A and (4, 1) in report B of one slot
+    s and nothing else for 28 slots, and AGE_THRESHOLD 10 is live from the boundary between the two events
+    (cycle 4s + 4). A is judged against 4095 and stays unboosted, B against 10 and is boosted, so commit,
+    which takes a boosted class first, grants (4, 1) in the quiet slots and (3, 1) never. Commit sees the
+    boost until its own grant's event is live, so (4, 1) can be granted in up to three slots in a row."""
+    env = await start_env(dut, 2000)
+    monitor = ApplyMonitor(env)
+    card = env.cards[AGE_INPUT]
+    await env.bring_up(registers={"AGE_THRESHOLD": AGE_OLD_THRESHOLD})
+    for output in AGE_OUTPUTS:
+        card.add_cells(output, 0, AGE_HIGH_CELLS, env.slot)
+        card.add_cells(output, 1, AGE_LOW_CELLS, env.slot)
+    slot = env.slot + AGE_LOW_WAIT_SLOTS
+    voqs = [2 * output + 1 for output in AGE_OUTPUTS]
+
+    # Name the two low-class VOQs in the chosen slot only
+    build = card.build_cell
+
+    def build_cell(cell_slot):
+        if cell_slot == slot:
+            card.report_override[slot] = tuple(
+                crc.Report(1, output, 1, AGE_LOW_CELLS, card.grant_count[voq]) for output, voq in zip(AGE_OUTPUTS, voqs)
+            )
+            for quiet in range(slot + 1, slot + 1 + LIMIT_QUIET_SLOTS):
+                card.report_override[quiet] = (crc.Report(), crc.Report())
+        return build(cell_slot)
+
+    card.build_cell = build_cell
+    first_grant = len(card.grant_log)
+    await apply_live_from(env, monitor, slot + 1, {"AGE_THRESHOLD": AGE_NEW_THRESHOLD})
+    await env.wait_slot(slot + LIMIT_QUIET_SLOTS + 2)
+    card.build_cell = build
+
+    # Count the low-class grants of the quiet slots
+    grants = [grant for grant in card.grant_log[first_grant:] if slot < grant.tx_slot <= slot + LIMIT_QUIET_SLOTS]
+    low_slots = {output: [grant.tx_slot for grant in grants if (grant.port, grant.cls) == (output, 1)] for output in AGE_OUTPUTS}
+    low = {output: len(slots) for output, slots in low_slots.items()}
+    high = {output: sum(1 for grant in grants if (grant.port, grant.cls) == (output, 0)) for output in AGE_OUTPUTS}
+    early = [grant.tx_slot for grant in card.grant_log[:first_grant] if grant.cls == 1]
+    expected = {AGE_OUTPUTS[0]: "0", AGE_OUTPUTS[1]: f"1 to {AGE_LOW_CELLS}"}
+    env.log.info(f"slot {slot}: AGE_THRESHOLD {AGE_OLD_THRESHOLD} to {AGE_NEW_THRESHOLD} between report A and report B: low-class grants {low} in tx slots {low_slots}, expected {expected}; high-class grants {high}")
+    problems = []
+    if early:
+        problems.append(f"low-class grants before the reports, tx slots {early[:4]}")
+    if low[AGE_OUTPUTS[0]] or not low[AGE_OUTPUTS[1]]:
+        problems.append(f"slot {slot}: AGE_THRESHOLD {AGE_OLD_THRESHOLD} to {AGE_NEW_THRESHOLD} between report A and report B: low-class grants per output {low}, expected {expected}")
+    if min(len(card.voq[2 * output]) for output in AGE_OUTPUTS) == 0:
+        problems.append("a high-class VOQ ran empty in the quiet slots, so the class choice did not show the boost")
+    await env.configure(registers={"AGE_THRESHOLD": AGE_OLD_THRESHOLD})
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
 TESTCASES = (
     "fate_precedence",
     "fence_priority",
     "applies_back_to_back",
     "credit_limit_at_boundary",
     "voq_limit_between_reports",
+    "age_threshold_between_reports",
     "freed_count_moves_back_held",
     "freed_count_moves_back",
 )
@@ -945,6 +1017,8 @@ LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
     "voq_limit_between_reports": "the tracker clamps report A, applied in the cycle of the apply strobe (4s + 3), "
     "with the new VOQ limit, one cycle before the limit is live, so A and B both take the new limit",
+    "age_threshold_between_reports": "the tracker judges report A, applied in the cycle of the apply strobe "
+    "(4s + 3), against the new age threshold, one cycle before it is live, so A is boosted too",
     "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
     "credit, so the grant that the new limit allows comes one tx slot late",
 }
