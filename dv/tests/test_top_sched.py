@@ -7,7 +7,8 @@ the tracker, credit and weight models once the latch slot has been replayed, run
 the latched snapshot with the prices and pointer it carries per context from reset, and at the trace
 compares the pre-fill matching, its weight, converged flag and epsilon, and the Lemma 2 bound
 W* - n*eps on converged matchings. It replays each slot's answers,
-reports and grants through the tracker and credit models and checks that every grant set is a
+reports and grants through the tracker and credit models, with the RESYNC entries and the fenced answers
+that the downlink fence states give, and checks that every grant set is a
 partial permutation, and that each grant found a nonzero estimate as commit saw it three slots
 earlier, had credit at its output and found a cell in the card's true VOQ. Violations are collected
 per kind with the slot, port and values, so a run reports all its figures, and the test fails on any.
