@@ -5,12 +5,13 @@ from dataclasses import dataclass, field
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from tb import crc
+from tb.apb import APPLY_LIVE_SLOTS, apply_live_cycle
 from tb.env import Env
 from tb.pcs import FRAMING_GAP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER
-from tb.top_run import run_top
+from tb.top_run import cases, run_top
 from test_top_protocol_errors import record_freed
 
 FATE_COUNTERS = (
@@ -68,6 +69,15 @@ LIMIT_HIGH = 4095
 LIMIT_QUIET_SLOTS = 28
 LIMIT_RESTORE_SLOTS = 20
 
+# Age threshold between reports
+AGE_INPUT = 1
+AGE_OUTPUTS = (3, 4)
+AGE_HIGH_CELLS = 80
+AGE_LOW_CELLS = 3
+AGE_OLD_THRESHOLD = 4095
+AGE_NEW_THRESHOLD = 10
+AGE_LOW_WAIT_SLOTS = 40
+
 # Freed count moving back
 FREED_OUTPUT = 2
 FREED_INPUTS = (1, 3)
@@ -80,6 +90,12 @@ FREED_MOVES = 12
 FREED_SPACING_SLOTS = 13
 FREED_AFTER_SLOTS = 60
 FREED_HELD_BACKLOG = 60
+
+# Credit limit at a slot boundary
+CREDIT_STEP_LIMIT = 4
+CREDIT_STEP_BACKLOG = 30
+CREDIT_STEP_SETTLE_SLOTS = 60
+CREDIT_STEP_AFTER_SLOTS = 20
 
 
 async def start_env(dut, watchdog_slots, **kwargs):
@@ -115,20 +131,21 @@ class ApplyMonitor:
             previous = access
 
 
-async def apply_in_slot(env, monitor, slot, registers):
-    """Write the shadows, then APPLY with its first access cycle in `slot`, so that the new values are live
-    from cycle 4 (slot + 1). Fails when the access cycle missed the slot."""
+async def apply_live_from(env, monitor, slot, registers):
+    """Write the shadows, then APPLY with its first access cycle in slot - 2, so that the new values are live
+    from cycle 4 slot. Fails when the access cycle missed that slot."""
+    access_slot = slot - APPLY_LIVE_SLOTS
     for name, value in registers.items():
         await env.apb.write_reg(name, value)
-    if env.slot >= slot:
-        env.fail(f"slot {env.slot}: too late to place an APPLY in slot {slot}")
-    await env.wait_slot(slot)
+    if env.slot >= access_slot:
+        env.fail(f"slot {env.slot}: too late to place an APPLY in slot {access_slot}")
+    await env.wait_slot(access_slot)
     seen = len(monitor.cycles)
     await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"], aligned=True)
     access = monitor.cycles[-1] if len(monitor.cycles) == seen + 1 else None
-    if access is None or access // 4 != slot:
-        env.fail(f"slot {env.slot}: APPLY access cycle {access}, expected one in slot {slot}")
-    env.log.info(f"slot {env.slot}: APPLY of {registers} in cycle {access}, live from cycle {4 * (slot + 1)}")
+    if access is None or apply_live_cycle(access) != 4 * slot:
+        env.fail(f"slot {env.slot}: APPLY access cycle {access}, expected one in slot {access_slot}")
+    env.log.info(f"slot {env.slot}: APPLY of {registers} in cycle {access}, live from cycle {4 * slot}")
     return access
 
 
@@ -451,8 +468,8 @@ async def fate_precedence(dut):
 @cocotb.test()
 async def fence_priority(dut):
     """Two fence conditions at one slot boundary, with degrade threshold 2, clear threshold 3 and
-    fence-on-degrade set. An admin clear alone lands at the boundary after its APPLY, and an admin enable
-    alone gives RESYNC there and UP a fixed number of slots later. Port 5, in RESYNC, has its admin enable
+    fence-on-degrade set. An admin clear alone lands at the second boundary after its APPLY, where the new
+    enable is live, and an admin enable alone gives RESYNC there and UP a fixed number of slots later. Port 5, in RESYNC, has its admin enable
     cleared at the boundary at which it would go UP and must go DOWN. Header errors every 100
     slots make ports 2, 3 and 4 DEGRADED at a window end W. At W + 1,024 port 2 returns UP (clean window),
     port 3, clean too, has its admin enable cleared at that boundary and must go DOWN, and port 4, with two
@@ -468,39 +485,39 @@ async def fence_priority(dut):
 
     # Clear one admin enable alone, then set it again and time RESYNC to UP
     history = env.cards[ADMIN_ALONE_PORT].fence_history
-    target = env.slot + APPLY_LEAD_SLOTS
-    await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled & ~(1 << ADMIN_ALONE_PORT)})
+    live = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, live, {"ADMIN_ENABLE": enabled & ~(1 << ADMIN_ALONE_PORT)})
     await env.wait_slots(4)
-    down = first_state_after(history, crc.FENCE_DOWN, target - 2)
-    env.log.info(f"port {ADMIN_ALONE_PORT}: admin clear in slot {target}, DOWN from tx slot {down}")
-    if down != target + 1:
-        problems.append(f"port {ADMIN_ALONE_PORT}: admin clear in slot {target} showed DOWN from tx slot {down}, expected {target + 1}")
-    target = env.slot + APPLY_LEAD_SLOTS
-    await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled})
+    down = first_state_after(history, crc.FENCE_DOWN, live - APPLY_LIVE_SLOTS - 2)
+    env.log.info(f"port {ADMIN_ALONE_PORT}: admin clear live from slot {live}, DOWN from tx slot {down}")
+    if down != live:
+        problems.append(f"port {ADMIN_ALONE_PORT}: admin clear live from slot {live} showed DOWN from tx slot {down}, expected {live}")
+    live = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, live, {"ADMIN_ENABLE": enabled})
     await env.wait_slots(RESYNC_LIMIT_SLOTS)
-    resync = first_state_after(history, crc.FENCE_RESYNC, target - 2)
-    up = first_state_after(history, crc.FENCE_UP, target - 2)
-    env.log.info(f"port {ADMIN_ALONE_PORT}: admin enable in slot {target}, RESYNC from tx slot {resync}, UP from {up}")
-    if resync != target + 1 or up is None:
-        env.fail(f"port {ADMIN_ALONE_PORT}: admin enable in slot {target}: RESYNC at {resync}, UP at {up}; expected RESYNC at {target + 1}")
+    resync = first_state_after(history, crc.FENCE_RESYNC, live - APPLY_LIVE_SLOTS - 2)
+    up = first_state_after(history, crc.FENCE_UP, live - APPLY_LIVE_SLOTS - 2)
+    env.log.info(f"port {ADMIN_ALONE_PORT}: admin enable live from slot {live}, RESYNC from tx slot {resync}, UP from {up}")
+    if resync != live or up is None:
+        env.fail(f"port {ADMIN_ALONE_PORT}: admin enable live from slot {live}: RESYNC at {resync}, UP at {up}; expected RESYNC at {live}")
     resync_to_up = up - resync
 
     # Clear an admin enable at the boundary at which a RESYNC port would go UP
     history = env.cards[RESYNC_COINCIDENCE_PORT].fence_history
     enabled &= ~(1 << RESYNC_COINCIDENCE_PORT)
-    await apply_in_slot(env, monitor, env.slot + APPLY_LEAD_SLOTS, {"ADMIN_ENABLE": enabled})
+    await apply_live_from(env, monitor, env.slot + APPLY_LEAD_SLOTS, {"ADMIN_ENABLE": enabled})
     await env.wait_slots(4)
-    target = env.slot + APPLY_LEAD_SLOTS
-    await apply_in_slot(env, monitor, target, {"ADMIN_ENABLE": enabled | 1 << RESYNC_COINCIDENCE_PORT})
-    resync_end = target + 1 + resync_to_up
-    await apply_in_slot(env, monitor, resync_end - 1, {"ADMIN_ENABLE": enabled})
+    live = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, live, {"ADMIN_ENABLE": enabled | 1 << RESYNC_COINCIDENCE_PORT})
+    resync_end = live + resync_to_up
+    await apply_live_from(env, monitor, resync_end, {"ADMIN_ENABLE": enabled})
     await env.wait_slot(resync_end + RESYNC_LIMIT_SLOTS)
-    seen = [(slot, state) for slot, state in history if slot > target]
+    seen = [(slot, state) for slot, state in history if slot >= live - APPLY_LIVE_SLOTS]
     env.log.info(f"port {RESYNC_COINCIDENCE_PORT}: admin clear against RESYNC to UP at tx slot {resync_end}: {state_names(seen)}")
-    if seen != [(target + 1, crc.FENCE_RESYNC), (resync_end, crc.FENCE_DOWN)]:
+    if seen != [(live, crc.FENCE_RESYNC), (resync_end, crc.FENCE_DOWN)]:
         problems.append(
             f"port {RESYNC_COINCIDENCE_PORT}: admin clear against RESYNC to UP: expected RESYNC from tx slot "
-            f"{target + 1} and DOWN from {resync_end}, fence history {state_names(seen)}"
+            f"{live} and DOWN from {resync_end}, fence history {state_names(seen)}"
         )
 
     # Inject spaced header errors until each windowed port is DEGRADED
@@ -534,15 +551,15 @@ async def fence_priority(dut):
         env.pcs[UP_COINCIDENCE_PORT].schedule(up_end - WINDOW_CELLS + offset, HEADER_BIT)
     clears = {}
     for port, boundary in ((DEGRADED_COINCIDENCE_PORT, degraded_end), (UP_COINCIDENCE_PORT, up_end)):
-        clears.setdefault(boundary - 1, []).append(port)
-    apply_slots = sorted(clears)
-    if any(later - earlier < 2 for earlier, later in zip(apply_slots, apply_slots[1:])):
-        env.fail(f"admin clears needed in adjacent slots {apply_slots}; the windows do not allow this test's stimulus")
-    for slot in apply_slots:
+        clears.setdefault(boundary, []).append(port)
+    live_slots = sorted(clears)
+    if any(later - earlier < 2 for earlier, later in zip(live_slots, live_slots[1:])):
+        env.fail(f"admin clears needed live from adjacent slots {live_slots}; the windows do not allow this test's stimulus")
+    for slot in live_slots:
         for port in clears[slot]:
             enabled &= ~(1 << port)
         await env.wait_slot(slot - APPLY_LEAD_SLOTS)
-        await apply_in_slot(env, monitor, slot, {"ADMIN_ENABLE": enabled})
+        await apply_live_from(env, monitor, slot, {"ADMIN_ENABLE": enabled})
     await env.wait_slot(max(up_end, overlap_end, degraded_end) + 8)
 
     # Check each port at its boundary
@@ -578,12 +595,126 @@ async def fence_priority(dut):
         env.fail("; ".join(problems))
 
 
+# Applies close together
+
+
+def access_cycles(env, count):
+    """First access cycles of the last `count` APB transfers."""
+    return [entry[6] for entry in env.apb.log[-count:]]
+
+
+async def back_to_back_case(env, port, slot, write_phase, problems, what, expected):
+    """Write a cleared ADMIN_ENABLE bit of `port`, APPLY with its access in cycle 4 slot + write_phase - 3,
+    then write the bit set again with its access in cycle 4 slot + write_phase. With `write_phase` 3 the write
+    lands at the staging edge and nothing else follows; with 4 (phase 0 of the next slot) a second APPLY
+    follows in the last cycle of that slot. `expected` is the whole fence history from slot `slot` on, as
+    (tx slot or None for any, state)."""
+    dut = env.dut
+    everyone = all_ports(env)
+    history = env.cards[port].fence_history
+    await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+    if env.slot >= slot - 1:
+        env.fail(f"slot {env.slot}: too late to place the applies in slot {slot}")
+    await env.wait_slot(slot - 1)
+    await ClockCycles(dut.clk, write_phase, rising=False)
+    await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"], aligned=True)
+    await env.apb.write_reg("ADMIN_ENABLE", everyone, aligned=True)
+    transfers = 2
+    if write_phase == 4:
+        await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"], aligned=True)
+        transfers = 3
+    cycles = access_cycles(env, transfers)
+    planned = [4 * slot + write_phase - 3, 4 * slot + write_phase, 4 * slot + 7][:transfers]
+    if cycles != planned:
+        env.fail(f"{what}: APB access cycles {cycles}, planned {planned}")
+    await env.wait_slot(slot + RESYNC_LIMIT_SLOTS)
+    seen = [(tx_slot, state) for tx_slot, state in history if tx_slot >= slot]
+    env.log.info(f"port {port}: {what}, access cycles {cycles}: fence history {state_names(seen)}")
+    matched = len(seen) == len(expected) and all(
+        state == want and slot_wanted in (None, tx_slot) for (tx_slot, state), (slot_wanted, want) in zip(seen, expected)
+    )
+    if not matched:
+        problems.append(f"port {port}: {what}: access cycles {cycles}, fence history {state_names(seen)}, expected {state_names(expected)}")
+
+
+@cocotb.test()
+async def applies_back_to_back(dut):
+    """Port 6 under no traffic. An APPLY of its cleared admin enable with its access at phase 0 of slot s,
+    followed by a shadow write that sets the bit again with its access at phase 3, the staging edge: the
+    apply takes the shadows as they stood before the write, so the port is DOWN from tx slot s + 2 and stays
+    DOWN until the next apply. Then an APPLY of the cleared bit at phase 1 of slot s, the bit written set
+    again in slot s + 1 and a second APPLY in the last cycle of slot s + 1: the first apply drives the block
+    for exactly slot s + 2, so the port is DOWN from tx slot s + 2 and RESYNC from s + 3, and later UP."""
+    env = await start_env(dut, 2000)
+    problems = []
+    port = ADMIN_ALONE_PORT
+    await env.bring_up()
+
+    # Write a shadow at the staging edge of an apply
+    slot = env.slot + APPLY_LEAD_SLOTS
+    await back_to_back_case(
+        env, port, slot, 3, problems, "shadow write at the staging edge", [(slot + APPLY_LIVE_SLOTS, crc.FENCE_DOWN)]
+    )
+    await env.configure(admin_enable=all_ports(env))
+    await env.wait_slots(RESYNC_LIMIT_SLOTS)
+
+    # Apply again in the next slot
+    slot = env.slot + APPLY_LEAD_SLOTS
+    await back_to_back_case(
+        env, port, slot, 4, problems, "applies in consecutive slots",
+        [(slot + 2, crc.FENCE_DOWN), (slot + 3, crc.FENCE_RESYNC), (None, crc.FENCE_UP)],
+    )
+    if problems:
+        env.fail("; ".join(problems))
+
+
+@cocotb.test()
+async def credit_limit_at_boundary(dut):
+    """Inputs 1 and 3 hold backlogs for output 2, whose card holds every cell it receives, with a class-0
+    credit limit of 4: output 2 takes 4 cells and no more. The limit is then raised to 5, live from slot v.
+    Commit reads the credit in the first cycle of slot v for the grants of tx slot v + 1, so exactly one
+    more grant to output 2 follows, in tx slot v + 1."""
+    env = await start_env(dut, 2000)
+    monitor = ApplyMonitor(env)
+    egress = env.cards[FREED_OUTPUT]
+    await env.bring_up()
+    await env.configure(credit_limits={FREED_OUTPUT: (CREDIT_STEP_LIMIT, CREDIT_STEP_LIMIT)})
+    egress.drain_rate = 0.0
+    for port in FREED_INPUTS:
+        env.cards[port].add_cells(FREED_OUTPUT, 0, CREDIT_STEP_BACKLOG, env.slot)
+    await env.wait_slots(CREDIT_STEP_SETTLE_SLOTS)
+    if egress.held[0] != CREDIT_STEP_LIMIT:
+        env.fail(f"slot {env.slot}: port {FREED_OUTPUT} holds {egress.held[0]} class-0 cells, limit {CREDIT_STEP_LIMIT}")
+
+    # Raise the limit by one, live from a chosen slot
+    live = env.slot + APPLY_LEAD_SLOTS
+    raised = CREDIT_STEP_LIMIT + 1 | CREDIT_STEP_LIMIT << env.regs["CREDIT_LIMIT_CLASS1_SHIFT"]
+    await env.apb.write_reg("CREDIT_LIMIT", raised, port=FREED_OUTPUT)
+    await apply_live_from(env, monitor, live, {})
+    await env.wait_slot(live + CREDIT_STEP_AFTER_SLOTS)
+    granted = [
+        grant.tx_slot
+        for card in env.cards
+        for grant in card.grant_log
+        if (grant.port, grant.cls) == (FREED_OUTPUT, 0) and grant.tx_slot >= live - CREDIT_STEP_SETTLE_SLOTS // 2
+    ]
+    env.log.info(f"slot {env.slot}: class-0 limit of output {FREED_OUTPUT} raised live from slot {live}, grants in tx slots {granted}")
+    problems = []
+    if granted != [live + 1]:
+        problems.append(f"output {FREED_OUTPUT}: limit raised by one live from slot {live}, grants in tx slots {granted}, expected [{live + 1}]")
+    egress.drain_rate = float("inf")
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # VOQ limit between reports A and B
 
 
 async def limit_between_reports(env, monitor, old_limit, new_limit, problems):
-    """Report the same occupancy in A and B of one slot while the limit changes at the next slot boundary and
-    count the grants each VOQ gets before its next report."""
+    """Report the same occupancy in A and B of one slot, with the new limit live from the slot boundary that
+    falls between their events (cycle 4s + 4), and count the grants each VOQ gets before its next report."""
     card = env.cards[LIMIT_INPUT]
     slot = env.slot + APPLY_LEAD_SLOTS + 4
     voq_a = 2 * LIMIT_VOQ_A[0] + LIMIT_VOQ_A[1]
@@ -606,7 +737,7 @@ async def limit_between_reports(env, monitor, old_limit, new_limit, problems):
     card.build_cell = build_cell
     before = (await env.read_counters(ports=[LIMIT_INPUT], names=("PROTOCOL_ERRORS",)))[LIMIT_INPUT]["PROTOCOL_ERRORS"]
     first_grant = len(card.grant_log)
-    await apply_in_slot(env, monitor, slot, {"VOQ_LIMIT": new_limit})
+    await apply_live_from(env, monitor, slot + 1, {"VOQ_LIMIT": new_limit})
 
     # Restore the high limit before the card reports again
     await env.wait_slot(slot + LIMIT_RESTORE_SLOTS)
@@ -636,8 +767,8 @@ async def limit_between_reports(env, monitor, old_limit, new_limit, problems):
 @cocotb.test()
 async def voq_limit_between_reports(dut):
     """Input 1 puts 6 cells in each of VOQs (3, 0) and (4, 0) and reports both in one slot, A and B, with no
-    other report for 28 slots. The VOQ limit changes from 4095 to 2 with the new value live from the next
-    slot boundary, so A is used at 6 and B clamped to 2: exactly 6 and 2 grants and one protocol error. Then
+    other report for 28 slots. The VOQ limit changes from 4095 to 2 with the new value live from the slot
+    boundary between the two reports' events, so A is used at 6 and B clamped to 2: exactly 6 and 2 grants and one protocol error. Then
     from 2 to 4095: A clamped to 2 and B used at 6. Every cell is delivered once and no grant is answered
     idle."""
     env = await start_env(dut, 2000)
@@ -810,25 +941,89 @@ async def freed_count_moves_back(dut):
     await check_credit_and_cells(env, freed_seen, problems)
 
 
+# Age threshold between reports A and B
+
+
+@cocotb.test()
+async def age_threshold_between_reports(dut):
+    """Input 1 holds 80 high-class cells for each of outputs 3 and 4 and 3 low-class cells in each of VOQs
+    (3, 1) and (4, 1), with AGE_THRESHOLD 4095, so commit keeps granting the high class and the low-class
+    VOQs age unboosted. 40 slots later the card reports (3, 1) in report A and (4, 1) in report B of one slot
+    s and nothing else for 28 slots, and AGE_THRESHOLD 10 is live from the boundary between the two events
+    (cycle 4s + 4). A is judged against 4095 and stays unboosted, B against 10 and is boosted, so commit,
+    which takes a boosted class first, grants (4, 1) in the quiet slots and (3, 1) never. Commit sees the
+    boost until its own grant's event is live, so (4, 1) can be granted in up to three slots in a row."""
+    env = await start_env(dut, 2000)
+    monitor = ApplyMonitor(env)
+    card = env.cards[AGE_INPUT]
+    await env.bring_up(registers={"AGE_THRESHOLD": AGE_OLD_THRESHOLD})
+    for output in AGE_OUTPUTS:
+        card.add_cells(output, 0, AGE_HIGH_CELLS, env.slot)
+        card.add_cells(output, 1, AGE_LOW_CELLS, env.slot)
+    slot = env.slot + AGE_LOW_WAIT_SLOTS
+    voqs = [2 * output + 1 for output in AGE_OUTPUTS]
+
+    # Name the two low-class VOQs in the chosen slot only
+    build = card.build_cell
+
+    def build_cell(cell_slot):
+        if cell_slot == slot:
+            card.report_override[slot] = tuple(
+                crc.Report(1, output, 1, AGE_LOW_CELLS, card.grant_count[voq]) for output, voq in zip(AGE_OUTPUTS, voqs)
+            )
+            for quiet in range(slot + 1, slot + 1 + LIMIT_QUIET_SLOTS):
+                card.report_override[quiet] = (crc.Report(), crc.Report())
+        return build(cell_slot)
+
+    card.build_cell = build_cell
+    first_grant = len(card.grant_log)
+    await apply_live_from(env, monitor, slot + 1, {"AGE_THRESHOLD": AGE_NEW_THRESHOLD})
+    await env.wait_slot(slot + LIMIT_QUIET_SLOTS + 2)
+    card.build_cell = build
+
+    # Count the low-class grants of the quiet slots
+    grants = [grant for grant in card.grant_log[first_grant:] if slot < grant.tx_slot <= slot + LIMIT_QUIET_SLOTS]
+    low_slots = {output: [grant.tx_slot for grant in grants if (grant.port, grant.cls) == (output, 1)] for output in AGE_OUTPUTS}
+    low = {output: len(slots) for output, slots in low_slots.items()}
+    high = {output: sum(1 for grant in grants if (grant.port, grant.cls) == (output, 0)) for output in AGE_OUTPUTS}
+    early = [grant.tx_slot for grant in card.grant_log[:first_grant] if grant.cls == 1]
+    expected = {AGE_OUTPUTS[0]: "0", AGE_OUTPUTS[1]: f"1 to {AGE_LOW_CELLS}"}
+    env.log.info(f"slot {slot}: AGE_THRESHOLD {AGE_OLD_THRESHOLD} to {AGE_NEW_THRESHOLD} between report A and report B: low-class grants {low} in tx slots {low_slots}, expected {expected}; high-class grants {high}")
+    problems = []
+    if early:
+        problems.append(f"low-class grants before the reports, tx slots {early[:4]}")
+    if low[AGE_OUTPUTS[0]] or not low[AGE_OUTPUTS[1]]:
+        problems.append(f"slot {slot}: AGE_THRESHOLD {AGE_OLD_THRESHOLD} to {AGE_NEW_THRESHOLD} between report A and report B: low-class grants per output {low}, expected {expected}")
+    if min(len(card.voq[2 * output]) for output in AGE_OUTPUTS) == 0:
+        problems.append("a high-class VOQ ran empty in the quiet slots, so the class choice did not show the boost")
+    await env.configure(registers={"AGE_THRESHOLD": AGE_OLD_THRESHOLD})
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
 TESTCASES = (
     "fate_precedence",
     "fence_priority",
+    "applies_back_to_back",
+    "credit_limit_at_boundary",
     "voq_limit_between_reports",
+    "age_threshold_between_reports",
     "freed_count_moves_back_held",
     "freed_count_moves_back",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
+KNOWN_ISSUES = {
+    "voq_limit_between_reports": "the tracker clamps report A, applied in the cycle of the apply strobe (4s + 3), "
+    "with the new VOQ limit, one cycle before the limit is live, so A and B both take the new limit",
+    "age_threshold_between_reports": "the tracker judges report A, applied in the cycle of the apply strobe "
+    "(4s + 3), against the new age threshold, one cycle before it is live, so A is boosted too",
+    "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
+    "credit, so the grant that the new limit allows comes one tx slot late",
+}
 
 
-def precedence_cases():
-    params = []
-    for nports in (8, 32):
-        for testcase in TESTCASES:
-            marks = [pytest.mark.long] if (nports, testcase) in LONG_CASES else []
-            params.append(pytest.param(nports, testcase, marks=marks, id=f"{nports}-{testcase}"))
-    return params
-
-
-@pytest.mark.parametrize(("nports", "testcase"), precedence_cases())
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES, KNOWN_ISSUES))
 def test_top_precedence(nports, testcase):
     run_top(__file__, nports, testcase)
