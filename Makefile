@@ -86,13 +86,59 @@ timing-auction-stages:
 	    || { echo "timing-auction-stages: stage $$stage FAILED"; status=1; }; \
 	done; exit $$status
 
-# Both builds synthesized unit by unit with the hierarchy kept and timed through unit timing models at the
-# slow ASAP7 corner. The 8-port units are timed three at once; the largest 32-port units take about 5 GB
-# each in OpenROAD, so those are timed one at a time.
-synth:
-	CHX_SYNTH_JOBS=3 syn/synth.sh chx_top_8p $(BUILD)/synth/chx_top_8p
-	syn/synth.sh chx_top_32p $(BUILD)/synth/chx_top_32p --reuse-from $(BUILD)/synth/chx_top_8p
-	syn/synth.sh chx_top_32p $(BUILD)/synth/chx_top_32p --reuse-from $(BUILD)/synth/chx_top_8p
+# Both builds synthesized unit by unit with the hierarchy kept, each unit timed alone and through its timing
+# model, then the paths between units. SYNTH_UNITS builds and times the named units alone, without the assembly.
+SYNTH_TOPS ?= chx_top_8p chx_top_32p
+SYNTH_UNITS ?=
+synth_inner_xbar := xbar_output
+synth_inner_auction := auction_value auction_min_tree auction_reduce auction_increment auction_assign
+synth_units := link_rx link_tx xbar_output xbar slot_ctl fence csr req_track weight $(synth_inner_auction) auction \
+	commit credit
+synth_top_units := $(filter-out $(synth_inner_xbar) $(synth_inner_auction),$(synth_units))
+synth_rf_chx_top_32p := syn/pnr/asap7/chx_rf_1r1w.sv
+synth_macros_chx_top_32p := fakeregfile_64x64 fakeregfile_128x64
+
+# Expand file lists, with the ASAP7 register-file wrapper where the build asks for it
+filelist = $(foreach entry,$(filter-out -f,$(file <$1)),$(if $(filter %.f,$(entry)),$(call filelist,$(entry)),$(entry)))
+synth_files = $(patsubst rtl/common/chx_rf_1r1w.sv,$(or $(synth_rf_$1),rtl/common/chx_rf_1r1w.sv),$(foreach list,$2,$(call filelist,$(list))))
+synth_list = rtl/common/common.f \
+	$(or $(strip $(foreach group,xbar auction,$(if $(filter $2,$(synth_inner_$(group))),rtl/$(group)/$(group).f))),rtl/$2/$2.f)
+synth_step = @CHX_OUT=$(BUILD)/synth/$1 CHX_TOP=$1 CHX_MACROS="$(synth_macros_$1)" CHX_NAME=$2 $5 \
+	syn/synth.sh $3 syn/synth_$4.tcl $(BUILD)/synth/$1/$2.$3.log
+
+# Buffer and time a netlist with the timing models of the units inside: build, name, netlist, design, models
+define synth_timing_rules
+$(BUILD)/synth/$1/$2.buffered.v: $3 $(5:%=$(BUILD)/synth/$1/%.timing) syn/synth_repair.tcl syn/synth_read.tcl
+	$(call synth_step,$1,$2,openroad,repair,CHX_DESIGN=$4 CHX_NETLIST=$3 CHX_MODELS="$5")
+
+$(BUILD)/synth/$1/$2.timing: $(BUILD)/synth/$1/$2.buffered.v syn/synth_time.tcl syn/synth_read.tcl
+	$(call synth_step,$1,$2,sta,time,CHX_DESIGN=$4 CHX_NETLIST=$$< CHX_MODELS="$5")
+endef
+
+define synth_build_rules
+$(BUILD)/synth/$1/elab.il: $(call synth_files,$1,rtl/chx.f) syn/synth_elab.tcl
+	$(call synth_step,$1,elab,yosys,elab,CHX_FILES="$$(abspath $$(filter %.sv,$$^))" CHX_UNITS="$(synth_units)")
+
+$(foreach unit,$(synth_units),
+$(BUILD)/synth/$1/$(unit).v: $(call synth_files,$1,$(call synth_list,$1,$(unit))) syn/synth_unit.tcl syn/abc.constr \
+		$(synth_inner_$(unit):%=$(BUILD)/synth/$1/%.v) | $(BUILD)/synth/$1/elab.il
+	$(call synth_step,$1,$(unit),yosys,unit,CHX_INNER="$(synth_inner_$(unit))")
+$(call synth_timing_rules,$1,$(unit),$(BUILD)/synth/$1/$(unit).v,chx_$(unit)_netlist,$(synth_inner_$(unit))))
+
+$(BUILD)/synth/$1/glue.v: $(BUILD)/synth/$1/elab.il $(synth_units:%=$(BUILD)/synth/$1/%.v) syn/synth_unit.tcl
+	$(call synth_step,$1,glue,yosys,unit,CHX_INNER="$(synth_units)")
+$(call synth_timing_rules,$1,top,$(BUILD)/synth/$1/glue.v,$1,$(synth_top_units))
+
+synth-$1: $(addprefix $(BUILD)/synth/$1/,$(if $(SYNTH_UNITS),$(SYNTH_UNITS:=.timing),top.timing))
+	$(call synth_step,$1,synth,tclsh,summary,CHX_UNITS="$(or $(SYNTH_UNITS),$(synth_units))" \
+	  CHX_ASSEMBLED=$(if $(SYNTH_UNITS),0,1))
+endef
+
+$(foreach top,$(BUILDS),$(eval $(call synth_build_rules,$(top))))
+.PHONY: $(BUILDS:%=synth-%)
+.DELETE_ON_ERROR:
+
+synth: $(SYNTH_TOPS:%=synth-%)
 
 # Planted faults, each applied to a copy of the RTL and run against its test
 mutants:
@@ -125,8 +171,9 @@ pnr:
 	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(PNR_UNITS) && exit $$status
 
 # Synthesized 8-port netlist on ASAP7 cells, one netlist per unit joined with the glue
-$(BUILD)/gate/chx_top_8p.v:
-	dv/gate/netlist.sh $(BUILD)/gate chx_top_8p --reuse-from $(BUILD)/synth/chx_top_8p
+$(BUILD)/gate/chx_top_8p.v: $(BUILD)/synth/chx_top_8p/glue.v $(synth_units:%=$(BUILD)/synth/chx_top_8p/%.v)
+	mkdir -p $(@D)
+	cat $^ > $@
 
 # Datapath bring-up and traffic test on the 8-port netlist in Verilator, each unit netlist built as its own library
 gate-test: $(BUILD)/gate/chx_top_8p.v

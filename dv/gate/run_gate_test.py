@@ -137,7 +137,7 @@ def unit_libraries(netlist, build, jobs, parallel, cxx_opt):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("netlist", type=Path, help="netlist written by dv/gate/netlist.sh or dv/gate/synth.sh")
+    parser.add_argument("netlist", type=Path, help="netlist joined by make from the synthesis unit netlists, or written by dv/gate/synth.sh")
     parser.add_argument("--build", type=Path, default=REPO / "build" / "gate_sim")
     parser.add_argument("--toplevel", default=DEFAULT_TOPLEVEL)
     parser.add_argument("--test", type=Path, default=REPO / DEFAULT_TEST, help="cocotb test file")
