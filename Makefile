@@ -103,29 +103,31 @@ filelist = $(foreach entry,$(filter-out -f,$(file <$1)),$(if $(filter %.f,$(entr
 synth_files = $(patsubst rtl/common/chx_rf_1r1w.sv,$(or $(synth_rf_$1),rtl/common/chx_rf_1r1w.sv),$(foreach list,$2,$(call filelist,$(list))))
 synth_list = rtl/common/common.f \
 	$(or $(strip $(foreach group,xbar auction,$(if $(filter $2,$(synth_inner_$(group))),rtl/$(group)/$(group).f))),rtl/$2/$2.f)
+synth_scripts = syn/synth.sh syn/asap7_setup.sh $(1:%=syn/synth_%.tcl)
 synth_step = @CHX_OUT=$(BUILD)/synth/$1 CHX_TOP=$1 CHX_MACROS="$(synth_macros_$1)" CHX_NAME=$2 $5 \
 	syn/synth.sh $3 syn/synth_$4.tcl $(BUILD)/synth/$1/$2.$3.log
 
 # Buffer and time a netlist with the timing models of the units inside: build, name, netlist, design, models
 define synth_timing_rules
-$(BUILD)/synth/$1/$2.buffered.v: $3 $(5:%=$(BUILD)/synth/$1/%.timing) syn/synth_repair.tcl syn/synth_read.tcl
+$(BUILD)/synth/$1/$2.buffered.v: $3 $(5:%=$(BUILD)/synth/$1/%.timing) $(call synth_scripts,repair read)
 	$(call synth_step,$1,$2,openroad,repair,CHX_DESIGN=$4 CHX_NETLIST=$3 CHX_MODELS="$5")
 
-$(BUILD)/synth/$1/$2.timing: $(BUILD)/synth/$1/$2.buffered.v syn/synth_time.tcl syn/synth_read.tcl
+$(BUILD)/synth/$1/$2.timing: $(BUILD)/synth/$1/$2.buffered.v $(call synth_scripts,time read)
 	$(call synth_step,$1,$2,sta,time,CHX_DESIGN=$4 CHX_NETLIST=$$< CHX_MODELS="$5")
 endef
 
 define synth_build_rules
-$(BUILD)/synth/$1/elab.il: $(call synth_files,$1,rtl/chx.f) syn/synth_elab.tcl
+$(BUILD)/synth/$1/elab.il: $(call synth_files,$1,rtl/chx.f) $(call synth_scripts,elab)
 	$(call synth_step,$1,elab,yosys,elab,CHX_FILES="$$(abspath $$(filter %.sv,$$^))" CHX_UNITS="$(synth_units)")
 
 $(foreach unit,$(synth_units),
-$(BUILD)/synth/$1/$(unit).v: $(call synth_files,$1,$(call synth_list,$1,$(unit))) syn/synth_unit.tcl syn/abc.constr \
+$(BUILD)/synth/$1/$(unit).v: $(call synth_files,$1,$(call synth_list,$1,$(unit))) $(call synth_scripts,unit) syn/abc.constr \
 		$(synth_inner_$(unit):%=$(BUILD)/synth/$1/%.v) | $(BUILD)/synth/$1/elab.il
 	$(call synth_step,$1,$(unit),yosys,unit,CHX_INNER="$(synth_inner_$(unit))")
 $(call synth_timing_rules,$1,$(unit),$(BUILD)/synth/$1/$(unit).v,chx_$(unit)_netlist,$(synth_inner_$(unit))))
 
-$(BUILD)/synth/$1/glue.v: $(BUILD)/synth/$1/elab.il $(synth_units:%=$(BUILD)/synth/$1/%.v) syn/synth_unit.tcl
+$(BUILD)/synth/$1/glue.v: $(BUILD)/synth/$1/elab.il $(synth_units:%=$(BUILD)/synth/$1/%.v) $(call synth_scripts,unit) \
+		syn/abc.constr
 	$(call synth_step,$1,glue,yosys,unit,CHX_INNER="$(synth_units)")
 $(call synth_timing_rules,$1,top,$(BUILD)/synth/$1/glue.v,$1,$(synth_top_units))
 
