@@ -75,6 +75,8 @@ module chx_req_track
     occ_t        grant_count;
     logic        fresh;
     age_t        now;
+    occ_t        voq_limit;
+    age_t        age_threshold;
   } track_event_t;
 
   // Event selected one cycle ahead of its issue
@@ -161,9 +163,6 @@ module chx_req_track
     logic [VOQS-1:0] record_valid_next;
     logic [VOQS-1:0] reported_q;
     logic [VOQS-1:0] reported_next;
-
-    age_t age_threshold_copy;
-    occ_t voq_limit_copy;
 
     track_event_t event_s1;
     logic report_bad_port_s1;
@@ -273,6 +272,8 @@ module chx_req_track
       event_issue.cls = event_cls;
       event_issue.addr = {event_port[PORT_SEL_W-1:0], event_cls};
       event_issue.fresh = reported_q[event_issue.addr] && !fence_resync_start[port];
+      event_issue.voq_limit = voq_limit_group_q[port/GROUP_PORTS];
+      event_issue.age_threshold = age_threshold_group_q[port/GROUP_PORTS];
     end
 
     // The register file has no reset, so a record reads as zero until its first event.
@@ -319,12 +320,11 @@ module chx_req_track
       end
     end
 
-    // Read the group's configuration copy
-    assign age_threshold_copy = age_threshold_group_q[port/GROUP_PORTS];
-    assign voq_limit_copy = voq_limit_group_q[port/GROUP_PORTS];
-
-    // Load an event only on this port's own strobe. The kind and slot count are the same on every
-    // port, and without the enable synthesis merges them into one flop that drives all ports.
+    // Load an event only on this port's own strobe. The kind, slot count and configuration are the
+    // same on every port of a group, and without the enable synthesis merges them into one flop
+    // that drives all ports. The event takes the limit and threshold of its issue cycle, so that an
+    // event issued in the cycle of an apply strobe still uses the old values and the long wire from
+    // the group copy ends at this register.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         event_s1 <= '0;
@@ -378,8 +378,8 @@ module chx_req_track
     // Clamp the report
     always_comb begin
       report_s1 = event_s1.valid && event_s1.kind == EVENT_REPORT;
-      report_clamp_s1 = report_s1 && event_s1.occupancy > voq_limit_copy;
-      report_occupancy_s1 = report_clamp_s1 ? voq_limit_copy : event_s1.occupancy;
+      report_clamp_s1 = report_s1 && event_s1.occupancy > event_s1.voq_limit;
+      report_occupancy_s1 = report_clamp_s1 ? event_s1.voq_limit : event_s1.occupancy;
     end
 
     // Count update. The record keeps G - C rather than G, so the estimate needs no subtraction of the
@@ -423,8 +423,8 @@ module chx_req_track
 
     // Age stamp and boost
     always_comb begin
-      age_threshold_zero = age_threshold_copy == '0;
-      age_reached = (event_s1.now - record_current.age_stamp) >= age_threshold_copy;
+      age_threshold_zero = event_s1.age_threshold == '0;
+      age_reached = (event_s1.now - record_current.age_stamp) >= event_s1.age_threshold;
       stamp_age = event_s1.kind == EVENT_GRANT ||
           (!estimate_nonzero_current && estimate_nonzero_next);
       boost_next = estimate_nonzero_next && (stamp_age ? age_threshold_zero : age_reached);
@@ -482,7 +482,7 @@ module chx_req_track
     assign occupancy_written[port] = record_s2.occupancy;
     assign report_in_compute[port] = report_s1;
     assign report_occupancy_compute[port] = report_occupancy_s1;
-    assign voq_limit_compute[port] = voq_limit_copy;
+    assign voq_limit_compute[port] = event_s1.voq_limit;
     assign event_port_in_range[port] = !event_issue.valid || ($bits(
         port_t
     ) + 1)'(event_port) < ($bits(
