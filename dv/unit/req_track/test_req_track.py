@@ -210,7 +210,10 @@ async def occupancy_clamp(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def config_apply_at_slot_boundary(dut):
-    """An apply at a slot boundary reaches report B and the grant of the slot before, never report A."""
+    """An apply strobed in the last cycle of slot 8 reaches report B and the grant of slot 8, never report A.
+
+    Report A of slot 8 is applied in the strobe cycle and takes the old values. Report B is applied in the
+    first cycle after the load and takes the new ones."""
     bench = await started_bench(dut, cfg={"age_threshold": 100})
     table = {}
     # Age test: stamped in slot 1, age 7 at report A of slot 8 and 8 at its report B
@@ -220,13 +223,14 @@ async def config_apply_at_slot_boundary(dut):
     # Clamp: report A of slot 8 under the old limit, report B under the new one
     plan_at(table, 8).reports_a[2] = (4, 1, 50, 0)
     plan_at(table, 8).reports_b[2] = (5, 1, 50, 0)
-    plan_at(table, 9).cfg.update({"age_threshold": 4, "voq_limit": 20})
+    plan_at(table, 8).cfg.update({"age_threshold": 4, "voq_limit": 20})
     # Zero threshold: rises from zero on both sides of the boundary, then a grant
     plan_at(table, 11).reports_a[3] = (6, 0, 3, 0)
     plan_at(table, 11).reports_b[3] = (7, 0, 3, 0)
     plan_at(table, 11).grants[3] = (6, 0)
-    plan_at(table, 12).cfg.update({"age_threshold": 0})
+    plan_at(table, 11).cfg.update({"age_threshold": 0})
     await bench.run(15, plans_from(table))
+    assert bench.applies == 3, f"apply strobes driven {bench.applies}, expected 3"
 
     def updates(port, output, cls):
         return [(update.estimate, int(update.boost)) for (p, update) in bench.history
@@ -244,7 +248,7 @@ async def config_apply_at_slot_boundary(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def config_apply_reaches_every_port(dut):
-    """Every port takes a new limit and threshold at report B of the slot before the apply, none at report A."""
+    """Every port takes a new limit and threshold at report B of the strobe's slot, none at report A."""
     bench = await started_bench(dut)
     nports = bench.nports
     table = {}
@@ -256,9 +260,10 @@ async def config_apply_reaches_every_port(dut):
         # Zero threshold: rises from zero on both sides of the boundary
         plan_at(table, 11).reports_a[port] = (port, 0, 3, 0)
         plan_at(table, 11).reports_b[port] = (other, 0, 3, 0)
-    plan_at(table, 9).cfg.update({"voq_limit": 20})
-    plan_at(table, 12).cfg.update({"age_threshold": 0})
+    plan_at(table, 8).cfg.update({"voq_limit": 20})
+    plan_at(table, 11).cfg.update({"age_threshold": 0})
     await bench.run(15, plans_from(table))
+    assert bench.applies == 2, f"apply strobes driven {bench.applies}, expected 2"
 
     def updates(port, output, cls):
         return [(update.estimate, int(update.boost)) for (p, update) in bench.history
@@ -273,6 +278,32 @@ async def config_apply_reaches_every_port(dut):
         assert updates(port, other, 0) == [(3, 1)], f"port {port} VOQ {other}/0: {updates(port, other, 0)}"
     assert bench.model.clamps == nports, f"model clamps {bench.model.clamps}, expected {nports}"
     assert bench.checked_events == nports, f"clamp events seen {bench.checked_events}, expected {nports}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def config_apply_back_to_back(dut):
+    """Applies strobed in two consecutive slots: a staged set alone changes nothing, each strobe loads its own set.
+
+    The second set is staged at the boundary right after the first strobe, so the copies must take the
+    staged set of the strobe cycle and not the one that follows it."""
+    bench = await started_bench(dut)
+    table = {}
+    # Limits 30 then 20, strobed in slots 6 and 7
+    plan_at(table, 6).cfg.update({"voq_limit": 30})
+    plan_at(table, 7).cfg.update({"voq_limit": 20})
+    # Reset limit while the first set is only staged
+    plan_at(table, 6).reports_a[0] = (1, 0, 50, 0)
+    # First set from report B of slot 6 to report A of slot 7, the second strobe's cycle
+    plan_at(table, 6).reports_b[0] = (2, 0, 50, 0)
+    plan_at(table, 7).reports_a[0] = (3, 0, 50, 0)
+    # Second set from report B of slot 7
+    plan_at(table, 7).reports_b[0] = (4, 0, 50, 0)
+    await bench.run(10, plans_from(table))
+    assert bench.applies == 2, f"apply strobes driven {bench.applies}, expected 2"
+    got = [updates_of(bench, 0, output, 0) for output in (1, 2, 3, 4)]
+    assert got == [[50], [30], [30], [20]], f"port 0 estimates of VOQs 1/0 to 4/0: {got}"
+    assert bench.model.clamps == 3, f"model clamps {bench.model.clamps}, expected 3"
+    assert bench.checked_events == 3, f"clamp events seen {bench.checked_events}, expected 3"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -342,9 +373,9 @@ async def age_and_boost(dut):
     assert grant_update == (2, 0), f"grant update {grant_update} should clear the boost: {boosts}"
     assert boosts[-1] == (2, 1), f"boost not set again after the grant: {boosts}"
     dut._log.info("threshold zero boosts every nonzero estimate")
-    bench.cfg["age_threshold"] = 0
     table2 = {}
     start = bench.cycle // 4
+    plan_at(table2, start).cfg["age_threshold"] = 0
     plan_at(table2, start + 1).reports_a[4] = (*voq, 7, 0)
     plan_at(table2, start + 2).grants[4] = voq
     await bench.run(5, plans_from(table2))

@@ -3,7 +3,10 @@
 The bench plays slot_ctl, commit, link_rx and fence on the contract timeline: reports held for their
 slot, the answer registered at 4s+1 with its strobe, the grant strobed at 4s+3 and held. It feeds the
 same events to the reference model in the cycles the contract applies them and compares every output
-of every port in every cycle."""
+of every port in every cycle.
+
+A configuration change is driven as csr drives it: the staged set changes at a slot boundary, the
+apply strobe is raised in the last cycle of that slot, and the new values are live from the next slot."""
 
 import os
 import random
@@ -63,7 +66,8 @@ class SlotPlan:
     reports_a, reports_b: port -> (output, class, occupancy, grant_count), valid reports.
     grants: port -> (output, class), strobed in phase 3 of this slot for the next tx slot.
     resync: port -> phase of the fence_resync_start pulse in this slot.
-    cfg: configuration fields that an apply makes live from phase 0 of this slot."""
+    cfg: configuration fields staged from phase 0 of this slot, loaded by the apply strobe in its phase 3
+    and live from phase 0 of the next slot."""
 
     def __init__(self):
         self.answers = {}
@@ -80,9 +84,12 @@ class TrackBench:
     def __init__(self, dut, cfg=None, seed=1, log_every=0):
         self.dut = dut
         self.nports = nports_from_env()
+        self.start_cfg = dict(cfg or {})
         self.cfg = dict(CFG_RESET)
-        if cfg:
-            self.cfg.update(cfg)
+        self.staged = dict(CFG_RESET)
+        self._apply_slot = None
+        self._loaded = None
+        self.applies = 0
         self.model = TrackModel(self.nports)
         self.random = random.Random(seed)
         self.log_every = log_every
@@ -117,7 +124,12 @@ class TrackBench:
         self._restart()
 
     def _restart(self):
+        """Start from the reset configuration; the test's own configuration is applied in slot 0."""
         self.cycle = 0
+        self.cfg = dict(CFG_RESET)
+        self.staged = dict(CFG_RESET)
+        self._apply_slot = None
+        self._loaded = None
         self.model.reset()
         self._expected = {}
         self._round_expected = {}
@@ -129,7 +141,8 @@ class TrackBench:
 
     def _drive_idle(self):
         dut = self.dut
-        dut.cfg.value = pack_cfg(self.cfg)
+        dut.cfg_staged.value = pack_cfg(CFG_RESET)
+        dut.cfg_apply.value = 0
         dut.slot_phase.value = 0
         dut.slot_count.value = 0
         dut.rx_track_report_a.value = 0
@@ -170,9 +183,7 @@ class TrackBench:
             if phase == 0:
                 self._plans[slot] = plan_of_slot(slot)
                 self._plans.pop(slot - 3, None)
-                if self._plans[slot].cfg:
-                    self.cfg.update(self._plans[slot].cfg)
-                    self.dut._log.info(f"slot {slot}: configuration applied {self._plans[slot].cfg}")
+                self._slot_boundary(slot)
             self._check_outputs(cycle)
             self._drive(cycle, phase, slot)
             self._apply_model(cycle, phase, slot)
@@ -180,10 +191,29 @@ class TrackBench:
                 self.dut._log.info(f"slot {slot}: {self.checked_updates} updates checked")
             self.cycle += 1
 
+    def _slot_boundary(self, slot):
+        """Make the set loaded at this boundary live, then stage this slot's changes."""
+        if self._loaded is not None:
+            self.cfg = self._loaded
+            self._loaded = None
+            self.dut._log.info(f"slot {slot}: configuration live, age threshold {self.cfg['age_threshold']} "
+                               f"VOQ limit {self.cfg['voq_limit']}")
+        fields = dict(self.start_cfg) if slot == 0 else {}
+        fields.update(self._plans[slot].cfg)
+        if fields:
+            self.staged.update(fields)
+            self._apply_slot = slot
+            self.dut._log.info(f"slot {slot}: configuration staged {fields}")
+
     def _drive(self, cycle, phase, slot):
         dut = self.dut
         plan = self._plans[slot]
-        dut.cfg.value = pack_cfg(self.cfg)
+        dut.cfg_staged.value = pack_cfg(self.staged)
+        strobe = phase == 3 and self._apply_slot == slot
+        dut.cfg_apply.value = int(strobe)
+        if strobe:
+            self._loaded = dict(self.staged)
+            self.applies += 1
         dut.slot_phase.value = phase
         dut.slot_count.value = slot % 65536
 
