@@ -41,6 +41,27 @@ done
 # Load the ASAP7 libraries
 source "$repo/syn/asap7_setup.sh"
 
+# Swap in the ASAP7 register-file wrapper, which puts an array of a macro's depth or more into the
+# platform's register files, and give every tool their views
+macro_names=(fakeregfile_64x64 fakeregfile_128x64)
+macro_read_libs=""
+macro_blackboxes=""
+macro_lefs=""
+macro_libs=""
+macro_liberty_args=""
+for index in "${!files[@]}"; do
+  if [ "${files[$index]}" = "$repo/rtl/common/chx_rf_1r1w.sv" ]; then
+    files[$index]=$repo/syn/pnr/asap7/chx_rf_1r1w.sv
+    for name in "${macro_names[@]}"; do
+      macro_read_libs+="read_liberty -lib $platform/lib/NLDM/$name.lib; "
+      macro_blackboxes+=" --blackboxed-module $name"
+      macro_lefs+=" $lef_dir/$name.lef"
+      macro_libs+=" $platform/lib/NLDM/$name.lib"
+      macro_liberty_args+=" -liberty $platform/lib/NLDM/$name.lib"
+    done
+  fi
+done
+
 # Name flops after their register bits and gates after the nets they drive, when asked, so that a
 # path can be read. The names change no logic, but ABC may map a few hundred cells differently.
 name_flops=""
@@ -53,7 +74,8 @@ fi
 # Synthesize
 echo "unit_timing: synthesizing $top"
 yosys -q -l "$out/yosys.log" -p "
-  read_slang --top $top ${params[*]} ${files[*]}
+  $macro_read_libs
+  read_slang --top $top ${params[*]}$macro_blackboxes ${files[*]}
   hierarchy -top $top
   synth -flatten -top $top
   $name_flops
@@ -61,7 +83,7 @@ yosys -q -l "$out/yosys.log" -p "
   abc -D $period $liberty_args
   $name_gates
   opt_clean -purge
-  tee -o $out/stat.txt stat $liberty_args
+  tee -o $out/stat.txt stat $liberty_args$macro_liberty_args
   write_verilog -noattr $out/netlist.v
 "
 cells=$(awk '$NF == "cells" {print $1; exit}' "$out/stat.txt")
@@ -73,7 +95,8 @@ echo "unit_timing: $top cells $cells flops $flops"
 cat > "$out/sta.tcl" <<TCL
 read_lef $lef_dir/asap7_tech_1x_201209.lef
 read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
-foreach lib {${libs[*]}} { read_liberty \$lib }
+foreach lef {$macro_lefs} { read_lef \$lef }
+foreach lib {${libs[*]}$macro_libs} { read_liberty \$lib }
 read_verilog $out/netlist.v
 link_design $top
 create_clock -name clk -period $period [get_ports clk]

@@ -15,13 +15,16 @@ module chx_rf_1r1w #(
 );
 
   localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam int unsigned MACRO_MIN_DEPTH = 64;
   localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned MACRO_DEPTH = DEPTH <= 64 ? 64 : 128;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
-  if (DEPTH * WIDTH <= MACRO_MIN_BITS) begin : g_flops
+  // Keep a small array in flops. One that fills a macro's depth goes to the macros even under
+  // 4,096 bits, because the macro is far smaller than the flops and their read mux.
+  if (DEPTH < MACRO_MIN_DEPTH && DEPTH * WIDTH <= MACRO_MIN_BITS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     // Write port
