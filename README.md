@@ -145,8 +145,8 @@ Timing, each unit alone, synthesized by Yosys, placed globally and buffered by O
 | credit | 32 ports | +473.8 ps | 48,167 | `credit32` | |
 | csr | 32 ports | +420.1 ps | 92,225 | `csr32` | measured earlier on the same csr RTL |
 | fence | 32 ports | +1,628.6 ps | 1,536 | `fence32` | |
-| req_track | 8 ports | +388.2 ps | 39,225 | `req_track8` | one copy of the age threshold and the VOQ limit per group of four ports, the zero threshold tested from the copy, G - C kept in the record, one-hot bypass select; +0.8 ps before |
-| req_track | 32 ports | -384.7 ps, missed | 469,697 | `req_track32` | as at 8 ports; a group's limit copy crosses about 1 ns of wire to a far port of its group, then the clamp, the estimate compare and the age-stamp select; -363.6 ps with per-port copies and a shared zero-threshold decode |
+| req_track | 8 ports | +472.4 ps | 40,035 | `req_track8` with `CHX_KEEP_NAMES=1` | one copy of the age threshold and the VOQ limit per group of four ports, taken into each event at issue, G - C kept in the record, one-hot bypass select, records in flops (16 by 56 bits a port); +388.2 ps (39,225 cells) with the compute stage reading the group copy |
+| req_track | 32 ports | +477.8 ps | 50,191 | `req_track32` with `CHX_KEEP_NAMES=1` | as at 8 ports, each port's records (64 by 56 bits) in one `fakeregfile_64x64` macro; worst path from the event kind through the count update, the estimate compare and the age-stamp select. -384.7 ps (469,697 cells) with the records in flops and the compute stage reading the group copy across about 1 ns of wire |
 | weight | 8 ports | +661.6 ps | 29,220 | `weight8` | one copy of the shift and boost configuration per row, reset asynchronously; epsilon held until the Q* tree has filled |
 | weight | 32 ports | +202.6 ps | 443,878 | `weight32` | one copy of the shift and boost configuration per row, measured before those copies were reset asynchronously and epsilon was held; -534.7 ps while synthesis merged the copies |
 | auction | 8 ports | +278.2 ps | 57,246 | `auction8` | a flop of fanout 21, 9 wire buffers, the pair compare and the select fanout |
@@ -212,7 +212,7 @@ Gate-level checks. The flops of the netlist are simulated with `dv/gate/chx_asap
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished two units (credit and fence), auction stage 2, req_track and commit miss 2,083 ps at 32 ports, and `make synth` has not completed at 32 ports.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review. Release 1.0 is not marked: `make pnr` has finished two units (credit and fence), auction stage 2 and commit miss 2,083 ps at 32 ports, and `make synth` has not completed at 32 ports.
 
 - Occupancy misses the 1.5x target at every load: 3.23, 2.72 and 5.04 times at 0.90, 0.95 and 0.98 (`make test-sched-long`). An exact max-weight matcher on the same loop holds 109.3, 152.7 and 252.8 cells, so the loop's delay alone misses the target at 0.90 and 0.95. A forecast of arrivals raised occupancy at every load in the loop model and is not built. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 is marginal: the 8-port top carries 99.33% and its queues still rise at the end of the 20,000-slot run.
@@ -227,14 +227,14 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs (the testbench PCS sends no words while link_up is low). The 32-port cases of `test_top_precedence` are marked long (`make test-full`). The counter test still allows 12 cycles at each end of its window.
 - The credit proof assumes that a card never moves its freed count back, so a lower count is checked in simulation only, by the credit unit test `freed_moves_back` and by `test_top_precedence[8-freed_count_moves_back]`. As the specification says, such a count is taken, and a grant that commit chose from the earlier credit can then leave the output's outstanding count above its limit until the card's count moves forward again.
 - The 32-port auction misses 2,083 ps. Timed alone in the stage wrapper (`make timing-auction-stages`), stages 1, 3 and 4 meet (+81.8, +202.8 and +212.2 ps) and stage 2 (`chx_auction_reduce`) misses by 1,161.3 ps (478,084 cells) after two redesigns, the runner-up formed in parallel for every group that may win and the lone-candidate case settled per group. Its worst path starts at the stage's one lone-candidate flag, which is buffered through about 2.3 ns to the selects of every row and group, so the flag needs a copy per row before the group compares matter. A third design, which selects the runner-up value and the increment in one one-hot level decided from the group compares, was proved equal to this stage by Yosys SAT at 8 ports and on one row of 4 groups, but it has no timing figure and the 32-port auction unit test did not run on it, so it is not in the RTL. A variant that passes the bid values to stage 3 and ranks each input pair there met on the 8-row stand-in (+273.2 ps) but took stage 3 at 32 ports from +202.8 to -666.8 ps, and was not kept. The whole 32-port unit (`make timing-auction32`) has never been timed, because a run takes more than 95 minutes and 4 GB.
-- req_track misses 2,083 ps at 32 ports by 384.7 ps (`make timing-req_track32`, 469,697 cells) after four attempts: a per-port event enable (-304.5 ps), events selected one cycle before issue (-683.6 ps), per-port copies of the age threshold, its zero flag and the VOQ limit (-363.6 ps, the worst path on one decode of `AGE_THRESHOLD == 0` shared by every port), and one copy per group of four ports with the zero test taken from the copy. The worst path now runs from a group's `VOQ_LIMIT` copy through about 1 ns of wire to a far port of its group, then the clamp, the estimate compare and the age-stamp select. Per-port copies gave +500.2 ps at 8 ports against +388.2 ps for the group copies and were not timed at 32 ports. A second register level ahead of the copies would give report B the old value in the first cycle of an apply, which the specification does not allow.
+- `make timing` puts each 32-port req_track record file (64 records of 56 bits) into a `fakeregfile_64x64` macro, but `make synth` (`syn/synth.sh`) still reads the generic register-file wrapper and builds those records in flops. The 8-port records (16 by 56 bits) stay in flops in every flow.
 - In `make pnr` at 8 ports the slot_ctl history is built as 7,168 bits of flops, because each of its row groups (16 rows of 56 bits) is below the 4,096-bit register-file macro size. The RTL before the two-step read used one 128x64 macro.
 - The slot_ctl in-flight counter proof maps the history register files to flops (`memory_map`) before the solver sees them. With the eight row groups kept as SMT arrays its last induction step did not finish in 1,500 s, and mapped it passes in 96 to 268 s against its 600 s limit.
 - commit misses 2,083 ps at 32 ports by 612.2 ps (`make timing-commit32` with `CHX_KEEP_NAMES=1`, 85,249 cells) after its third attempt, against 1,732.1 ps (102,689 cells) before it in the same setup; the run without the naming passes gave -1,463.3 ps before the attempt. The worst path before ran from `voq_open_q` through the pair eligibility, the row OR of the kept edge and the first output pick into `first_offer_q`. The third attempt selects each edge's open and boost flags at capture, applies the fence and the taken outputs per row and per column outside the first pick, and masks the second output grants with the first-iteration matches in the first-accept cycle. The worst path now starts at `match_present_q`, which reaches every one of the 1,024 first-pick requests through the row masks, and crosses 13 gates and 49 wire buffers into `first_offer_q`; the next failing endpoints are `second_grant_q` (-486.2 ps) and `fill_request_q` (-439.2 ps). Folding the matching's valid bit into the captured pair flags would take `match_present_q` off that path and is not built. The 32-port figure was taken on a text of `chx_commit.sv` that differs from the committed one only in how the edge flags are written, proved equal to it by Yosys at 8 ports; the 32-port equivalence check did not finish in 20 minutes.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, and a `keep` attribute does not stop it. Each copy needs an enable of its own (as in req_track and weight) to survive synthesis.
 - Synthesis reduces the load-when-different enable of the configuration copies in req_track and weight to a plain load of the live field, because the two are equal. The copies still stay separate registers, because they are kept apart before that step.
 - weight at 32 ports (+202.6 ps, `make timing-weight32`) was timed before its row copies were reset asynchronously and epsilon was held until the Q* tree has filled, and was not timed again after that change. weight at 8 ports was timed after it (+661.6 ps).
-- `make synth` at 32 ports has not completed. The auction is now synthesized per stage and the assembly is timed through unit timing models, so no process holds the whole auction or the flat netlist, but the 32-port units were built one at a time on a shared machine and the run stopped short of the weight unit, the auction and the assembly. On the RTL before the latest commit, req_track, weight and link_tx changes these 32-port unit netlists were built, in cells: link_rx 19,438 (32 instances), link_tx 11,224 (32), xbar_output 15,500 (32), slot_ctl 162,971, fence 1,588, csr 98,030, commit 107,949, credit 50,863 and req_track 529,393 (15 minutes, 1.8 GB). Timed alone and with their ports buffered (`syn/synth.sh chx_top_32p DIR --units "UNIT..."`): link_rx +834.5 and +834.5 ps, link_tx +1,559.8 and +1,559.8 ps, fence +1,663.3 and +1,662.0 ps, csr +1,051.0 and +1,051.0 ps, xbar_output +1,482.3 and +1,482.3 ps. The crossbar around its 32 outputs (+1,835.2 ps alone) and commit (+558.8 ps alone, worst path from its `fence_scheduled` input) had not finished buffering their ports when these figures were taken, and slot_ctl, credit and req_track were not timed. The weight unit was not synthesized. Of the auction, `chx_auction_value` (349,816 cells, 32 minutes, 2.3 GB) and `chx_auction_min_tree` (3,399 cells) were built and `chx_auction_reduce` was being synthesized. req_track, commit and auction stage 2 miss alone at 32 ports in `make timing`, which places them. `make synth` is unplaced and without wires, so it can pass a unit that `make timing` fails, as commit shows, and its failure on those units has not been shown.
+- `make synth` at 32 ports has not completed. The auction is now synthesized per stage and the assembly is timed through unit timing models, so no process holds the whole auction or the flat netlist, but the 32-port units were built one at a time on a shared machine and the run stopped short of the weight unit, the auction and the assembly. On the RTL before the latest commit, req_track, weight and link_tx changes these 32-port unit netlists were built, in cells: link_rx 19,438 (32 instances), link_tx 11,224 (32), xbar_output 15,500 (32), slot_ctl 162,971, fence 1,588, csr 98,030, commit 107,949, credit 50,863 and req_track 529,393 (15 minutes, 1.8 GB). Timed alone and with their ports buffered (`syn/synth.sh chx_top_32p DIR --units "UNIT..."`): link_rx +834.5 and +834.5 ps, link_tx +1,559.8 and +1,559.8 ps, fence +1,663.3 and +1,662.0 ps, csr +1,051.0 and +1,051.0 ps, xbar_output +1,482.3 and +1,482.3 ps. The crossbar around its 32 outputs (+1,835.2 ps alone) and commit (+558.8 ps alone, worst path from its `fence_scheduled` input) had not finished buffering their ports when these figures were taken, and slot_ctl, credit and req_track were not timed. The weight unit was not synthesized. Of the auction, `chx_auction_value` (349,816 cells, 32 minutes, 2.3 GB) and `chx_auction_min_tree` (3,399 cells) were built and `chx_auction_reduce` was being synthesized. commit and auction stage 2 miss alone at 32 ports in `make timing`, which places them. `make synth` is unplaced and without wires, so it can pass a unit that `make timing` fails, as commit shows, and its failure on those units has not been shown.
 - The unit timing models that the assembly uses give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer. At 8 ports the worst path between units has 125.3 ps more slack than the assembled worst path.
 - `make pnr` has finished credit and fence. link_tx was stopped at 80% of its second detailed-routing pass, with 588 violations after 2,064 at the end of the first. csr, link_rx, slot_ctl, xbar and weight were not started, because each of them (19,400 to 32,800 cells) takes longer than credit's 87 minutes and the machine held one other layout at a time. commit, req_track and auction were not laid out while their RTL was changing. The slot_ctl fast-corner hold fix therefore still has no layout figure.
 - The router's first pass leaves about 0.2 violations per instance (3,569 on credit), mostly conflicts between the access wires of two pins of one multi-input cell (32 of 41 on fence, sorted by `syn/pnr/first_pass_drc.tcl`), with M2 end-of-line keep-outs the largest group. Later passes repair them, and cell padding or a higher M2 layer adjustment did not remove them on fence, so the config template is unchanged. What limits a unit is run time and memory: a first pass of 10,000 to 15,000 instances takes 23 to 35 minutes at 4 to 5 GB.
