@@ -8,7 +8,7 @@ from pathlib import Path
 
 import cocotb
 
-from weight_bench import WeightBench
+from weight_bench import SLOT_CYCLES, WeightBench
 from weight_model import UPDATE_TO_WEIGHT, WEIGHT_MAX, epsilon_latency, tree_stages
 
 WATCHDOG_US = 400
@@ -28,6 +28,12 @@ def loader(entries):
                 pending.remove(entry)
 
     return stimulus
+
+
+def next_apply_cycle(bench):
+    """Cycle of the strobe for an apply requested before the bench's next cycle."""
+    boundary = bench.cycle + (-bench.cycle) % SLOT_CYCLES
+    return boundary + SLOT_CYCLES - 1
 
 
 async def started(dut):
@@ -52,7 +58,7 @@ async def weights_with_hi_shift(dut):
     pair = (1, 2)
     await bench.run(2, loader([(1, 2, 0, 5, 0), (1, 2, 1, 3, 0)]))
     for shift in (0, 1, 4, 9, 12, 15):
-        bench.inputs.cfg["hi_shift"] = shift
+        await bench.apply({"hi_shift": shift})
         # A new shift reaches a held high term on the column sweep, up to NPORTS cycles later
         weight, _, _ = await settle_and_read(bench, pair, cycles=bench.nports + SETTLE_CYCLES)
         want = min(WEIGHT_MAX, (5 << shift) + 3)
@@ -111,8 +117,7 @@ async def saturation_at_8191(dut):
         (1, 191, [(2, 0, 0, 4000, 1), (2, 0, 1, 0, 0)], 8191),
     )
     for shift, boost_add, entries, want in cases:
-        bench.inputs.cfg["hi_shift"] = shift
-        bench.inputs.cfg["boost_add"] = boost_add
+        await bench.apply({"hi_shift": shift, "boost_add": boost_add})
         await bench.run(2)
         weight, _, _ = await settle_and_read(bench, pair, loader(entries))
         assert weight == want, f"pair {pair} shift {shift} boost_add {boost_add} {entries}: weight {weight} != {want}"
@@ -196,28 +201,72 @@ async def epsilon_modes_and_latency(dut):
         ({"eps_constant_mode": 0, "eps_shift": 3}, 25),
     )
     for fields, want in checks:
-        bench.inputs.cfg.update(fields)
+        await bench.apply(fields)
         await bench.run(2)
         _, _, _, _, eps = bench.read_outputs()
         assert eps == want, f"epsilon {eps} with {fields} and Q* 200, expected {want}"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def apply_loads_at_the_strobe(dut):
+    """The row copies hold their values while a new set is staged and use the staged hi_shift and
+    boost_add from the first cycle after the cfg_apply cycle a: the weight of a boosted pair changes
+    in cycle a + 2, and a high-class update in cycle a + 1 is shifted by the new hi_shift."""
+    bench = await started(dut)
+    n = bench.nports
+    boosted, early, late = (1, 2), (3, 4 % n), (2, 3)
+    # Boosted pair: high 5 with boost, low 3, so 5 << 1 + 3 + 1024 with the reset values
+    await bench.run(2, loader([(1, 2, 0, 5, 1), (1, 2, 1, 3, 0)]))
+    await bench.run(n + SETTLE_CYCLES)
+    apply_cycle = next_apply_cycle(bench)
+    bench.request_apply({"hi_shift": 4, "boost_add": 100})
+    weights_at = {}
+
+    def observe(bench, cycle):
+        if cycle == apply_cycle:
+            bench.inputs.updates[early[0]] = (early[1], 0, 6, 0)
+        if cycle == apply_cycle + 1:
+            bench.inputs.updates[late[0]] = (late[1], 0, 6, 0)
+        weights_at[cycle], _, _, _, _ = bench.read_outputs()
+
+    await bench.run(apply_cycle + 4 - bench.cycle, observe)
+    assert bench.apply_cycles[-1] == apply_cycle, (
+        f"cfg_apply in cycle {bench.apply_cycles[-1]}, expected {apply_cycle}")
+
+    def weight(cycle, pair):
+        return weights_at[cycle][pair[0] * n + pair[1]]
+
+    for cycle in range(apply_cycle - SLOT_CYCLES + 1, apply_cycle + 2):
+        assert weight(cycle, boosted) == 1037, (
+            f"cycle {cycle} (strobe in {apply_cycle}): boosted pair weighs {weight(cycle, boosted)}, "
+            f"expected 1037 from the copies before the load")
+    assert weight(apply_cycle + 2, boosted) == 113, (
+        f"cycle {apply_cycle + 2}: boosted pair weighs {weight(apply_cycle + 2, boosted)}, expected 113 "
+        f"with the new boost_add")
+    assert weight(apply_cycle + 2, early) == 6 << 1, (
+        f"update in the strobe cycle: weight {weight(apply_cycle + 2, early)}, expected {6 << 1}")
+    assert weight(apply_cycle + 3, late) == 6 << 4, (
+        f"update in the cycle after the strobe: weight {weight(apply_cycle + 3, late)}, expected {6 << 4}")
+    dut._log.info(f"NPORTS={n}: staged hi_shift and boost_add used from cycle {apply_cycle + 1}, "
+                  f"the first after the strobe in cycle {apply_cycle}")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def hi_shift_sweep_timing(dut):
-    """A new hi_shift written in cycle c reaches pair (i, o) in cycle t + 2, where t is the first cycle
-    after c with (t + i) mod NPORTS = o; an update of a pair in between uses the new shift at once."""
+    """A new hi_shift loaded by the strobe in cycle a reaches pair (i, o) in cycle t + 2, where t is the
+    first cycle after a with (t + i) mod NPORTS = o; an update of a pair in between uses the new shift at
+    once."""
     bench = await started(dut)
     n = bench.nports
     entries = [(row, output, 0, 1 + (row + output) % 3, 0) for row in range(n) for output in range(n)]
     await bench.run(n + SETTLE_CYCLES, loader(entries))
     await bench.run(n + SETTLE_CYCLES)
     updated = (1, 2 % n)
-    change_cycle = bench.cycle
+    change_cycle = next_apply_cycle(bench)
+    bench.request_apply({"hi_shift": 4})
     seen = {}
 
     def observe(bench, cycle):
-        if cycle == change_cycle:
-            bench.inputs.cfg["hi_shift"] = 4
         if cycle == change_cycle + 2:
             bench.inputs.updates[updated[0]] = (updated[1], 0, 7, 0)
         weights, _, _, _, _ = bench.read_outputs()
@@ -228,7 +277,9 @@ async def hi_shift_sweep_timing(dut):
             if (row, output) == updated and weight == 7 << 4:
                 seen.setdefault((row, output), cycle)
 
-    await bench.run(2 * n + SETTLE_CYCLES, observe)
+    await bench.run(change_cycle - bench.cycle + 2 * n + SETTLE_CYCLES, observe)
+    assert bench.apply_cycles[-1] == change_cycle, (
+        f"cfg_apply in cycle {bench.apply_cycles[-1]}, expected {change_cycle}")
     for row in range(n):
         for output in range(n):
             if (row, output) == updated:
@@ -259,11 +310,13 @@ def random_stimulus(rng, busy=True):
             port = rng.randrange(n)
             inputs.scheduled[port] = not inputs.scheduled[port]
         if rng.random() < 0.03:
-            inputs.cfg["hi_shift"] = rng.randrange(16)
-            inputs.cfg["boost_add"] = rng.choice([0, 1024, rng.randrange(8192)])
-            inputs.cfg["eps_constant_mode"] = int(rng.random() < 0.3)
-            inputs.cfg["eps_shift"] = rng.randrange(16)
-            inputs.cfg["eps_const"] = rng.choice([0, 1, rng.randrange(8192)])
+            bench.request_apply({
+                "hi_shift": rng.randrange(16),
+                "boost_add": rng.choice([0, 1024, rng.randrange(8192)]),
+                "eps_constant_mode": int(rng.random() < 0.3),
+                "eps_shift": rng.randrange(16),
+                "eps_const": rng.choice([0, 1, rng.randrange(8192)]),
+            })
 
     return stimulus
 
@@ -276,6 +329,8 @@ async def random_updates_credit_mask_and_cfg(dut):
     cycles = 3000 if bench.nports <= 8 else 300
     await bench.run(cycles, random_stimulus(random.Random(21)))
     assert bench.checked_cycles >= cycles, f"only {bench.checked_cycles} cycles checked"
+    assert len(bench.apply_cycles) >= 3, f"only {len(bench.apply_cycles)} configuration applies"
+    dut._log.info(f"{len(bench.apply_cycles)} configuration applies checked")
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")

@@ -1,7 +1,10 @@
 """Cycle driver and checker for the weight unit.
 
 Every cycle the bench drives the estimate updates, credit, scheduled mask and configuration that a
-stimulus function returns, and compares every output with the reference model at the unit's latencies."""
+stimulus function returns, and compares every output with the reference model at the unit's latencies.
+A configuration change goes through the register block's apply sequence: the requested set is staged at
+the next slot boundary, cfg_apply is asserted in the last cycle of that slot, and the live set loads the
+staged one at the end of that cycle."""
 
 import os
 
@@ -10,13 +13,15 @@ from cocotb.triggers import FallingEdge
 
 from tb.packing import CFG_RESET, pack_cfg
 from tb.packing import unpack_array as unpack
-from weight_model import CFG_LATENCY, MASK_LATENCY, WEIGHT_LATENCY, WeightModel, epsilon, epsilon_latency
+from weight_model import MASK_LATENCY, WEIGHT_LATENCY, WeightModel, epsilon, epsilon_latency
 
 CLOCK_PS = 2084  # nearest even period to 480 MHz; the clock needs equal halves
 WEIGHT_W = 13
 OCC_W = 12
 UPDATE_W = 20
 PAIR_CELLS_W = 2
+SLOT_CYCLES = 4
+HELD_FIELDS = ("hi_shift", "boost_add")
 
 def nports_from_env():
     return int(os.environ.get("CHX_NPORTS", "8"))
@@ -30,11 +35,18 @@ class Inputs:
         self.credit = [[True, True] for _ in range(nports)]
         self.scheduled = [True] * nports
         self.cfg = dict(cfg)
+        self.staged = dict(cfg)
+        self.apply = False
+        # Row copies the unit holds in this cycle, loaded from the staged set by the last strobe
+        self.held = {name: cfg[name] for name in HELD_FIELDS}
 
     def copy(self):
         other = Inputs(len(self.scheduled), self.cfg)
         other.credit = [list(pair) for pair in self.credit]
         other.scheduled = list(self.scheduled)
+        other.staged = dict(self.staged)
+        other.apply = self.apply
+        other.held = dict(self.held)
         return other
 
 
@@ -53,7 +65,9 @@ class WeightBench:
         self._states = {}
         self._weights = {}
         self._release = False
-        self._driven_cfg = dict(CFG_RESET)
+        self._requested = None
+        self._staged_waiting = False
+        self.apply_cycles = []
 
     async def start(self, reset_cycles=5):
         Clock(self.dut.clk, CLOCK_PS, unit="ps").start()
@@ -67,13 +81,52 @@ class WeightBench:
         """Assert reset in mid-traffic and check the outputs it forces."""
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
-        # Return the live configuration to its reset values, as the register block does in the same reset
-        self.inputs.cfg = dict(CFG_RESET)
+        # Return the live and staged sets to their reset values, as the register block does in the same reset
+        self._reset_cfg()
         self._drive(self.inputs)
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
             self._check_reset_values("in reset")
         self._restart()
+
+    def _reset_cfg(self):
+        self.inputs.cfg = dict(CFG_RESET)
+        self.inputs.staged = dict(CFG_RESET)
+        self.inputs.apply = False
+        self.inputs.held = {name: CFG_RESET[name] for name in HELD_FIELDS}
+        self._requested = None
+        self._staged_waiting = False
+
+    def request_apply(self, fields):
+        """Write fields into the shadow set and request an apply, as an APB write of APPLY would."""
+        shadow = dict(self._requested if self._requested is not None else self.inputs.staged)
+        shadow.update(fields)
+        self._requested = shadow
+
+    async def apply(self, fields, stimulus=None):
+        """Apply fields through the staging sequence; return the cycle in which cfg_apply is asserted."""
+        self.request_apply(fields)
+        count = len(self.apply_cycles)
+        while len(self.apply_cycles) == count:
+            await self.run(1, stimulus)
+        return self.apply_cycles[-1]
+
+    def _csr_step(self, cycle):
+        """Step the staging sequence of the register block for `cycle`."""
+        inputs = self.inputs
+        # The live set and the row copies load the staged set at the end of the strobe cycle
+        if inputs.apply:
+            inputs.cfg = dict(inputs.staged)
+            inputs.held = {name: inputs.staged[name] for name in HELD_FIELDS}
+        inputs.apply = False
+        if cycle % SLOT_CYCLES == 0 and self._requested is not None:
+            inputs.staged = self._requested
+            self._requested = None
+            self._staged_waiting = True
+        elif cycle % SLOT_CYCLES == SLOT_CYCLES - 1 and self._staged_waiting:
+            inputs.apply = True
+            self._staged_waiting = False
+            self.apply_cycles.append(cycle)
 
     def _restart(self):
         self.cycle = 0
@@ -96,11 +149,11 @@ class WeightBench:
             if stimulus:
                 stimulus(self, cycle)
             self._check(cycle)
-            held_hi_shift = self._driven_cfg["hi_shift"]
+            self._csr_step(cycle)
             self._drive(self.inputs)
             self._history[cycle] = self.inputs.copy()
             self._states[cycle] = self.model.snapshot()
-            self.model.apply(self.inputs.updates, held_hi_shift, cycle)
+            self.model.apply(self.inputs.updates, self.inputs.held["hi_shift"], cycle)
             for old in [key for key in self._history if key < cycle - 16]:
                 del self._history[old]
                 del self._states[old]
@@ -122,7 +175,8 @@ class WeightBench:
         dut.credit_available.value = credit
         dut.fence_scheduled.value = sum(int(bit) << port for port, bit in enumerate(inputs.scheduled))
         dut.cfg.value = pack_cfg(inputs.cfg)
-        self._driven_cfg = dict(inputs.cfg)
+        dut.cfg_staged.value = pack_cfg(inputs.staged)
+        dut.cfg_apply.value = int(inputs.apply)
 
     def read_outputs(self):
         dut = self.dut
@@ -143,11 +197,11 @@ class WeightBench:
         """Weight matrix and pair cells expected in `cycle`, or None before the pipeline holds known values."""
         source = cycle - WEIGHT_LATENCY
         mask = cycle - MASK_LATENCY
-        if cycle - WEIGHT_LATENCY - CFG_LATENCY not in self._history:
+        if source not in self._history:
             return None
         inputs = self._history[source]
         masked = self._history[mask]
-        boost_add = self._history[source - CFG_LATENCY].cfg["boost_add"]
+        boost_add = inputs.held["boost_add"]
         weights = WeightModel.matrix(self._states[source], inputs.credit, boost_add, masked.scheduled)
         return weights, WeightModel.cells(self._states[source], inputs.credit)
 

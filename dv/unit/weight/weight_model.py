@@ -1,14 +1,17 @@
 """Reference model of the weight unit, written from the interface specification (Weights and epsilon).
 
 Latencies of the unit, in cycles: an estimate update is in the estimate registers one cycle later;
-the weight matrix and pair cells reflect the estimates, held high terms, credit and scheduled mask
-of one cycle earlier and boost_add of two; epsilon reflects Q* of the weight matrix
-tree_stages(nports) + 1 cycles earlier and the epsilon fields of one cycle earlier.
+the weight matrix and pair cells reflect the estimates, held high terms, credit, scheduled mask and
+held boost_add of one cycle earlier; epsilon reflects Q* of the weight matrix tree_stages(nports) + 1
+cycles earlier and the live epsilon fields of one cycle earlier.
 
-A pair's high term is its high-class estimate shifted by hi_shift and saturated. It is computed with
-the hi_shift of the previous cycle when the estimate is written, and again by a sweep that visits
-output (c + i) mod NPORTS of row i in cycle c; an update of the pair in the same cycle takes
-precedence over the sweep."""
+The unit holds hi_shift and boost_add in copies that load the staged set at the end of a cycle in
+which cfg_apply is asserted, so a cycle uses the values staged at the last strobe before it, the
+values that the live set holds in that cycle.
+
+A pair's high term is its high-class estimate shifted by the held hi_shift and saturated. It is
+computed when the estimate is written, and again by a sweep that visits output (c + i) mod NPORTS of
+row i in cycle c; an update of the pair in the same cycle takes precedence over the sweep."""
 
 WEIGHT_MAX = 8191
 PAIR_CELLS_MAX = 3
@@ -16,7 +19,6 @@ CLASS_HI = 0
 CLASS_LO = 1
 WEIGHT_LATENCY = 1
 MASK_LATENCY = 1
-CFG_LATENCY = 1
 UPDATE_TO_WEIGHT = 2
 
 
@@ -79,7 +81,7 @@ class WeightModel:
 
     def apply(self, updates, hi_shift, cycle):
         """updates: {input: (output, class, estimate, boost)}, at most one per input; hi_shift is the
-        value the unit holds in this cycle (the configuration of the previous cycle)."""
+        value the unit holds in this cycle."""
         n = self.nports
         for row in range(n):
             sweep = (cycle + row) % n
