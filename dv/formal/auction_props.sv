@@ -8,7 +8,7 @@ module chx_auction_props
 ) (
     input logic                                               clk,
     input weight_t [NPORTS-1:0][NPORTS-1:0]                   weight_matrix,
-    input logic    [NPORTS-1:0][NPORTS-1:0][PAIR_CELLS_W-1:0] weight_pair_cells,
+    input pair_cells_t [NPORTS-1:0][NPORTS-1:0] weight_pair_cells,
     input weight_t                                            weight_epsilon,
     input logic    [NPORTS-1:0]                               fence_scheduled
 );

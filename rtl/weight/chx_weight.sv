@@ -17,7 +17,7 @@ module chx_weight
     input  logic        [NPORTS-1:0][NCLASSES-1:0]               credit_available,
     input  logic        [NPORTS-1:0]                             fence_scheduled,
     output weight_t     [NPORTS-1:0][  NPORTS-1:0]               weight_matrix,
-    output logic        [NPORTS-1:0][  NPORTS-1:0][         1:0] weight_pair_cells,
+    output pair_cells_t [NPORTS-1:0][  NPORTS-1:0]               weight_pair_cells,
     output weight_t                                              weight_epsilon,
     output occ_t        [NPORTS-1:0][  NPORTS-1:0][NCLASSES-1:0] weight_estimate,
     output logic        [NPORTS-1:0][  NPORTS-1:0][NCLASSES-1:0] weight_boost
