@@ -40,7 +40,7 @@ module chx_auction_iter_wrap
   typedef struct packed {
     top_two_t [NPORTS-1:0][NGROUPS-1:0] group;
     logic [NPORTS-1:0] bidder;
-    logic lone;
+    logic [NPORTS-1:0] lone;
   } reduce_operands_t;
 
   typedef struct packed {

@@ -79,6 +79,8 @@ module chx_auction
   tie_index_t [NPORTS-1:0] tie_start;
   logic [NPORTS-1:0][NPORTS-1:0] s1_row_priority_q;
   logic [NPORTS-1:0] s1_bidder;
+  logic [NPORTS-1:0] s1_row_lone;
+  logic [NPORTS-1:0] s2_row_lone_q;
   top_two_t [NPORTS-1:0][NGROUPS-1:0] s2_group;
   logic [NPORTS-1:0] s2_bidder;
   port_t [NPORTS-1:0] s3_choice;
@@ -440,6 +442,28 @@ module chx_auction
     end
   end
 
+  // Lone-candidate flag, one copy per stage 2 row
+  // One shared flag reached the selects of every row through a long buffer tree. Each copy is
+  // selected by its row's own stage 1 ring and loads only when it changes, so no two copies share
+  // an input and enable, which synthesis would otherwise merge.
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      s1_row_lone[input_index] = |(s1_port_context_q[input_index] & ctx_lone_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_row_lone_q <= '0;
+    end else begin
+      for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+        if (s2_row_lone_q[input_index] != s1_row_lone[input_index]) begin
+          s2_row_lone_q[input_index] <= s1_row_lone[input_index];
+        end
+      end
+    end
+  end
+
   chx_auction_value #(
       .NPORTS(NPORTS),
       .GROUP_LEVELS(GROUP_LEVELS)
@@ -470,7 +494,7 @@ module chx_auction
       .clk(clk),
       .s2_group(s2_group),
       .s2_bidder(s2_bidder),
-      .s2_lone(ctx_lone_q[s2_ctl_q.context_id]),
+      .s2_lone(s2_row_lone_q),
       .s3_choice(s3_choice),
       .s3_best_weight(s3_best_weight),
       .s3_increment(s3_increment),

@@ -10,7 +10,7 @@ module chx_auction_reduce
     input logic clk,
     input top_two_t [NPORTS-1:0][NGROUPS-1:0] s2_group,
     input logic [NPORTS-1:0] s2_bidder,
-    input logic s2_lone,
+    input logic [NPORTS-1:0] s2_lone,
     output port_t [NPORTS-1:0] s3_choice,
     output weight_t [NPORTS-1:0] s3_best_weight,
     output increment_t [NPORTS-1:0] s3_increment,
@@ -154,7 +154,7 @@ module chx_auction_reduce
         end
 
         best_value = value_t'(s2_group[input_index][holder].best >>> 1);
-        if (!s2_lone) begin
+        if (!s2_lone[input_index]) begin
           second_value_if[input_index][holder] = value_t'(second_key_if[input_index][holder] >>> 1);
         end else if (best_value[VALUE_W-1]) begin
           second_value_if[input_index][holder] = best_value;
