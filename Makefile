@@ -80,7 +80,8 @@ timing:
 timing-auction-stages:
 	@status=0; for stage in 1 2 3 4; do \
 	  syn/unit_timing.sh chx_auction_iter_wrap $(BUILD)/timing/auction32_stage$$stage -G NPORTS=32 -G STAGE=$$stage \
-	    rtl/pkg/chx_pkg.sv rtl/auction/chx_auction_pkg.sv rtl/auction/chx_auction_value.sv \
+	    rtl/pkg/chx_pkg.sv rtl/auction/chx_auction_pkg.sv rtl/auction/chx_auction_rank.sv \
+	    rtl/auction/chx_auction_value.sv \
 	    rtl/auction/chx_auction_min_tree.sv rtl/auction/chx_auction_reduce.sv \
 	    rtl/auction/chx_auction_increment.sv rtl/auction/chx_auction_assign.sv syn/auction_iter_wrap.sv \
 	    || { echo "timing-auction-stages: stage $$stage FAILED"; status=1; }; \

@@ -10,12 +10,13 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang chx_pkg.sv chx_auction_pkg.sv chx_auction_value.sv chx_auction_min_tree.sv chx_auction_reduce.sv chx_auction_increment.sv chx_auction_assign.sv chx_auction.sv auction_props.sv auction_owner_props.sv --top chx_auction_props -G NPORTS=8
+read_slang chx_pkg.sv chx_auction_pkg.sv chx_auction_rank.sv chx_auction_value.sv chx_auction_min_tree.sv chx_auction_reduce.sv chx_auction_increment.sv chx_auction_assign.sv chx_auction.sv auction_props.sv auction_owner_props.sv --top chx_auction_props -G NPORTS=8
 prep -top chx_auction_props
 
 [files]
 chx_pkg.sv ../../rtl/pkg/chx_pkg.sv
 chx_auction_pkg.sv ../../rtl/auction/chx_auction_pkg.sv
+chx_auction_rank.sv ../../rtl/auction/chx_auction_rank.sv
 chx_auction_value.sv ../../rtl/auction/chx_auction_value.sv
 chx_auction_min_tree.sv ../../rtl/auction/chx_auction_min_tree.sv
 chx_auction_reduce.sv ../../rtl/auction/chx_auction_reduce.sv

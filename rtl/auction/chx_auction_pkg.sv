@@ -119,49 +119,6 @@ package chx_auction_pkg;
     return sum_second[FOLD_W-1] ^ carry_second[FOLD_W-1] ^ generate_bits[0];
   endfunction
 
-  // Members ranked by one all-pairs beats matrix, the outputs of a group or the groups of an input
-  // beats[a][b] is set when member a ranks above member b.
-  localparam int unsigned RANK_MAX = 8;
-
-  typedef logic [RANK_MAX-1:0] rank_mask_t;
-  typedef rank_mask_t [RANK_MAX-1:0] rank_matrix_t;
-
-  // Members at and above the member count, which every member is taken to beat
-  // A smaller group shares the RANK_MAX-wide functions this way, and synthesis folds the
-  // constant away.
-  function automatic rank_mask_t rank_absent(input int unsigned members);
-    rank_mask_t absent;
-    for (int unsigned member = 0; member < RANK_MAX; member++) begin
-      absent[member] = member >= members;
-    end
-    return absent;
-  endfunction
-
-  // Select the member that beats every other member, one-hot
-  function automatic rank_mask_t rank_winner(input rank_matrix_t beats, input int unsigned members);
-    rank_mask_t absent;
-    rank_mask_t choice;
-    absent = rank_absent(members);
-    for (int unsigned member = 0; member < RANK_MAX; member++) begin
-      choice[member] = !absent[member]
-          && &(beats[member] | absent | rank_mask_t'(rank_mask_t'(1) << member));
-    end
-    return choice;
-  endfunction
-
-  // Select the member that beats every other member but the held one, one-hot
-  function automatic rank_mask_t rank_runner_up(input rank_matrix_t beats, input rank_mask_t held,
-                                                input int unsigned members);
-    rank_mask_t absent;
-    rank_mask_t choice;
-    absent = rank_absent(members);
-    for (int unsigned member = 0; member < RANK_MAX; member++) begin
-      choice[member] = !absent[member] && !held[member]
-          && &(beats[member] | held | absent | rank_mask_t'(rank_mask_t'(1) << member));
-    end
-    return choice;
-  endfunction
-
   // Control of the cycle with a given frame position
   function automatic frame_ctl_t frame_control(input frame_t frame);
     frame_ctl_t control;

@@ -24,7 +24,7 @@ module chx_auction_reduce
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] beats;
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] second_holds;
   group_mask_t [NPORTS-1:0] winner;
-  group_mask_t [NPORTS-1:0][NGROUPS-1:0] runner_up_if;
+  group_mask_t [NPORTS-1:0][NGROUPS-1:0] top_two;
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] take_best_if;
   group_mask_t [NPORTS-1:0] take_second_if;
   key_t [NPORTS-1:0][NGROUPS-1:0] second_key_if;
@@ -93,37 +93,25 @@ module chx_auction_reduce
     end
   end
 
-  // Winner group, and the runner-up for each group that may win, one-hot
-  // Every group is assumed to be the winner in parallel and the real winner selects the result
-  // at the end, so the runner-up decision no longer waits for the winner.
-  if (NGROUPS > RANK_MAX) begin : g_rank_width
-    $error("chx_auction_reduce: NGROUPS %0d exceeds RANK_MAX %0d", NGROUPS, RANK_MAX);
-  end
-
+  // Winner group, and each pair of winner and runner-up group, one-hot
   for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_rank_row
-    rank_matrix_t row_beats;
-
-    always_comb begin
-      row_beats = '0;
-      for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
-        row_beats[group_index] = rank_mask_t'(beats[input_index][group_index]);
-      end
-      winner[input_index] = group_mask_t'(rank_winner(row_beats, NGROUPS));
-      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        rank_mask_t held;
-        held = rank_mask_t'(1) << holder;
-        runner_up_if[input_index][holder] = group_mask_t'(rank_runner_up(row_beats, held, NGROUPS));
-      end
-    end
+    chx_auction_rank #(
+        .MEMBERS(NGROUPS)
+    ) u_rank (
+        .beats  (beats[input_index]),
+        .winner (winner[input_index]),
+        .top_two(top_two[input_index])
+    );
   end
 
   // Second key source for each group that may win
+  // A group that does not win has no runner-up here, and the winner select drops its fields.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
         take_second_if[input_index][holder] = |(second_holds[input_index][holder]
-            & runner_up_if[input_index][holder]);
-        take_best_if[input_index][holder] = runner_up_if[input_index][holder]
+            & top_two[input_index][holder]);
+        take_best_if[input_index][holder] = top_two[input_index][holder]
             & ~second_holds[input_index][holder];
       end
     end

@@ -80,25 +80,24 @@ module chx_auction_value
   end
 
   // Best and second-best outputs of each group, one-hot
-  // Each group is its own generate instance to stay under the front end's unroll cap.
-  if (GROUP_SIZE > RANK_MAX) begin : g_rank_width
-    $error("chx_auction_value: GROUP_SIZE %0d exceeds RANK_MAX %0d", GROUP_SIZE, RANK_MAX);
-  end
-
   for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_rank_row
     for (genvar group_index = 0; group_index < NGROUPS; group_index++) begin : g_rank_group
-      rank_matrix_t group_beats;
-      rank_mask_t   group_winner;
+      member_mask_t [GROUP_SIZE-1:0] top_two;
+
+      chx_auction_rank #(
+          .MEMBERS(GROUP_SIZE)
+      ) u_rank (
+          .beats  (beats[input_index][group_index]),
+          .winner (winner[input_index][group_index]),
+          .top_two(top_two)
+      );
 
       always_comb begin
-        group_beats = '0;
+        runner_up[input_index][group_index] = '0;
         for (int unsigned member = 0; member < GROUP_SIZE; member++) begin
-          group_beats[member] = rank_mask_t'(beats[input_index][group_index][member]);
+          runner_up[input_index][group_index] = runner_up[input_index][group_index]
+              | top_two[member];
         end
-        group_winner = rank_winner(group_beats, GROUP_SIZE);
-        winner[input_index][group_index] = member_mask_t'(group_winner);
-        runner_up[input_index][group_index] =
-            member_mask_t'(rank_runner_up(group_beats, group_winner, GROUP_SIZE));
       end
     end
   end
