@@ -25,16 +25,17 @@ module chx_auction_reduce
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] second_holds;
   group_mask_t [NPORTS-1:0] winner;
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] top_two;
-  group_mask_t [NPORTS-1:0][NGROUPS-1:0] take_best_if;
-  group_mask_t [NPORTS-1:0] take_second_if;
-  key_t [NPORTS-1:0][NGROUPS-1:0] second_key_if;
-  value_t [NPORTS-1:0][NGROUPS-1:0] second_value_if;
-  increment_t [NPORTS-1:0][NGROUPS-1:0] increment_if;
+  group_mask_t [NPORTS-1:0] take_own;
+  group_mask_t [NPORTS-1:0][NGROUPS-1:0] take_cross;
+  group_mask_t [NPORTS-1:0] take_best;
+  group_mask_t [NPORTS-1:0] lone_negative;
+  group_mask_t [NPORTS-1:0] lone_positive;
+  value_t [NPORTS-1:0][NGROUPS-1:0] best_value;
+  increment_t [NPORTS-1:0][NGROUPS-1:0] own_increment;
+  increment_t [NPORTS-1:0][NGROUPS-1:0][NGROUPS-1:0] cross_increment;
   port_t [NPORTS-1:0] choice;
   weight_t [NPORTS-1:0] best_weight;
   value_t [NPORTS-1:0] second_value;
-  increment_t [NPORTS-1:0][NGROUPS-1:0] own_increment;
-  increment_t [NPORTS-1:0][NGROUPS-1:0][NGROUPS-1:0] cross_increment;
   increment_t [NPORTS-1:0] increment;
 
   // Compare every pair of groups at once
@@ -104,72 +105,70 @@ module chx_auction_reduce
     );
   end
 
-  // Second key source for each group that may win
-  // A group that does not win has no runner-up here, and the winner select drops its fields.
+  // Source of the second value and the increment
+  // The winner's own second key is the second value when it holds over the best key of every other
+  // group, and the runner-up group's best key is otherwise. Every source is decided from the compares
+  // at once, so the values cross one one-hot select. A lone candidate prices against zero, so its
+  // second value is min(v, 0) and its increment max(v, 0).
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        take_second_if[input_index][holder] = |(second_holds[input_index][holder]
-            & top_two[input_index][holder]);
-        take_best_if[input_index][holder] = top_two[input_index][holder]
-            & ~second_holds[input_index][holder];
+        best_value[input_index][holder] = value_t'(s2_group[input_index][holder].best >>> 1);
+        take_own[input_index][holder] = !s2_lone[input_index] && winner[input_index][holder]
+            && &(second_holds[input_index][holder] | group_mask_t'(group_mask_t'(1) << holder));
+        take_cross[input_index][holder] = s2_lone[input_index] ? '0 :
+            top_two[input_index][holder] & ~second_holds[input_index][holder];
+        lone_negative[input_index][holder] = s2_lone[input_index] && winner[input_index][holder]
+            && best_value[input_index][holder][VALUE_W-1];
+        lone_positive[input_index][holder] = s2_lone[input_index] && winner[input_index][holder]
+            && !best_value[input_index][holder][VALUE_W-1];
+      end
+
+      take_best[input_index] = lone_negative[input_index];
+      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+        take_best[input_index] = take_best[input_index] | take_cross[input_index][holder];
       end
     end
   end
 
-  // Second value and increment for each group that may win
-  // A lone candidate prices against zero, so its second value becomes min(v, 0). The lone case
-  // is settled here for every group, so the winner's value sign no longer steers a late mux.
+  // Select the second value and the increment
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      second_value[input_index] = '0;
+      increment[input_index] = '0;
       for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        value_t best_value;
-
-        if (take_second_if[input_index][holder]) begin
-          second_key_if[input_index][holder] = s2_group[input_index][holder].second;
-          increment_if[input_index][holder]  = own_increment[input_index][holder];
-        end else begin
-          second_key_if[input_index][holder] = '0;
-          increment_if[input_index][holder]  = '0;
+        if (take_own[input_index][holder]) begin
+          second_value[input_index] = second_value[input_index]
+              | value_t'(s2_group[input_index][holder].second >>> 1);
+          increment[input_index] = increment[input_index] | own_increment[input_index][holder];
+        end
+        if (take_best[input_index][holder]) begin
+          second_value[input_index] = second_value[input_index] | best_value[input_index][holder];
+        end
+        if (lone_positive[input_index][holder]) begin
+          increment[input_index] = increment[input_index]
+              | increment_t'(best_value[input_index][holder]);
         end
         for (int unsigned other = 0; other < NGROUPS; other++) begin
-          if (take_best_if[input_index][holder][other]) begin
-            second_key_if[input_index][holder] = second_key_if[input_index][holder]
-                | s2_group[input_index][other].best;
-            increment_if[input_index][holder] = increment_if[input_index][holder]
+          if (take_cross[input_index][holder][other]) begin
+            increment[input_index] = increment[input_index]
                 | cross_increment[input_index][holder][other];
           end
         end
-
-        best_value = value_t'(s2_group[input_index][holder].best >>> 1);
-        if (!s2_lone[input_index]) begin
-          second_value_if[input_index][holder] = value_t'(second_key_if[input_index][holder] >>> 1);
-        end else if (best_value[VALUE_W-1]) begin
-          second_value_if[input_index][holder] = best_value;
-          increment_if[input_index][holder] = '0;
-        end else begin
-          second_value_if[input_index][holder] = '0;
-          increment_if[input_index][holder] = increment_t'(best_value);
-        end
       end
     end
   end
 
-  // Select the winner's fields
+  // Select the winner's choice and weight
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       choice[input_index] = '0;
       best_weight[input_index] = '0;
-      second_value[input_index] = '0;
-      increment[input_index] = '0;
       for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
         if (winner[input_index][group_index]) begin
           choice[input_index] = choice[input_index] | s2_group[input_index][group_index].choice;
           best_weight[input_index] = best_weight[input_index]
               | s2_group[input_index][group_index].weight;
-          second_value[input_index] = second_value[input_index]
-              | second_value_if[input_index][group_index];
-          increment[input_index] = increment[input_index] | increment_if[input_index][group_index];
         end
       end
     end
