@@ -6,11 +6,11 @@ module chx_auction_props
 #(
     parameter int unsigned NPORTS = 4
 ) (
-    input logic                                               clk,
-    input weight_t [NPORTS-1:0][NPORTS-1:0]                   weight_matrix,
+    input logic                                 clk,
+    input weight_t     [NPORTS-1:0][NPORTS-1:0] weight_matrix,
     input pair_cells_t [NPORTS-1:0][NPORTS-1:0] weight_pair_cells,
-    input weight_t                                            weight_epsilon,
-    input logic    [NPORTS-1:0]                               fence_scheduled
+    input weight_t                              weight_epsilon,
+    input logic        [NPORTS-1:0]             fence_scheduled
 );
 
   localparam phase_t LAST_PHASE = phase_t'(SLOT_CYCLES - 1);

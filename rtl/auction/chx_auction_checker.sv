@@ -31,6 +31,8 @@ module chx_auction_checker
     input ctx_onehot_t [NPORTS-1:0] s2_port_context_q,
     input ctx_onehot_t [NPORTS-1:0] s4_port_context_q,
     input ctx_onehot_t [NPORTS-1:0] latch_row_q,
+    input logic [NCONTEXTS-1:0] ctx_lone_q,
+    input logic [NPORTS-1:0] s2_row_lone_q,
     input logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_assigned_q,
     input port_t [NCONTEXTS-1:0][NPORTS-1:0] ctx_output_q,
     input logic [NPORTS-1:0] auction_commit_assigned,
@@ -118,6 +120,20 @@ module chx_auction_checker
           port_index,
           latch_row_q[port_index],
           frame_ctl_q.latch
+      );
+  end
+
+  // Every stage 2 row's lone-candidate copy is the flag of the stage 2 context
+  for (genvar port_index = 0; port_index < NPORTS; port_index++) begin : g_row_lone
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s2_row_lone_q[port_index] == ctx_lone_q[s2_ctl_q.context_id])
+    else
+      $error(
+          "auction: row %0d lone flag %b, stage 2 context %0d has %b",
+          port_index,
+          s2_row_lone_q[port_index],
+          s2_ctl_q.context_id,
+          ctx_lone_q[s2_ctl_q.context_id]
       );
   end
 
