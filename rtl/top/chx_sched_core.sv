@@ -68,7 +68,7 @@ module chx_sched_core
   logic [NPORTS-1:0] track_fence_round_done;
   logic [NPORTS-1:0][NCLASSES-1:0] credit_available;
   weight_t [NPORTS-1:0][NPORTS-1:0] weight_matrix;
-  logic [NPORTS-1:0][NPORTS-1:0][1:0] weight_pair_cells;
+  pair_cells_t [NPORTS-1:0][NPORTS-1:0] weight_pair_cells;
   weight_t weight_epsilon;
   occ_t [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] weight_estimate;
   logic [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] weight_boost;
