@@ -109,8 +109,7 @@ clean:
 # SymbiYosys proofs of commit, slot_ctl, credit, fence and auction, then each planted fault's counterexample
 .PHONY: formal
 formal:
-	CHX_BUILD=$(abspath $(BUILD)) dv/formal/run.sh
-	CHX_BUILD=$(abspath $(BUILD)) dv/formal/run.sh faults
+	CHX_BUILD=$(abspath $(BUILD)) CHX_FORMAL_JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) dv/formal/run.sh proofs faults
 
 # Murphi models of the loop protocol and their counterexamples, outside CI
 model:
