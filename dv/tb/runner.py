@@ -4,9 +4,10 @@ import fcntl
 import hashlib
 import os
 import sys
+import time
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("CHX_BUILD", REPO / "build"))
@@ -39,6 +40,41 @@ FUNCOV_FILE = "functional_coverage.yml"
 TOP_PREFIX = "chx_top"
 # CHX_BUILD_JOBS caps the C++ build threads on a loaded machine
 BUILD_JOBS = int(os.environ.get("CHX_BUILD_JOBS", os.cpu_count() or 2))
+# The only signals below the top's ports that the testbench reaches
+PUBLIC_FILE = REPO / "dv" / "tb" / "public.vlt"
+# C++ optimization of the generated model
+CXX_OPT_ARGS = ["OPT_FAST=-Os", "OPT_SLOW=-O0", "OPT_GLOBAL=-Os"]
+# One line per simulator build, with its Verilator and C++ compile times
+BUILD_TIMES = "build_times.txt"
+
+
+class ChxVerilator(Verilator):
+    """cocotb's Verilator runner with only the signals of PUBLIC_FILE public and timed build steps."""
+
+    def _build_command(self):
+        verilate, compile_model = super()._build_command()
+        # Make the top module and the listed signals public in place of every signal. The blanket
+        # --public-flat-rw keeps each signal in its own variable and stops most of Verilator's optimization.
+        if "--public-flat-rw" in verilate:
+            verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
+            verilate += ["--public-depth", "1", str(PUBLIC_FILE)]
+        # Compile with the project's job count in place of cocotb's fixed cap
+        jobs = compile_model.index("-j")
+        compile_model[jobs + 1] = str(BUILD_JOBS)
+        return [verilate, compile_model + CXX_OPT_ARGS]
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        # Time each build step and log it beside the other builds
+        for cmd in cmds:
+            started = time.monotonic()
+            super()._execute_cmds([cmd], cwd, stdout)
+            step = {"verilator": "verilate", "make": "compile"}.get(Path(cmd[0]).name)
+            if step:
+                seconds = time.monotonic() - started
+                line = f"{self.build_dir.name} {step} {seconds:.0f} s, {BUILD_JOBS} jobs"
+                print(f"runner: {line}", flush=True)
+                with open(BUILD / BUILD_TIMES, "a") as log:
+                    log.write(line + "\n")
 
 
 def read_filelist(path):
@@ -64,7 +100,8 @@ def read_filelist(path):
 
 def _build_stamp(build_dir, toplevel, sources, build_args, parameters):
     """Stamp file named by a hash of everything that selects the build."""
-    key = repr((toplevel, [str(source) for source in sources], build_args, sorted((parameters or {}).items())))
+    key = repr((toplevel, [str(source) for source in sources], build_args, sorted((parameters or {}).items()),
+                str(PUBLIC_FILE), CXX_OPT_ARGS))
     return Path(build_dir) / f"build_{hashlib.sha1(key.encode()).hexdigest()[:16]}.stamp"
 
 
@@ -78,7 +115,7 @@ def _build_current(build_dir, toplevel, sources, build_args, parameters):
     if not stamp.exists() or not binary.exists():
         return False
     built = min(stamp.stat().st_mtime, binary.stat().st_mtime)
-    return all(Path(source).stat().st_mtime < built for source in sources)
+    return all(Path(source).stat().st_mtime < built for source in [*sources, PUBLIC_FILE])
 
 
 def _build(runner, sources, toplevel, parameters, build_args, build_dir):
@@ -114,7 +151,7 @@ def run(name, toplevel, filelists, test_module, module_dir, parameters=None, tes
     test_dir = BUILD / name
     build_dir.mkdir(parents=True, exist_ok=True)
     test_dir.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
+    runner = ChxVerilator()
     with open(BUILD / f"{build_name or name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         try:

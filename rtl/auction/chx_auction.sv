@@ -43,11 +43,11 @@ module chx_auction
   logic s4_last_q;
 
   // Context state, which the unit testbench reads and, for ctx_price_q, presets
-  weight_t [NCONTEXTS-1:0][NPORTS-1:0][NPORTS-1:0] ctx_snapshot_q  /* verilator public_flat_rd */;
-  weight_t [NCONTEXTS-1:0] ctx_epsilon_q  /* verilator public_flat_rd */;
-  logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_scheduled_q  /* verilator public_flat_rd */;
-  logic [NCONTEXTS-1:0] ctx_start_q  /* verilator public_flat_rd */;
-  price_t [NCONTEXTS-1:0][NPORTS-1:0] ctx_price_q  /* verilator public_flat_rd */;
+  weight_t [NCONTEXTS-1:0][NPORTS-1:0][NPORTS-1:0] ctx_snapshot_q;
+  weight_t [NCONTEXTS-1:0] ctx_epsilon_q;
+  logic [NCONTEXTS-1:0][NPORTS-1:0] ctx_scheduled_q;
+  logic [NCONTEXTS-1:0] ctx_start_q;
+  price_t [NCONTEXTS-1:0][NPORTS-1:0] ctx_price_q;
 
   logic [NCONTEXTS-1:0] ctx_running_q;
   logic [NCONTEXTS-1:0] ctx_lone_q;
@@ -73,7 +73,7 @@ module chx_auction
   weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot_q;
   logic [NPORTS-1:0] s4_port_running;
   logic [NPORTS-1:0] s4_scheduled_next;
-  price_or_none_t [S1_COPIES-1:0][NPORTS-1:0] s1_price_q  /* verilator public_flat_rw */;
+  price_or_none_t [S1_COPIES-1:0][NPORTS-1:0] s1_price_q;
   price_or_none_t [NPORTS-1:0][NPORTS-1:0] s1_row_price;
   port_t s4_rotation;
   tie_index_t [NPORTS-1:0] tie_start;
