@@ -29,9 +29,11 @@ lint:
 elab:
 	@for top in $(BUILDS); do syn/elab.sh $$top $(BUILD)/elab/$$top || exit 1; done
 
-# Unit and top-level tests that CI runs
+# Unit and top-level tests that CI runs, then each simulator build's Verilator and C++ compile times
 test:
-	python3 -m pytest -q -n $(JOBS) -m "not long" dv
+	@rm -f $(BUILD)/build_times.txt; status=0; \
+	CHX_BUILD=$(abspath $(BUILD)) python3 -m pytest -q -n $(JOBS) --dist worksteal --durations=10 -m "not long" dv || status=$$?; \
+	echo "test: simulator builds"; cat $(BUILD)/build_times.txt 2>/dev/null; exit $$status
 
 # Every test, with the long acceptance runs
 test-full:
@@ -96,7 +98,7 @@ synth:
 
 # Planted faults, each applied to a copy of the RTL and run against its test
 mutants:
-	python3 dv/mutants/run.py --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 ))
+	python3 dv/mutants/run.py --jobs $(JOBS)
 
 # Line and branch coverage per unit against 90% and the cover points, unit and 8-port top-level tests
 coverage:
