@@ -13,6 +13,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -20,6 +21,7 @@ REPO = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVERS = Path(__file__).with_name("waivers.tsv")
 WORK = REPO / "build" / "mutants"
+BUILD_JOBS = 1
 
 
 def apply(row, root):
@@ -40,24 +42,23 @@ def apply(row, root):
     return True
 
 
-def run_test(test, root):
-    """Run a unit test against the RTL under root; return its exit code and log."""
-    env = dict(os.environ, CHX_RTL_ROOT=str(root), CHX_BUILD=str(root / "build"))
+def run_test(test, root, build, log_file):
+    """Run a unit test against the RTL under root, building into build; return its exit code and log."""
+    env = dict(os.environ, CHX_RTL_ROOT=str(root), CHX_BUILD=str(build), CHX_BUILD_JOBS=str(BUILD_JOBS))
     result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-m", "not long", str(REPO / test)],
                             cwd=REPO, env=env, capture_output=True, text=True)
     log = result.stdout + result.stderr
-    (root / f"pytest_{Path(test).name}.log").write_text(log)
+    log_file.write_text(log)
     return result.returncode, log
 
 
 def run_baseline(test):
-    """Run a test on an unmodified copy of the RTL, so that a kill means the fault was seen."""
-    root = WORK / f"baseline_{Path(test).name}"
-    if root.exists():
-        shutil.rmtree(root)
-    shutil.copytree(REPO / "rtl", root / "rtl")
-    code, _ = run_test(test, root)
-    return test, code == 0
+    """Run a test on the unmodified RTL, so that a kill means the fault was seen; return its time too.
+
+    It builds into the tree's own build folder, so the simulators of an earlier make test are reused."""
+    started = time.monotonic()
+    code, _ = run_test(test, REPO, REPO / "build", WORK / f"baseline_{Path(test).name}.log")
+    return test, code == 0, time.monotonic() - started
 
 
 def prove_equivalent(row, waiver, root):
@@ -91,7 +92,7 @@ def run_one(row):
     root = WORK / f"m{row['id']}"
     if not apply(row, root):
         return row, "line gone", ""
-    code, log = run_test(row["test"], root)
+    code, log = run_test(row["test"], root, root / "build", root / f"pytest_{Path(row['test']).name}.log")
     if "runner: build failed for" in log:
         return row, "build error", log
     return row, ("killed" if code != 0 else "survived"), log
@@ -99,7 +100,7 @@ def run_one(row):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--baseline-only", action="store_true", help="only run the tests on the unmodified RTL")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
@@ -115,16 +116,24 @@ def main():
     if unexplained:
         sys.exit(f"mutants: waived rows without a reason: {', '.join(unexplained)}")
     WORK.mkdir(parents=True, exist_ok=True)
+    # Share the cores between the parallel simulator builds
+    global BUILD_JOBS
+    BUILD_JOBS = max(1, (os.cpu_count() or 2) // args.jobs)
     failures = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Check every test on the unmodified RTL first
         tests = sorted({row["test"] for row in rows})
         clean = {}
-        for test, passed in pool.map(run_baseline, tests):
+        seconds = {}
+        for test, passed, duration in pool.map(run_baseline, tests):
             clean[test] = passed
-            print(f"baseline {test}: {'passes' if passed else 'FAILS on the unmodified RTL'}", flush=True)
+            seconds[test] = duration
+            print(f"baseline {test}: {'passes' if passed else 'FAILS on the unmodified RTL'} ({duration:.0f} s)",
+                  flush=True)
         if args.baseline_only:
             sys.exit(0 if all(clean.values()) else 1)
+        # Start the mutants of the slowest tests first, so the last ones to finish are short
+        rows.sort(key=lambda row: -seconds[row["test"]])
         for row, verdict, _ in pool.map(run_one, rows):
             if verdict == "killed" and not clean[row["test"]]:
                 verdict = "unknown, test fails without the fault"
