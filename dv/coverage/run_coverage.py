@@ -31,8 +31,6 @@ UNIT_TESTS = ["dv/unit"]
 TOP_TESTS = ["dv/tests"]
 # The 8-port top-level tests without the long acceptance runs; model-only tests hold no RTL
 TOP_SELECT = "not 32 and not model"
-# One quick top-level test builds the shared 8-port simulator alone, at full build parallelism
-TOP_BUILD_TEST = "dv/tests/test_top_reset.py::test_top_reset[8-reset_alone]"
 # The run deletes its build folder first, so it only deletes a folder that carries this marker or an earlier report
 BUILD_MARKER = ".coverage_build"
 SNAPSHOT = "tree"
@@ -91,25 +89,34 @@ def excluded(path, line, exclusions):
 def run_pytest(args, env, jobs, root):
     command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-m", "not long"] + args
     if jobs > 1:
-        command += ["-n", str(jobs)]
+        command += ["-n", str(jobs), "--dist", "worksteal"]
     print("coverage: running", " ".join(command), flush=True)
     return subprocess.run(command, cwd=root, env=env).returncode
 
 
+def top_test_ids(env, root):
+    """Node ids of the selected top-level tests."""
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "--collect-only", "-m", "not long",
+               *TOP_TESTS, "-k", TOP_SELECT]
+    listing = subprocess.run(command, cwd=root, env=env, capture_output=True, text=True)
+    ids = [line for line in listing.stdout.splitlines() if "::" in line]
+    if listing.returncode or not ids:
+        sys.exit(f"coverage: could not list the top-level tests:\n{listing.stdout}{listing.stderr}")
+    return ids
+
+
 def run_tests(build, root, jobs):
-    """Build the top simulator first, then every selected test; returns the failing steps."""
-    env = dict(os.environ, CHX_COVERAGE="1", CHX_BUILD=str(build), CHX_BUILD_JOBS=str(jobs))
+    """Run the unit tests and the selected top-level tests in one pool; returns the failing steps.
+
+    The pool starts the first top-level test, and with it the shared top simulator build, ahead of the
+    unit tests, so that the build runs beside them."""
+    env = dict(os.environ, CHX_COVERAGE="1", CHX_BUILD=str(build), CHX_BUILD_JOBS=str(max(1, jobs // 4)))
     env.pop("CHX_RTL_ROOT", None)
-    failures = []
-    if run_pytest([TOP_BUILD_TEST], env, 1, root):
-        failures.append(TOP_BUILD_TEST)
-    # Parallel tests share the cores, so each later build takes one thread
-    env["CHX_BUILD_JOBS"] = "1"
-    if run_pytest(UNIT_TESTS, env, jobs, root):
-        failures.append("unit tests")
-    if run_pytest(TOP_TESTS + ["-k", TOP_SELECT, "--deselect", TOP_BUILD_TEST], env, jobs, root):
-        failures.append("8-port top-level tests")
-    return failures
+    tests = UNIT_TESTS + top_test_ids(env, root)
+    print(f"coverage: {len(tests) - len(UNIT_TESTS)} top-level tests with the unit tests", flush=True)
+    if run_pytest(tests, env, jobs, root):
+        return ["unit and 8-port top-level tests"]
+    return []
 
 
 def read_points(path):
