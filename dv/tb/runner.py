@@ -40,9 +40,10 @@ FUNCOV_FILE = "functional_coverage.yml"
 TOP_PREFIX = "chx_top"
 # CHX_BUILD_JOBS caps the C++ build threads on a loaded machine
 BUILD_JOBS = int(os.environ.get("CHX_BUILD_JOBS", os.cpu_count() or 2))
+COMPILE_JOBS_MAX = 4
 # The only signals below the top's ports that the testbench reaches
 PUBLIC_FILE = REPO / "dv" / "tb" / "public.vlt"
-# C++ optimization of the generated model
+# C++ optimization of the generated model: -O1 compiled the 8-port top about a tenth faster and simulated slower
 CXX_OPT_ARGS = ["OPT_FAST=-Os", "OPT_SLOW=-O0", "OPT_GLOBAL=-Os"]
 # One line per simulator build, with its Verilator and C++ compile times
 BUILD_TIMES = "build_times.txt"
@@ -58,9 +59,9 @@ class ChxVerilator(Verilator):
         if "--public-flat-rw" in verilate:
             verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
             verilate += ["--public-depth", "1", str(PUBLIC_FILE)]
-        # Compile with the project's job count in place of cocotb's fixed cap
+        # Compile with the project's job count, at most cocotb's four so that the 32-port compile fits in memory
         jobs = compile_model.index("-j")
-        compile_model[jobs + 1] = str(BUILD_JOBS)
+        compile_model[jobs + 1] = str(min(BUILD_JOBS, COMPILE_JOBS_MAX))
         return [verilate, compile_model + CXX_OPT_ARGS]
 
     def _execute_cmds(self, cmds, cwd, stdout=None):
@@ -71,7 +72,8 @@ class ChxVerilator(Verilator):
             step = {"verilator": "verilate", "make": "compile"}.get(Path(cmd[0]).name)
             if step:
                 seconds = time.monotonic() - started
-                line = f"{self.build_dir.name} {step} {seconds:.0f} s, {BUILD_JOBS} jobs"
+                jobs = BUILD_JOBS if step == "verilate" else min(BUILD_JOBS, COMPILE_JOBS_MAX)
+                line = f"{self.build_dir.name} {step} {seconds:.0f} s, {jobs} jobs"
                 print(f"runner: {line}", flush=True)
                 with open(BUILD / BUILD_TIMES, "a") as log:
                     log.write(line + "\n")
