@@ -29,9 +29,11 @@ lint:
 elab:
 	@for top in $(BUILDS); do syn/elab.sh $$top $(BUILD)/elab/$$top || exit 1; done
 
-# Unit and top-level tests that CI runs
+# Unit and top-level tests that CI runs, then each simulator build's Verilator and C++ compile times
 test:
-	python3 -m pytest -q -n $(JOBS) -m "not long" dv
+	@rm -f $(BUILD)/build_times.txt; status=0; \
+	CHX_BUILD=$(abspath $(BUILD)) python3 -m pytest -q -n $(JOBS) --dist worksteal --durations=10 -m "not long" dv || status=$$?; \
+	echo "test: simulator builds"; cat $(BUILD)/build_times.txt 2>/dev/null; exit $$status
 
 # Every test, with the long acceptance runs
 test-full:
@@ -145,7 +147,7 @@ synth: $(SYNTH_TOPS:%=synth-%)
 
 # Planted faults, each applied to a copy of the RTL and run against its test
 mutants:
-	python3 dv/mutants/run.py --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 ))
+	python3 dv/mutants/run.py --jobs $(JOBS)
 
 # Line and branch coverage per unit against 90% and the cover points, unit and 8-port top-level tests
 coverage:
@@ -158,8 +160,7 @@ clean:
 # SymbiYosys proofs of commit, slot_ctl, credit, fence and auction, then each planted fault's counterexample
 .PHONY: formal
 formal:
-	CHX_BUILD=$(abspath $(BUILD)) dv/formal/run.sh
-	CHX_BUILD=$(abspath $(BUILD)) dv/formal/run.sh faults
+	CHX_BUILD=$(abspath $(BUILD)) CHX_FORMAL_JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) dv/formal/run.sh proofs faults
 
 # Murphi models of the loop protocol and their counterexamples, outside CI
 model:
