@@ -74,6 +74,9 @@ module chx_credit
   logic    [NPORTS-1:0][NCLASSES-1:0] freed_ahead;
   logic    [NPORTS-1:0][NCLASSES-1:0] freed_accept;
   credit_t [NPORTS-1:0][NCLASSES-1:0] outstanding_next;
+  logic    [NPORTS-1:0][NCLASSES-1:0] outstanding_load;
+  logic    [NPORTS-1:0][NCLASSES-1:0] limit_moved;
+  logic    [NPORTS-1:0][NCLASSES-1:0] available_load;
   logic    [NPORTS-1:0]               freed_refused_q;
 
   // Freed count check
@@ -141,15 +144,15 @@ module chx_credit
   always_comb begin
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+        outstanding_load[output_port][cls] = freed_accept[output_port][cls]
+            || grant_hit[output_port][cls] || return_hit[output_port][cls];
         if (freed_accept[output_port][cls]) begin
           outstanding_next[output_port][cls] =
               granted_q[output_port][cls] - rx_credit_freed[output_port][cls];
         end else if (grant_hit[output_port][cls]) begin
           outstanding_next[output_port][cls] = outstanding_q[output_port][cls] + 1'b1;
-        end else if (return_hit[output_port][cls]) begin
-          outstanding_next[output_port][cls] = outstanding_q[output_port][cls] - 1'b1;
         end else begin
-          outstanding_next[output_port][cls] = outstanding_q[output_port][cls];
+          outstanding_next[output_port][cls] = outstanding_q[output_port][cls] - 1'b1;
         end
       end
     end
@@ -159,7 +162,13 @@ module chx_credit
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_next;
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+          if (outstanding_load[output_port][cls]) begin
+            outstanding_q[output_port][cls] <= outstanding_next[output_port][cls];
+          end
+        end
+      end
     end
   end
 
@@ -168,13 +177,20 @@ module chx_credit
   // outstanding is positive exactly when outstanding is below the limit, also
   // when a lowered limit leaves outstanding above it. The compare for every
   // possible event is made in parallel so the event decode only selects.
+  // Without an event the count holds, so a flag that disagrees with its
+  // compare has seen the limit change.
   always_comb begin
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
         credit_t limit;
         credit_t freed_outstanding;
+        logic    held_available;
         limit = cfg_credit_limit[output_port][cls];
         freed_outstanding = granted_q[output_port][cls] - rx_credit_freed[output_port][cls];
+        held_available = outstanding_q[output_port][cls] < limit;
+        limit_moved[output_port][cls] = held_available != available_q[output_port][cls];
+        available_load[output_port][cls] = outstanding_load[output_port][cls]
+            || limit_moved[output_port][cls];
         if (freed_accept[output_port][cls]) begin
           available_next[output_port][cls] = freed_outstanding < limit;
         end else if (grant_hit[output_port][cls]) begin
@@ -182,7 +198,7 @@ module chx_credit
         end else if (return_hit[output_port][cls]) begin
           available_next[output_port][cls] = outstanding_q[output_port][cls] - 1'b1 < limit;
         end else begin
-          available_next[output_port][cls] = outstanding_q[output_port][cls] < limit;
+          available_next[output_port][cls] = held_available;
         end
       end
     end
@@ -192,7 +208,13 @@ module chx_credit
     if (!rst_n) begin
       available_q <= '0;
     end else begin
-      available_q <= available_next;
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+          if (available_load[output_port][cls]) begin
+            available_q[output_port][cls] <= available_next[output_port][cls];
+          end
+        end
+      end
     end
   end
 
