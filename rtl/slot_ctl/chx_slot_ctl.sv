@@ -137,6 +137,8 @@ module chx_slot_ctl
   // Give each bank its own read address register so that a row select drives
   // one bank only. Banks after the first load their copy a cycle later, in the
   // first phase, which keeps synthesis from merging the copies.
+  hist_addr_t [HIST_BANKS-1:0] hist_bank_read_addr;
+
   for (genvar bank = 0; bank < HIST_BANKS; bank++) begin : g_hist_bank
     localparam int unsigned FIRST_PORT = bank * HIST_BANK_PORTS;
     localparam int unsigned BANK_PORTS =
@@ -159,6 +161,10 @@ module chx_slot_ctl
           bank_read_addr <= slot_count[HIST_ADDR_W-1:0] + hist_addr_t'(HIST_READ_AHEAD);
         end
       end
+    end
+
+    always_comb begin
+      hist_bank_read_addr[bank] = bank_read_addr;
     end
 
     always_comb begin

@@ -3,34 +3,37 @@
 module chx_slot_ctl_checker
   import chx_pkg::*;
 #(
-    parameter int unsigned NPORTS = 8
+    parameter int unsigned NPORTS     = 8,
+    parameter int unsigned HIST_BANKS = 1
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input phase_t                                     slot_phase,
-    input slot_t                                      slot_count,
-    input latency_t                                   loop_latency,
-    input logic                                       cfg_latency_apply,
-    input grant_t   [     NPORTS-1:0]                 commit_slot_grant,
-    input logic                                       commit_grant_strobe,
-    input logic                                       slot_answer_strobe,
-    input logic                                       hist_write_enable,
-    input logic     [HIST_ADDR_W-1:0]                 hist_write_addr,
-    input logic                                       hist_read_enable,
-    input logic     [HIST_ADDR_W-1:0]                 hist_read_addr,
-    input logic     [ HIST_DEPTH-1:0]                 hist_row_valid_q,
-    input logic     [     NPORTS-1:0][    NPORTS-1:0] route_source_hit,
-    input logic     [     NPORTS-1:0]                 inflight_in_inc,
-    input logic     [     NPORTS-1:0]                 inflight_in_dec,
-    input logic     [     NPORTS-1:0]                 inflight_out_inc,
-    input logic     [     NPORTS-1:0]                 inflight_out_dec,
-    input logic     [     NPORTS-1:0][INFLIGHT_W-1:0] inflight_in_q,
-    input logic     [     NPORTS-1:0][INFLIGHT_W-1:0] inflight_out_q
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input phase_t                                      slot_phase,
+    input slot_t                                       slot_count,
+    input latency_t                                    loop_latency,
+    input logic                                        cfg_latency_apply,
+    input grant_t   [     NPORTS-1:0]                  commit_slot_grant,
+    input logic                                        commit_grant_strobe,
+    input logic                                        slot_answer_strobe,
+    input logic                                        hist_write_enable,
+    input logic     [HIST_ADDR_W-1:0]                  hist_write_addr,
+    input logic                                        hist_read_enable,
+    input logic     [HIST_ADDR_W-1:0]                  hist_read_addr,
+    input logic     [ HIST_BANKS-1:0][HIST_ADDR_W-1:0] hist_bank_read_addr,
+    input logic     [ HIST_DEPTH-1:0]                  hist_row_valid_q,
+    input logic     [     NPORTS-1:0][     NPORTS-1:0] route_source_hit,
+    input logic     [     NPORTS-1:0]                  inflight_in_inc,
+    input logic     [     NPORTS-1:0]                  inflight_in_dec,
+    input logic     [     NPORTS-1:0]                  inflight_out_inc,
+    input logic     [     NPORTS-1:0]                  inflight_out_dec,
+    input logic     [     NPORTS-1:0][ INFLIGHT_W-1:0] inflight_in_q,
+    input logic     [     NPORTS-1:0][ INFLIGHT_W-1:0] inflight_out_q
 );
 
   localparam phase_t PHASE_FIRST = '0;
   localparam phase_t PHASE_ANSWER = phase_t'(1);
   localparam phase_t PHASE_LAST = phase_t'(CELL_WORDS - 1);
+  localparam phase_t PHASE_HIST_FETCH = phase_t'(CELL_WORDS - 3);
   localparam int unsigned HIST_READ_AHEAD = 2;
   localparam int unsigned GRANT_TX_AHEAD = 1;
 
@@ -105,6 +108,21 @@ module chx_slot_ctl_checker
         tag_slot_q[hist_read_addr]
     );
 
+  // Every bank fetches and selects the row of the shared read address
+  for (genvar bank = 0; bank < HIST_BANKS; bank++) begin : g_bank
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_phase == PHASE_HIST_FETCH || hist_read_enable |->
+        hist_bank_read_addr[bank] == hist_read_addr)
+    else
+      $error(
+          "slot_ctl bank %0d: read address %0d in phase %0d, history read address %0d",
+          bank,
+          hist_bank_read_addr[bank],
+          slot_phase,
+          hist_read_addr
+      );
+  end
+
   // The live latency moves only at a slot boundary, as the history addresses
   // are registered ahead of their use
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
@@ -159,7 +177,8 @@ module chx_slot_ctl_checker
 endmodule
 
 bind chx_slot_ctl chx_slot_ctl_checker #(
-    .NPORTS(NPORTS)
+    .NPORTS    (NPORTS),
+    .HIST_BANKS(HIST_BANKS)
 ) u_slot_ctl_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -174,6 +193,7 @@ bind chx_slot_ctl chx_slot_ctl_checker #(
     .hist_write_addr    (hist_write_addr),
     .hist_read_enable   (hist_read_enable),
     .hist_read_addr     (hist_read_addr),
+    .hist_bank_read_addr(hist_bank_read_addr),
     .hist_row_valid_q   (hist_row_valid_q),
     .route_source_hit   (route_source_hit),
     .inflight_in_inc    (inflight_in_inc),
