@@ -162,8 +162,8 @@ module chx_commit
   port_mask_t  [NPORTS-1:0]                           edge_onehot;
   port_mask_t  [NPORTS-1:0]                           edge_onehot_q;
   port_mask_t                                         edge_present_q;
-  class_mask_t [NPORTS-1:0]                           output_edge_open;
-  class_mask_t [NPORTS-1:0]                           output_edge_open_q;
+  class_mask_t [NPORTS-1:0]                           edge_open;
+  class_mask_t [NPORTS-1:0]                           edge_open_q;
   class_mask_t [NPORTS-1:0]                           edge_boost;
   class_mask_t [NPORTS-1:0]                           edge_boost_q;
   logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_open;
@@ -233,37 +233,33 @@ module chx_commit
     end
   end
 
-  // Select the boost flags of each matching edge per input, and its open
-  // flags per output
+  // Select the open and boost flags of each matching edge
   // The edge check reads only these, so the pair array is not reduced
-  // across each row in the edge cycle. The auction hands over a partial
-  // permutation, so each output has at most one edge to select.
+  // across each row in the edge cycle.
   always_comb begin
-    output_edge_open = '0;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      edge_open[input_port]  = '0;
       edge_boost[input_port] = '0;
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
         if (edge_onehot[input_port][output_port]) begin
+          edge_open[input_port]  = edge_open[input_port] | voq_open[input_port][output_port];
           edge_boost[input_port] = edge_boost[input_port] | weight_boost[input_port][output_port];
         end
-        output_edge_open[output_port] = output_edge_open[output_port]
-            | (voq_open[input_port][output_port]
-               & {NCLASSES{edge_onehot[input_port][output_port]}});
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edge_present_q     <= '0;
-      output_edge_open_q <= '0;
-      edge_boost_q       <= '0;
+      edge_present_q <= '0;
+      edge_open_q    <= '0;
+      edge_boost_q   <= '0;
     end else begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
         edge_present_q[input_port] <= |edge_onehot[input_port];
       end
-      output_edge_open_q <= output_edge_open;
-      edge_boost_q       <= edge_boost;
+      edge_open_q  <= edge_open;
+      edge_boost_q <= edge_boost;
     end
   end
 
@@ -279,11 +275,11 @@ module chx_commit
   port_mask_t  [NPORTS-1:0]             pair_credit_any;
   class_t      [NPORTS-1:0][NPORTS-1:0] pair_class;
   port_mask_t  [NPORTS-1:0]             edge_kept_onehot;
-  class_mask_t [NPORTS-1:0]             output_class_ok;
-  port_mask_t                           output_edge_ok;
+  port_mask_t  [NPORTS-1:0]             pair_edge_kept;
   port_mask_t                           edge_kept;
   class_t      [NPORTS-1:0]             edge_class;
   port_mask_t                           output_taken;
+  class_mask_t [NPORTS-1:0]             edge_output_ok;
   class_mask_t [NPORTS-1:0]             edge_class_ok;
   port_mask_t                           input_idle;
   port_mask_t                           output_idle;
@@ -319,38 +315,49 @@ module chx_commit
     end
   end
 
-  // Check the edge of each output for credit and fence
-  // The credit and fence inputs then drive a few gates per output, and each
-  // row and column reduces flags that are ready early.
+  // Credit and fence of each edge output
   always_comb begin
-    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-      output_class_ok[output_port] = output_edge_open_q[output_port]
-          & credit_available[output_port] & {NCLASSES{fence_scheduled[output_port]}};
-      output_edge_ok[output_port] = |output_class_ok[output_port];
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      edge_output_ok[input_port] = '0;
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        edge_output_ok[input_port] = edge_output_ok[input_port]
+            | (credit_available[output_port]
+               & {NCLASSES{edge_onehot_q[input_port][output_port]
+                           && fence_scheduled[output_port]}});
+      end
     end
   end
 
-  // Keep the edges with a scheduled input and an output that passed
+  // Keep each matching edge per pair
+  // Each row and each column reduces its own pair flags, so the input and
+  // output masks of the fill do not wait for the class mux of the edge.
   always_comb begin
-    output_taken = '0;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      edge_kept[input_port] = fence_scheduled[input_port]
-          && |(edge_onehot_q[input_port] & output_edge_ok);
-      edge_class_ok[input_port] = '0;
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        edge_class_ok[input_port] = edge_class_ok[input_port]
-            | (output_class_ok[output_port]
-               & {NCLASSES{edge_onehot_q[input_port][output_port]}});
-        output_taken[output_port] = output_taken[output_port]
-            | (edge_onehot_q[input_port][output_port] && fence_scheduled[input_port]);
+        pair_edge_kept[input_port][output_port] = edge_onehot_q[input_port][output_port]
+            && fence_scheduled[input_port] && fence_scheduled[output_port]
+            && |(edge_open_q[input_port] & credit_available[output_port]);
       end
     end
-    output_taken = output_taken & output_edge_ok;
+  end
+
+  always_comb begin
+    edge_kept    = '0;
+    output_taken = '0;
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        edge_kept[input_port] = edge_kept[input_port] | pair_edge_kept[input_port][output_port];
+        output_taken[output_port] = output_taken[output_port]
+            | pair_edge_kept[input_port][output_port];
+      end
+    end
   end
 
   // Class of each kept edge
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      edge_class_ok[input_port] = edge_open_q[input_port] & edge_output_ok[input_port]
+          & {NCLASSES{fence_scheduled[input_port]}};
       edge_kept_onehot[input_port] = edge_onehot_q[input_port] & {NPORTS{edge_kept[input_port]}};
       edge_class[input_port] = edge_kept[input_port] ?
           pick_class(edge_class_ok[input_port], edge_boost_q[input_port]) : '0;
