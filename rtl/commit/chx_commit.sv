@@ -275,7 +275,6 @@ module chx_commit
   port_mask_t  [NPORTS-1:0]             pair_credit_any;
   class_t      [NPORTS-1:0][NPORTS-1:0] pair_class;
   port_mask_t  [NPORTS-1:0]             edge_kept_onehot;
-  port_mask_t  [NPORTS-1:0]             pair_edge_kept;
   port_mask_t                           edge_kept;
   class_t      [NPORTS-1:0]             edge_class;
   port_mask_t                           output_taken;
@@ -284,6 +283,7 @@ module chx_commit
   port_mask_t                           input_idle;
   port_mask_t                           output_idle;
   port_mask_t  [NPORTS-1:0]             first_request;
+  port_mask_t  [NPORTS-1:0]             fill_request;
   port_mask_t  [NPORTS-1:0]             fill_request_by_output;
   port_mask_t  [NPORTS-1:0]             first_grant_by_output;
   port_mask_t  [NPORTS-1:0]             first_offer;
@@ -294,7 +294,6 @@ module chx_commit
   class_t      [NPORTS-1:0]             edge_class_q;
   port_mask_t                           edge_dropped_q;
   port_mask_t  [NPORTS-1:0]             fill_request_q;
-  port_mask_t                           output_idle_q;
   port_mask_t  [NPORTS-1:0]             first_offer_q;
 
   assign edge_stage = slot_phase == EDGE_PHASE;
@@ -328,39 +327,25 @@ module chx_commit
     end
   end
 
-  // Keep each matching edge per pair
-  // Each row and each column reduces its own pair flags, so the input and
-  // output masks of the fill do not wait for the class mux of the edge.
-  always_comb begin
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        pair_edge_kept[input_port][output_port] = edge_onehot_q[input_port][output_port]
-            && fence_scheduled[input_port] && fence_scheduled[output_port]
-            && |(edge_open_q[input_port] & credit_available[output_port]);
-      end
-    end
-  end
-
-  always_comb begin
-    edge_kept    = '0;
-    output_taken = '0;
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        edge_kept[input_port] = edge_kept[input_port] | pair_edge_kept[input_port][output_port];
-        output_taken[output_port] = output_taken[output_port]
-            | pair_edge_kept[input_port][output_port];
-      end
-    end
-  end
-
-  // Class of each kept edge
+  // Matching edges kept
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       edge_class_ok[input_port] = edge_open_q[input_port] & edge_output_ok[input_port]
           & {NCLASSES{fence_scheduled[input_port]}};
+      edge_kept[input_port] = |edge_class_ok[input_port];
       edge_kept_onehot[input_port] = edge_onehot_q[input_port] & {NPORTS{edge_kept[input_port]}};
       edge_class[input_port] = edge_kept[input_port] ?
           pick_class(edge_class_ok[input_port], edge_boost_q[input_port]) : '0;
+    end
+  end
+
+  always_comb begin
+    output_taken = '0;
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        output_taken[output_port] = output_taken[output_port]
+            | edge_kept_onehot[input_port][output_port];
+      end
     end
   end
 
@@ -371,6 +356,7 @@ module chx_commit
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       first_request[input_port] = pair_credit_any[input_port] & {NPORTS{input_idle[input_port]}};
+      fill_request[input_port]  = first_request[input_port] & output_idle;
     end
   end
 
@@ -422,16 +408,12 @@ module chx_commit
   end
 
   // Load the fill requests and offers in every cycle, as only the next cycle reads them
-  // The fill requests leave out the output mask, which the second
-  // iteration applies from its own flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_request_q <= '0;
-      output_idle_q  <= '0;
       first_offer_q  <= '0;
     end else begin
-      fill_request_q <= first_request;
-      output_idle_q  <= output_idle;
+      fill_request_q <= fill_request;
       first_offer_q  <= first_offer;
     end
   end
@@ -471,11 +453,10 @@ module chx_commit
   // Second iteration, output grants
   // An input that was offered an output in the first iteration accepted one,
   // so the offer flag is its matched flag without waiting for the accept tree.
-  // An output matched in the first iteration is masked in the next cycle,
-  // ahead of the second accept.
+  // An output matched in the first iteration is masked after its pick.
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      second_request[input_port] = fill_request_q[input_port] & output_idle_q
+      second_request[input_port] = fill_request_q[input_port]
           & {NPORTS{!(|first_offer_q[input_port])}};
     end
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
@@ -488,7 +469,8 @@ module chx_commit
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        second_grant[input_port][output_port] = second_grant_by_output[output_port][input_port];
+        second_grant[input_port][output_port] = second_grant_by_output[output_port][input_port]
+            && !output_matched_first[output_port];
       end
     end
   end
@@ -518,22 +500,16 @@ module chx_commit
 
   // Second accept and pointers
 
-  port_mask_t [NPORTS-1:0] second_offer;
   port_mask_t [NPORTS-1:0] second_accept;
   port_mask_t [NPORTS-1:0] first_accept_by_output;
 
   // Second iteration, input accepts
-  always_comb begin
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      second_offer[input_port] = second_grant_q[input_port] & ~output_matched_first_q;
-    end
-  end
 
   for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_second_accept
     chx_commit_pick #(
         .NPORTS(NPORTS)
     ) u_pick (
-        .pick_request     (second_offer[input_port]),
+        .pick_request     (second_grant_q[input_port]),
         .pick_from_pointer(accept_from_q[input_port]),
         .pick_onehot      (second_accept[input_port])
     );
