@@ -223,8 +223,14 @@ module chx_commit
     end
   end
 
+  // Fold the matching's valid bit into the open flags
+  // An absent matching then leaves no fill request, and the valid flop
+  // stays off the path into the first-iteration picks.
   always_ff @(posedge clk) begin
-    voq_open_q <= voq_open;
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      voq_open_q[input_port] <= voq_open[input_port]
+          & {NPORTS * NCLASSES{auction_commit_info.valid}};
+    end
   end
 
   // Select the open and boost flags of each matching edge
@@ -344,7 +350,7 @@ module chx_commit
   end
 
   // Fill requests over idle ports, [input][output]
-  assign input_idle  = {NPORTS{match_present_q}} & fence_scheduled & ~edge_kept;
+  assign input_idle  = fence_scheduled & ~edge_kept;
   assign output_idle = fence_scheduled & ~output_taken;
 
   always_comb begin
