@@ -169,13 +169,48 @@ Closure review
    * - CR-7
      - link_tx drove ``pcs_tx_valid`` from the synchronized reset through a continuous assignment, so the reset buffer tree was a timed path to every transmit valid pin.
      - Medium
-     - ``pcs_tx_valid`` is a flop with an asynchronous reset in each link. The reset synchronizer gives a second output, released one edge ahead of the block reset, and the top resets the transmit links from it, so valid still rises in cycle 0 and the pins keep their specified behaviour. That release comes from the first synchronizer stage, and of the link flops only the valid register loads a value other than its reset value at the edge after it. In the crossbar unit harness the links leave reset with the crossbar, so valid rises there in cycle 1.
+     - ``pcs_tx_valid`` is a flop with an asynchronous reset in each link. The reset synchronizer has three stages and gives a second output after its second stage, one edge ahead of the block reset, and the top resets the transmit links from it. Valid still rises in cycle 0, now the third rising edge after ``rst_n`` rises. The tap was first taken from the first stage, which can still be resolving on the release edge, and was moved after review.
      - ``dv/unit/link_tx`` (valid and data low in the lead cycle after the link's reset, valid high from cycle 0), ``dv/unit/xbar``, ``dv/tests/test_top_reset.py``, ``dv/tests/test_top_reset_edges.py``; passes at 8 ports (the 32-port crossbar unit case and the 32-port top-level reset tests were not run on this change). ``make timing-link_tx``: +1,247.8 ps
    * - CR-8
      - The top ANDed ``apb_pready`` with the synchronized reset, which already holds the csr ready flop low, so the reset tree was a timed path to the APB ready pin.
      - Low
      - ``apb_pready`` comes straight from the csr flop. That flop is reset by the block reset, so no transfer is accepted while the logic behind the port is in reset, and the first is accepted in cycle 0.
      - ``dv/tests/test_top_reset.py`` (APB held off in reset, access in cycle 0), ``dv/tests/test_top_reset_edges.py``, ``dv/tests/test_top_register_access.py``; passes at 8 ports
+   * - CR-9
+     - The register map's reset values were written again as local constants in req_track and weight, the pair cell count width and cap were defined in both weight and the auction package, and the APB protection width was a literal. A reset value changed in one place would leave the others stale.
+     - Low
+     - ``CFG_RESET``, ``CREDIT_LIMIT_RESET``, the pair cell count (``pair_cells_t``) and ``APB_PROT_W`` are defined once in ``chx_pkg`` and read by csr, req_track, weight, the auction and the top.
+     - ``make lint``, ``make elab``, ``dv/unit/csr/test_regs_header.py`` (reset values against the register map and header), the unit tests of csr, req_track, weight and the auction; pass
+   * - CR-10
+     - The one-hot winner and runner-up selection from an all-pairs beats matrix was written twice, in ``chx_auction_value`` and ``chx_auction_reduce``.
+     - Low
+     - One module, ``chx_auction_rank`` (parameter ``MEMBERS``), ranks the group members for stages 1 and 2. The new value stage was proved equal to the old one by Yosys SAT at 4 ports.
+     - ``dv/unit/auction`` (every matching against the bit-exact model, 8 and 32 ports; the 32-port ``dominant_row`` case fails on its known issue), the auction proof and its three planted faults; pass
+   * - CR-11
+     - The two ASAP7 register-file simulation models (``fakeregfile_64x64`` and ``fakeregfile_128x64``) repeat each other.
+     - Low
+     - None. The platform's LEF and Liberty fix the two module names and address widths, and the netlist instances them by name without parameters. Their logic is already one module (``fakeregfile_model``), and each file only names its macro and depth.
+     - Not applicable
+   * - CR-12
+     - On the 32-port build bank 1 of the slot_ctl history reads through its own copy of the read address, loaded a cycle after bank 0's, and no assertion tied the copy to the read address at the fetch. A fault that only bank 1 sees would be found only by a 32-port top-level run.
+     - Medium
+     - The bound checker asserts that every bank's read address equals the history read address in the fetch phase and in the select cycle.
+     - ``dv/unit/slot_ctl`` at 8, 20 and 32 ports; passes. On a copy of the RTL with bank 1's address one slot ahead, the assertion fired at 32 and 20 ports
+   * - CR-13
+     - credit's outstanding and available registers loaded their adder outputs in every cycle, without an explicit enable.
+     - Low
+     - ``outstanding`` loads on a grant, a return or an accepted freed count, and ``available`` on those or when its flag disagrees with ``outstanding < limit`` while the count holds, which is how a limit change shows in the unit.
+     - ``dv/unit/credit``, the credit proof and its two planted faults; pass. ``make timing-credit32``: +446.7 ps
+   * - CR-14
+     - Configuration staged and applied on one strobe: report A of a slot is issued in the strobe cycle and computed in the next, so it read the group copy after the load and took the new VOQ limit and age threshold, where the register map gives it the old ones.
+     - Medium
+     - Each tracker event takes its group's limit and threshold into its own issue-stage register, so an event issued with the strobe keeps the old values.
+     - ``dv/unit/req_track`` (``config_apply_*``, report A in the strobe cycle and B after it), ``test_top_precedence[8-voq_limit_between_reports]`` and ``[8-age_threshold_between_reports]``; pass at 8 ports
+   * - CR-15
+     - Configuration staged and applied on one strobe: a second APPLY accessed in the last cycle of the slot in which an accepted one had not yet staged was checked against the older staged latency, so it was refused with a port up although the first APPLY was taking the same latency.
+     - Low
+     - The latency-change check compares against the last accepted APPLY.
+     - ``dv/unit/csr`` (two APPLYs in consecutive slots and in one slot, refusal rule); passes on both builds
 
 Protocol models
 ---------------

@@ -1015,10 +1015,6 @@ TESTCASES = (
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
-    "voq_limit_between_reports": "the tracker clamps report A, applied in the cycle of the apply strobe (4s + 3), "
-    "with the new VOQ limit, one cycle before the limit is live, so A and B both take the new limit",
-    "age_threshold_between_reports": "the tracker judges report A, applied in the cycle of the apply strobe "
-    "(4s + 3), against the new age threshold, one cycle before it is live, so A is boosted too",
     "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
     "credit, so the grant that the new limit allows comes one tx slot late",
 }

@@ -267,19 +267,20 @@ package chx_pkg;
     logic fence_on_degrade;
   } cfg_t;
 
-  // Register map reset values of the live configuration
+  // Register map reset values of the live configuration, in field order. The pattern is positional
+  // because the gate-level reset check compiles this package with Icarus, which takes no field names.
   localparam cfg_t CFG_RESET = '{
-      loop_latency: latency_t'(8),
-      eps_constant_mode: 1'b0,
-      eps_shift: SHIFT_W'(8),
-      eps_const: weight_t'(1),
-      hi_shift: SHIFT_W'(1),
-      age_threshold: age_t'(256),
-      boost_add: weight_t'(1024),
-      voq_limit: occ_t'(4095),
-      degrade_threshold: window_t'(64),
-      clear_threshold: window_t'(8),
-      fence_on_degrade: 1'b0
+      latency_t'(8),  // loop_latency
+      1'b0,  // eps_constant_mode
+      SHIFT_W'(8),  // eps_shift
+      weight_t'(1),  // eps_const
+      SHIFT_W'(1),  // hi_shift
+      age_t'(256),  // age_threshold
+      weight_t'(1024),  // boost_add
+      occ_t'(4095),  // voq_limit
+      window_t'(64),  // degrade_threshold
+      window_t'(8),  // clear_threshold
+      1'b0  // fence_on_degrade
   };
   localparam credit_t CREDIT_LIMIT_RESET = credit_t'(64);
 
