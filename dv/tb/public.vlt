@@ -15,5 +15,5 @@ public_flat_rw -module "chx_auction" -var "ctx_price_q"
 public_flat_rw -module "chx_auction" -var "s1_price_q"
 
 // Counter flops, loaded by the csr unit test to reach saturation
-public_flat_rw -module "chx_csr" -var "port_counter_q"
-public_flat_rw -module "chx_csr" -var "global_counter_q"
+public_flat_rw -module "chx_csr_counters" -var "port_counter_q"
+public_flat_rw -module "chx_csr_counters" -var "global_counter_q"

@@ -58,7 +58,11 @@ def expected_fault_counters(env, port):
     PCS-flagged word. PAYLOAD_ERRORS: data cells with a payload bit error or a PCS error on words 1-3.
     FRAMING_ERRORS: cells with a gap in their words."""
     pcs = env.pcs[port]
-    idle_answers = sum(1 for answer in env.cards[port].answers if answer.empty)
+    # A header error comes before an idle cell in the fate order, so an idle answer whose header was hit
+    # counts as a header error and not as an empty slot
+    header_hit = {injection.slot for kind in (HEADER_BIT, PCS_HEADER) for injection in pcs.injected(kind)}
+    idle_answers = sum(1 for answer in env.cards[port].answers
+                       if answer.empty and answer.grant.answer_slot not in header_hit)
     return {
         "EMPTY_SLOTS": idle_answers + len(pcs.injected(FRAMING_GAP, crc.CELL_DATA)),
         "HEADER_ERRORS": len(pcs.injected(HEADER_BIT)) + len(pcs.injected(PCS_HEADER)),
