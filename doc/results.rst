@@ -1,0 +1,386 @@
+Implementation results
+======================
+
+Churu-XBAR is closed against one 480 MHz clock (2,083 ps) on ASAP7. This page gives the timing of each unit, the synthesis of both builds, the unit layouts and the gate-level checks, with the longer accounts behind the README's known issues. Each figure names the make target that measured it. Only the layout figures include routed wires and a clock tree.
+
+Unit timing
+-----------
+
+``make timing`` synthesizes each unit alone with Yosys, places it globally and buffers it with OpenROAD, and times it with OpenSTA at the slow ASAP7 corner with an ideal clock. ``make timing-<row>`` runs one row. ``make timing-auction-stages`` times each auction stage at 32 ports in a wrapper (``syn/auction_iter_wrap.sv``) that gives every stage input its own flop. Rows marked ``CHX_KEEP_NAMES=1`` were run with that option, which keeps flop names readable in the path report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 12 10 20 32
+
+   * - Unit
+     - Build
+     - Worst slack
+     - Cells
+     - Target
+     - Note
+   * - link_rx
+     - per port
+     - +533.2 ps
+     - 18,115
+     - ``timing-link_rx``
+     -
+   * - link_tx
+     - per port
+     - +1,247.8 ps
+     - 11,008
+     - ``timing-link_tx``
+     - transmit valid registered
+   * - xbar
+     - 8 ports
+     - +1,162.5 ps
+     - 27,479
+     - ``timing-xbar8``
+     - placed at 10% utilization so that its 8,364 pins fit
+   * - xbar
+     - 32 ports, one output
+     - +1,087.6 ps
+     - 13,095
+     - ``timing-xbar_output32``
+     - the 32:1 multiplexer, select registers and restamp of one output
+   * - slot_ctl
+     - 32 ports
+     - +513.0 ps
+     - 145,536
+     - ``timing-slot_ctl32``
+     - taken before the bank read addresses were named for the checker, which changes no logic
+   * - commit
+     - 8 ports
+     - +1,039.3 ps
+     - 6,484
+     - ``timing-commit8``
+     -
+   * - commit
+     - 32 ports
+     - -612.7 ps, missed
+     - 87,664
+     - ``timing-commit32``, ``CHX_KEEP_NAMES=1``
+     - see `commit`_
+   * - credit
+     - 32 ports
+     - +446.7 ps
+     - 48,172
+     - ``timing-credit32``
+     - registers load on an event only
+   * - csr
+     - 32 ports
+     - +420.9 ps
+     - 96,291
+     - ``timing-csr32``
+     - counters and interrupts in their own modules
+   * - fence
+     - 32 ports
+     - +1,628.6 ps
+     - 1,536
+     - ``timing-fence32``
+     -
+   * - req_track
+     - 8 ports
+     - +472.4 ps
+     - 40,035
+     - ``timing-req_track8``, ``CHX_KEEP_NAMES=1``
+     - records in flops
+   * - req_track
+     - 32 ports
+     - +477.8 ps
+     - 50,191
+     - ``timing-req_track32``, ``CHX_KEEP_NAMES=1``
+     - records in 32 register-file macros (64x64)
+   * - weight
+     - 8 ports
+     - +661.6 ps
+     - 29,220
+     - ``timing-weight8``
+     - taken before the row copies loaded on ``cfg_apply``
+   * - weight
+     - 32 ports
+     - +448.7 ps
+     - 445,972
+     - ``timing-weight32``
+     - worst path inside the Q* tree
+   * - auction
+     - 8 ports
+     - +278.2 ps
+     - 57,246
+     - ``timing-auction8``
+     - taken before the shared rank module and the stage 2 changes
+   * - auction
+     - 32 ports, stage 1
+     - -32.1 ps, missed
+     - 371,739
+     - ``timing-auction-stages``
+     - +81.8 ps before the shared rank module
+   * - auction
+     - 32 ports, stage 2
+     - -607.5 ps, missed
+     - 454,278
+     - ``timing-auction-stages``
+     - see `auction`_
+   * - auction
+     - 32 ports, stage 3
+     - +202.8 ps
+     - 52,348
+     - ``timing-auction-stages``
+     -
+   * - auction
+     - 32 ports, stage 4
+     - +212.2 ps
+     - 30,857
+     - ``timing-auction-stages``
+     -
+   * - auction
+     - 32 ports, whole unit
+     - not measured
+     -
+     - ``timing-auction32``
+     - a run takes more than 95 minutes and 4 GB
+
+req_track
+~~~~~~~~~
+
+At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 register file. The ASAP7 register-file wrapper (``syn/pnr/asap7/chx_rf_1r1w.sv``) puts every array of 64 words or more on the macros, so the 8-port build (16 words a port) keeps its records in flops. Each tracker event takes its group's VOQ limit and age threshold into its own issue-stage register, so the roughly 1 ns of wire from a group copy to a far port lies on a path with no logic after it. The worst path at 32 ports now runs from the event kind through the count update, the estimate compare and the age-stamp select into the record write register. Before this change the unit missed by 384.7 ps with 469,697 cells, on a path from a group's limit copy through the clamp. The macros are placed by global placement only, without macro legalization, so the 32-port figure is an estimate of the placed design.
+
+commit
+~~~~~~
+
+commit misses by 612.7 ps at 32 ports. The matching's valid bit is now folded into the captured pair flags, which removed ``match_present_q`` from the worst path, but the slack did not move (-612.2 ps before). The worst path now runs from ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``, and the next endpoints are ``second_grant_q`` (-239.9 ps) and ``fill_request_q`` (-147.0 ps). Two further attempts moved the fence and credit masks out of the first pick, per pair and then per output, and gave -949.6 and -1,320.2 ps, because they turned input-pin fanout into long internal nets. At 16 ports the second attempt looked better than the fold, so a smaller size does not predict the 32-port result. The remaining step is a pipeline cycle in the fill, which moves grant timing at the top level and the scoreboard depth (``GRANT_EST_MAX``), and it is not built.
+
+auction
+~~~~~~~
+
+Stage 2 (``chx_auction_reduce``) was redesigned twice. Every row now has its own registered copy of the lone-candidate flag, selected by the row's own stage 1 ring and loaded only when it changes, so that Yosys keeps the copies apart. A bound checker assertion ties every copy to the stage's context flag. With the copies alone stage 2 missed by 450.6 ps (478,468 cells), against 1,161.3 ps before. Its worst path then ran from one row's best-key bits through about 1.1 ns of compare logic and a chain of 27 wire buffers into the increment select. The second design selects the runner-up value and the increment in one one-hot level decided from the group compares, and the group ranking of stages 1 and 2 is one module (``chx_auction_rank``). The committed RTL is that second design and misses by 607.5 ps (454,278 cells, total negative slack -35,153.5 ps). The copies alone, before the shared rank module and the one-level select, gave the best figure, -450.6 ps, so the shared ranking costs about 150 ps at 32 ports. It also takes stage 1 from +81.8 ps to a miss of 32.1 ps (371,739 cells), on a path to the stage's outputs. On a stand-in of 8 rows of 8 groups (``syn/unit_timing.sh`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``, no make target) the copies alone gave -301.1 ps, the one-level select -318.2 ps, and the copies through the rank module -496.2 ps. In every form about 0.8 to 1.2 ns of wire inside each row lies on the select paths, so the next step is to move the group compares into another stage or to make each row's logic smaller, and it is not built.
+
+The whole 32-port auction has not been timed.
+
+weight
+~~~~~~
+
+weight at 32 ports meets with +448.7 ps after its row copies of the shift and boost were reset asynchronously and made to load on ``cfg_apply``. Each copy's enable also compares the copy with the staged value, which keeps synthesis from merging the copies.
+
+Full-build synthesis
+--------------------
+
+``make synth`` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares. The crossbar is one netlist per output (``chx_xbar_output``), and the auction is one netlist per stage inside a netlist of its own logic. Each unit netlist is timed alone with ideal ports. OpenROAD then places a buffer on every port of the unit (``buffer_ports``) and repairs the nets on its ports with buffers only (``repair_design -pre_placement``), as a chip flow does when it closes a block. A fresh OpenSTA times the buffered unit again and writes its timing model, because OpenROAD's own report after the repair was found to differ (+850.6 against +736.6 ps on one req_track netlist). The glue of the top is read with the models of the units it instances, its nets are buffered the same way, and OpenSTA times the paths between units. All of it is unplaced and without wires at the slow ASAP7 corner, with an ideal clock and data pins only.
+
+Make decides what is rebuilt from each unit's RTL files and the synthesis steps (one Tcl file per step under ``syn/``). ``SYNTH_TOPS`` picks the builds and ``SYNTH_UNITS="UNIT..."`` builds and times only the named units, without the assembly. The 32-port build uses the ASAP7 register-file wrapper and its macros. You can run the 8-port build with ``-j2``. Run the 32-port build without ``-j``, because its largest OpenROAD steps take about 5 GB each.
+
+At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` took 3.7 minutes and at most 0.5 GB and passes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Port buffers each
+     - Worst slack alone
+     - With port buffers
+   * - link_rx
+     - 8
+     - 19,433
+     - 1,183
+     - +962.4 ps
+     - +962.4 ps
+   * - link_tx
+     - 8
+     - 11,738
+     - 1,127
+     - +1,520.8 ps
+     - +1,520.8 ps
+   * - xbar_output
+     - 8
+     - 3,880
+     - 4,652
+     - +1,550.9 ps
+     - +1,550.9 ps
+   * - xbar, around its outputs
+     - 1
+     - 0
+     - 8,362
+     - +1,756.8 ps
+     - +1,730.7 ps
+   * - slot_ctl
+     - 1
+     - 33,782
+     - 502
+     - +1,246.1 ps
+     - +1,236.1 ps
+   * - fence
+     - 1
+     - 392
+     - 147
+     - +1,692.6 ps
+     - +1,673.3 ps
+   * - csr
+     - 1
+     - 26,792
+     - 1,133
+     - +1,134.9 ps
+     - +1,134.9 ps
+   * - req_track
+     - 1
+     - 43,960
+     - 880
+     - +846.2 ps
+     - +846.2 ps
+   * - weight
+     - 1
+     - 30,808
+     - 4,168
+     - +994.7 ps
+     - +994.7 ps
+   * - auction_value
+     - 1
+     - 21,806
+     - 2,368
+     - +1,109.3 ps
+     - +1,109.3 ps
+   * - auction_min_tree
+     - 1
+     - 851
+     - 171
+     - +1,135.9 ps
+     - +1,110.3 ps
+   * - auction_reduce
+     - 1
+     - 7,225
+     - 1,385
+     - +1,245.4 ps
+     - +1,211.2 ps
+   * - auction_increment
+     - 1
+     - 5,164
+     - 1,445
+     - +953.0 ps
+     - +953.0 ps
+   * - auction_assign
+     - 1
+     - 1,667
+     - 999
+     - +1,219.2 ps
+     - +1,152.8 ps
+   * - auction, around its stages
+     - 1
+     - 26,649
+     - 1,222
+     - +829.9 ps
+     - +829.9 ps
+   * - commit
+     - 1
+     - 6,724
+     - 2,012
+     - +1,317.4 ps
+     - +1,317.4 ps
+   * - credit
+     - 1
+     - 10,896
+     - 1,377
+     - +1,135.0 ps
+     - +1,107.8 ps
+   * - paths between units (14 glue cells, 61 buffers)
+     -
+     -
+     -
+     -
+     - +899.7 ps
+   * - chx_top_8p, assembled
+     -
+     - 579,066 in all
+     -
+     -
+     - +829.9 ps
+
+The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. The step-by-step flow gave the same netlists, byte for byte, and the same figures as the earlier script on one commit (+777.1 ps assembled, +857.0 ps between units), in 5 minutes against 12. A second run with nothing changed rebuilds nothing.
+
+The 32-port build has not completed. Its elaboration found the 32 instances of each unit alike, and link_rx (19,438 cells), link_tx (11,334) and xbar_output (15,436) were synthesized before the run was stopped to leave memory for other builds. On earlier RTL and with the earlier script, the other 32-port units were built and some timed, and that account is not repeated because most of those units have changed since.
+
+The unit timing models give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer.
+
+Layout
+------
+
+``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. Each unit is laid out at 8 ports, and link_rx and link_tx per port. ``syn/pnr/report.py`` reads every unit's reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Area (um2)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted nets
+   * - link_rx
+     - per port
+     - 22,510
+     - 3,242.1
+     - +500.3
+     - +30.0
+     - +998.3
+     - +27.7
+     - 0
+     - 0
+   * - credit
+     - 8 ports
+     - 14,896
+     - 1,754.2
+     - +572.1
+     - +31.7
+     - +1,085.7
+     - +31.9
+     - 0
+     - 0
+   * - fence
+     - 8 ports
+     - 637
+     - 72.0
+     - +1,199.4
+     - +46.3
+     - +1,367.0
+     - +27.5
+     - 0
+     - 0
+
+link_rx was laid out on the RTL of this release (the package constants added since do not reach it). Its first run was stopped by lack of memory at 40% of the router's first pass, with 7.1 GB held, and the second run took the flow on from global routing: 28 minutes and 9.0 GB with four cores. The credit row predates the register enables of this release, and fence is unchanged since its layout.
+
+slot_ctl at 8 ports reached the router's first pass twice and was stopped twice, once by lack of memory at 60% of that pass with 11.1 GB held (5,392 violations open), and once to leave memory for the auction timing. Its global routing alone took 18 minutes. link_tx, csr, xbar, weight, commit, req_track and the auction have not been laid out. commit and the auction still miss their 32-port timing, and csr, link_tx, weight and req_track changed in this release.
+
+The router's first pass leaves about 0.2 violations per instance, mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them. Cell padding and a higher M2 layer adjustment did not remove them on fence, so the config is unchanged. A unit is limited by run time and memory: the first pass of 10,000 to 15,000 instances took 23 to 35 minutes at 4 to 5 GB, and slot_ctl's held 11 GB.
+
+The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
+
+Gate-level checks
+-----------------
+
+The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonblocking models of the two flop types the netlist uses, because Verilator 5.052 lets the platform's table-based flop models take the new output of the flop before them on the same clock edge. The combinational cells are the platform's own models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Target
+   * - The 8-port netlist of this release, from unknown state in Icarus: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid known in the last 8 of 16 reset cycles and in each of 400 cycles after release
+     - passed; the run without reset showed unknown outputs first. 9 minutes with the netlist synthesized again
+     - ``make gate-reset``
+   * - Bring-up and traffic on every port of the same netlist in Verilator (``test_top_datapath`` ``forwarding_and_accounting``)
+     - passed: every port UP in slot 22, 19 slots after the admin enable, and 4,745 data cells at load 0.3 over 2,151 slots, each delivered once to its own output with the accounting held. 36 s of simulation, 5 minutes in all
+     - ``make gate-test``
+   * - link_rx and link_tx unit tests on their own synthesized netlists in Verilator
+     - 11 of 11 and 4 of 4 passed, on the link_tx RTL before its transmit valid was registered
+     - ``make gate-test-port``
+
+Scheduler findings
+------------------
+
+The 32-port auction unit case ``dominant_row`` finds no converged matching in 60 slots, and the bit-exact model agrees (``dv/model/auction_memory_study.py``). Its prices neither cycle nor grow (the largest is 639 and none saturates). Only the heavy row is held, for 8 slots, and the 31 light rows (weights 0 to 20) are drawn again in every cycle. After a heavy row moves on, its favourite output stays priced beyond the light rows' reach, and no light row bids for it until every other output has been raised to within about 20 of it. From its carried prices a matching needs 5 to 2,958 iterations to seat all 32 inputs, where the hardware runs four, and 44 of the 60 matchings leave such an output unowned. From zero prices, 10 of the 60 would converge in four iterations. Neither a tie pointer shared by all inputs nor a fixed tie order helps (1 of 60), so the tie rule is not the cause. On light rows held still for 128 matchings the carried prices settle 5 at 32 ports, against 122 for weights of 0 to 8,191. At 8 ports the case converges only in its first matchings after reset (6 of 300, all in the first 8 slots). ``test_model`` (``make test``) asserts these figures.
+
+Occupancy misses its target of 1.5 times the max-weight reference at every load. A max-weight matcher that sees the same loop delays holds 109.3, 152.7 and 252.8 cells at loads 0.90, 0.95 and 0.98, so the loop's delay alone misses the target at 0.90 and 0.95 (``make test-sched-long``). A forecast of arrivals raised occupancy at every load in the loop model and is not built.
