@@ -3,6 +3,7 @@
 Run from the repository root: python3 dv/model/auction_memory_study.py
 """
 
+import functools
 import random
 import statistics
 import sys
@@ -11,7 +12,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import auction_model  # noqa: E402
-from model.params import NCONTEXTS, NITER, PRICE_MAX, WEIGHT_MAX  # noqa: E402
+from model.params import NCONTEXTS, NITER, WEIGHT_MAX  # noqa: E402
 
 SLOT_CYCLES = 4
 FRAME_CYCLES = SLOT_CYCLES * NCONTEXTS
@@ -50,38 +51,10 @@ def context_starting(cycle):
     return None
 
 
-def iteration_with_tie_start(tie_start):
-    """Return the model's iteration with each input's tie order starting at tie_start(pointer, input)."""
-
-    def run_iteration(snapshot, epsilon, sched, prices, owner, assigned, pointer, nports):
-        bids = {}
-        for i in auction_model.rotating_order(pointer, nports):
-            if i in sched and assigned[i] is None:
-                outputs = [j for j in auction_model.rotating_order(tie_start(pointer, i), nports) if j in sched]
-                choice, increment = auction_model._bid(snapshot[i], prices, outputs, epsilon)
-                bids.setdefault(choice, []).append((i, increment))
-        saturations = 0
-        for j, offers in bids.items():
-            winner, increment = offers[0]
-            for i, offer in offers[1:]:
-                if offer > increment:
-                    winner, increment = i, offer
-            if prices[j] + increment > PRICE_MAX:
-                saturations += 1
-            prices[j] = min(PRICE_MAX, prices[j] + increment)
-            if owner[j] is not None:
-                assigned[owner[j]] = None
-            owner[j] = winner
-            assigned[winner] = j
-        return saturations
-
-    return run_iteration
-
-
 TIE_RULES = {
     "staggered": auction_model.run_iteration,
-    "shared pointer": iteration_with_tie_start(lambda pointer, i: pointer),
-    "fixed": iteration_with_tie_start(lambda pointer, i: 0),
+    "shared pointer": functools.partial(auction_model.run_iteration, tie_start=lambda pointer, i: pointer),
+    "fixed": functools.partial(auction_model.run_iteration, tie_start=lambda pointer, i: 0),
 }
 
 

@@ -41,18 +41,25 @@ def _bid(row, prices, outputs_in_order, epsilon):
     return choice, best_value - second_value + epsilon
 
 
-def run_iteration(snapshot, epsilon, sched, prices, owner, assigned, pointer, nports):
-    """Run one bid/assign iteration in place. Return the number of prices that saturated in it."""
+def staggered_tie_start(pointer, i):
+    """First output of input i's tie order: (r + i) mod NPORTS, so equal values spread over the outputs."""
+    return pointer + i
+
+
+def run_iteration(snapshot, epsilon, sched, prices, owner, assigned, pointer, nports, tie_start=staggered_tie_start):
+    """Run one bid/assign iteration in place. Return the number of prices that saturated in it.
+
+    tie_start(pointer, i) gives the first output of input i's tie order; studies of other tie rules pass
+    their own."""
     order = rotating_order(pointer, nports)
     if not any(j in sched for j in order):
         return 0
 
     # Bid from every unassigned scheduled input
-    # Each input starts its output tie order at (r + i) mod NPORTS, so equal values spread over the outputs.
     bids = {}
     for i in order:
         if i in sched and assigned[i] is None:
-            outputs_in_order = [j for j in rotating_order(pointer + i, nports) if j in sched]
+            outputs_in_order = [j for j in rotating_order(tie_start(pointer, i), nports) if j in sched]
             choice, increment = _bid(snapshot[i], prices, outputs_in_order, epsilon)
             bids.setdefault(choice, []).append((i, increment))
 
