@@ -363,9 +363,9 @@ Weights and epsilon
 
 A class counts toward a pair's weight only while the output has credit for it. The weight of pair ``(i, o)`` is ``min(8191, (q_hi << hi_shift) + q_lo)`` over the counted classes, plus ``boost_add`` (saturating at 8191) if a counted class is boosted and has a nonzero estimate. Rows and columns of ports that are not scheduled weigh zero.
 
-The weight matrix shown in cycle ``x`` is computed from the live estimates and boost flags of cycle ``x - 1``, the credit and the scheduled mask of cycle ``x - 1``, and ``boost_add`` of cycle ``x - 2``. The capped pair cell counts shown in cycle ``x`` use the same live estimates and the same credit. An event therefore reaches the weight matrix four cycles after it is applied, one cycle after it reaches the live estimate. For example, the grant that commit issues in slot ``s`` is in the weight matrix from cycle ``4s + 9``.
+The weight matrix shown in cycle ``x`` is computed from the live estimates and boost flags of cycle ``x - 1``, the credit and the scheduled mask of cycle ``x - 1``, and ``boost_add`` of cycle ``x - 1``. The capped pair cell counts shown in cycle ``x`` use the same live estimates and the same credit. An event therefore reaches the weight matrix four cycles after it is applied, one cycle after it reaches the live estimate. For example, the grant that commit issues in slot ``s`` is in the weight matrix from cycle ``4s + 9``.
 
-The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. It is recomputed in the cycle before a new high-class estimate of the pair becomes live, and in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c - 1`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 2`` cycles, and every weight uses the new shift after that.
+The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. It is recomputed in the cycle before a new high-class estimate of the pair becomes live, and in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 1`` cycles, and every weight uses the new shift after that.
 
 ``Q*`` is the maximum of the weight matrix. In fraction mode epsilon is ``max(1, Q* >> eps_shift)``; in constant mode it is ``max(1, eps_const)``.
 
@@ -501,7 +501,7 @@ The fence decides in the first cycle of every slot and shows the new state from 
 
 An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. This holds even when the same window also ends with at most ``clear_threshold`` errored cells, which can happen only when ``clear_threshold`` is at least ``degrade_threshold``. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
-An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
+An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A window is judged with the degrade and clear thresholds live in the slot in which it ends. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
 
 Registers
 ---------
