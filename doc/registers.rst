@@ -362,9 +362,9 @@ You can apply again before an earlier apply has taken effect. An apply accepted 
 The apply is refused, with ``apb_pslverr`` and no effect, when:
 
 * the ``LOOP_LATENCY`` shadow is outside 2 to 64, or
-* the ``LOOP_LATENCY`` shadow differs from the latency of the last accepted apply (the live latency if none is waiting) while any port is not DOWN or any grant is in flight.
+* the ``LOOP_LATENCY`` shadow differs from the latency of the last accepted apply (the live latency if none is waiting) while any grant is in flight, or while any port is not DOWN in the first access cycle or in any of the three cycles before it.
 
-A refused apply leaves the shadows as they are, so you can correct them and apply again. To change the loop latency, clear ``ADMIN_ENABLE`` and apply, wait until every port reads DOWN in ``PORT_STATE_0`` and ``PORT_STATE_1`` and the grants already issued have reached their answer slots (``L`` slots after the last grant), then write ``LOOP_LATENCY`` and apply. An apply that changes the loop latency also clears the grant history of the slot controller when it takes effect. Other fields can be applied at any time, with traffic running.
+The three cycles cover a grant that the scheduler decided before its ports left the scheduled set, because such a grant is counted in flight only from the cycle after it is issued. If you read every port DOWN in ``PORT_STATE_0`` and ``PORT_STATE_1`` and then write ``LOOP_LATENCY`` before the apply, the wait has always passed. After a reset no wait is needed. A refused apply leaves the shadows as they are, so you can correct them and apply again. To change the loop latency, clear ``ADMIN_ENABLE`` and apply, wait until every port reads DOWN in ``PORT_STATE_0`` and ``PORT_STATE_1`` and the grants already issued have reached their answer slots (``L`` slots after the last grant), then write ``LOOP_LATENCY`` and apply. An apply that changes the loop latency also clears the grant history of the slot controller when it takes effect. Other fields can be applied at any time, with traffic running.
 
 Counters
 --------

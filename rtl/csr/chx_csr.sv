@@ -214,7 +214,18 @@ module chx_csr
   logic                               request_latency_change;
   logic                               apply_latency_in_range;
   logic                               apply_ports_down;
+  logic                               apply_ports_settled;
   logic                               apply_refused;
+
+  // A grant set is strobed three cycles after commit's edge check reads the scheduled set, and slot_ctl
+  // counts it in flight from the next cycle. A latency change therefore also waits until every port has
+  // read DOWN for the three cycles before its access.
+  localparam int unsigned DOWN_SETTLE_CYCLES = 3;
+  typedef logic [$clog2(DOWN_SETTLE_CYCLES + 1)-1:0] down_run_t;
+
+  localparam down_run_t DOWN_RUN_SETTLED = down_run_t'(DOWN_SETTLE_CYCLES);
+
+  down_run_t ports_down_run_q;
 
   // An APPLY pending in the slot of its access holds the same shadows as a second APPLY in that slot,
   // because no write fits between the two, so the second one changes no latency of its own.
@@ -231,8 +242,20 @@ module chx_csr
         apply_ports_down = 1'b0;
       end
     end
+    apply_ports_settled = apply_ports_down && ports_down_run_q == DOWN_RUN_SETTLED;
     apply_refused = !apply_latency_in_range ||
-        (request_latency_change && !(apply_ports_down && slot_none_in_flight));
+        (request_latency_change && !(apply_ports_settled && slot_none_in_flight));
+  end
+
+  // Count the cycles in which every port has read DOWN, up to the settle count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_down_run_q <= DOWN_RUN_SETTLED;
+    end else if (!apply_ports_down) begin
+      ports_down_run_q <= '0;
+    end else if (ports_down_run_q != DOWN_RUN_SETTLED) begin
+      ports_down_run_q <= ports_down_run_q + 1'b1;
+    end
   end
 
   // Every register select but apply names a mapped, writable register, so a

@@ -16,6 +16,8 @@ REGS_HEADER = Path(__file__).resolve().parents[3] / "sw" / "chx_regs.h"
 
 COUNTER_MAX = (1 << 32) - 1
 L_MIN, L_MAX = 2, 64
+# Cycles before an apply's access in which every port must read DOWN for a latency change
+DOWN_SETTLE_CYCLES = 3
 PORT_COUNTERS = ("CELLS_RX", "FORWARDED", "HEADER_ERRORS", "MISMATCHES", "UNEXPECTED", "EMPTY_SLOTS",
                  "PAYLOAD_ERRORS", "FRAMING_ERRORS", "FENCED", "PCS_ERRORS", "PROTOCOL_ERRORS", "RECONCILES",
                  "DROPPED_EDGES")
@@ -123,6 +125,8 @@ class CsrModel:
         self.admin_staged = 0
         self.credit_staged = [CREDIT_LIMIT_RESET] * self.nports
         self.staged_latency_change = False
+        # Every port is DOWN in reset, so a latency change needs no wait after it
+        self.down_run = DOWN_SETTLE_CYCLES
         self.staged_waiting = False
         self.apply = False
         self.apply_pending = False
@@ -184,7 +188,8 @@ class CsrModel:
         latency = self.shadow["LOOP_LATENCY"]
         if not L_MIN <= latency <= L_MAX:
             return True
-        busy = any(state != 0 for state in inputs.fence_state) or not inputs.none_in_flight
+        all_down = all(state == 0 for state in inputs.fence_state)
+        busy = not all_down or self.down_run < DOWN_SETTLE_CYCLES or not inputs.none_in_flight
         # An APPLY pending in the same slot carries the same shadows, so it is the reference
         accepted = latency if self.apply_pending else self.staged["LOOP_LATENCY"]
         return latency != accepted and busy
@@ -223,6 +228,12 @@ class CsrModel:
                     irq_clear = apb.pwdata & mask & IRQ_MASK
                 else:
                     writes.append((name, port, mask))
+
+        # Cycles of every port DOWN, for the next cycle's apply check
+        if all(state == 0 for state in inputs.fence_state):
+            self.down_run = min(DOWN_SETTLE_CYCLES, self.down_run + 1)
+        else:
+            self.down_run = 0
 
         # Counters
         saturated = False

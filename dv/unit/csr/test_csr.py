@@ -610,6 +610,87 @@ async def test_refused_apply(dut):
 
 
 @cocotb.test()
+async def test_latency_change_after_ports_down(dut):
+    """A latency change is refused until every port has read DOWN in its first access cycle and the three
+    cycles before it. The ports leave UP at phase 1, as the fence shows it, and the APPLY's first access
+    comes 0 to 5 cycles later. Then, with every port DOWN for long, one port in RESYNC for a single cycle
+    0 to 4 cycles before the access restarts the wait."""
+    bench = Bench(dut, seed=30)
+    await bench.start(2500)
+    apply = global_addr("APPLY")
+    latency = global_addr("LOOP_LATENCY")
+    settle = 3
+    live_latency = 8
+    accepted = 0
+
+    async def align(phase):
+        while bench.cycle % 4 != phase:
+            await bench.cycles(1)
+
+    async def apply_after_down(lead):
+        """APPLY whose first access cycle is `lead` cycles after the first cycle with every port DOWN."""
+        if lead == 0:
+            await align(0)
+            (transfer,) = bench.submit(Transfer(True, apply, 1))
+            await bench.cycles(1)
+            bench.fence_state = [FENCE_DOWN] * bench.nports
+        else:
+            await align(1)
+            bench.fence_state = [FENCE_DOWN] * bench.nports
+            await bench.cycles(lead - 1)
+            (transfer,) = bench.submit(Transfer(True, apply, 1))
+        await bench.until_idle()
+        return transfer
+
+    async def apply_after_blip(distance, port):
+        """APPLY whose first access cycle is `distance` cycles after the one cycle `port` shows RESYNC."""
+        if distance == 0:
+            (transfer,) = bench.submit(Transfer(True, apply, 1))
+            await bench.cycles(1)
+        elif distance == 1:
+            (transfer,) = bench.submit(Transfer(True, apply, 1))
+        bench.fence_state[port] = FENCE_RESYNC
+        await bench.cycles(1)
+        bench.fence_state[port] = FENCE_DOWN
+        if distance >= 2:
+            await bench.cycles(distance - 2)
+            (transfer,) = bench.submit(Transfer(True, apply, 1))
+        await bench.until_idle()
+        return transfer
+
+    async def check(transfer, refused, what):
+        nonlocal live_latency, accepted
+        await bench.cycles(12)
+        assert transfer.error == refused, (
+            f"latency change {live_latency} -> {new_latency} {what}: "
+            f"{'refused' if transfer.error else 'accepted'}, expected {'refused' if refused else 'accepted'}")
+        if not refused:
+            live_latency = new_latency
+            accepted += 1
+        assert bench.seen["cfg"]["loop_latency"] == live_latency
+        dut._log.info("latency change %s: %s", what, "refused" if transfer.error else "accepted")
+
+    for lead in range(settle + 3):
+        bench.fence_state = [FENCE_UP] * bench.nports
+        new_latency = 12 if live_latency == 8 else 8
+        await bench.write(latency, new_latency)
+        transfer = await apply_after_down(lead)
+        await check(transfer, lead < settle, f"{lead} cycles after every port read DOWN")
+
+    blip_port = bench.nports - 1
+    for distance in range(settle + 2):
+        bench.fence_state = [FENCE_DOWN] * bench.nports
+        new_latency = 12 if live_latency == 8 else 8
+        await bench.write(latency, new_latency)
+        await bench.cycles(8)
+        transfer = await apply_after_blip(distance, blip_port)
+        await check(transfer, distance <= settle, f"{distance} cycles after port {blip_port} was in RESYNC")
+
+    assert accepted == 4 and bench.apply_pulses[-accepted:] == bench.copy_cycles[-accepted:], (
+        f"{accepted} latency changes accepted, pulses {bench.apply_pulses}, copies {bench.copy_cycles}")
+
+
+@cocotb.test()
 async def test_counters(dut):
     """Counters count every event, saturate at 2^32-1 with IRQ_STATUS bit 3, and any write clears them."""
     bench = Bench(dut, seed=25)
