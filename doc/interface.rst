@@ -354,6 +354,8 @@ Reports are applied whatever the fence state of the port, so the tracker is curr
 
 When a port enters RESYNC at the start of slot ``s``, every VOQ of that input counts as unreported from cycle ``4s + 1``. Until the VOQ's next accepted report (report A of slot ``s`` at the earliest), every event on it takes the estimate as zero, and the record itself is kept. The first such report that leaves a nonzero estimate therefore sets ``T``.
 
+Entering RESYNC does not change what a VOQ shows. Its live estimate and boost flag keep the values that its last event left until its first event from cycle ``4s + 1`` on. An answer or a grant then leaves an estimate of zero and a clear boost flag, and a report leaves the values computed from the report. While the port is not scheduled its row weighs zero and commit grants it nothing, so the kept values have no effect. They can still be used for one cycle at readmission. When report A of slot ``u - 1`` (applied in cycle ``4u - 1``) completes the port's round, the port is UP from cycle ``4u + 1`` but the report is live only from cycle ``4u + 2``, so the weight matrix of cycle ``4u + 2`` is computed from the values that VOQ kept.
+
 An event uses the age threshold and the VOQ limit that are live in the cycle in which it is applied. If the new configuration is live from cycle ``4s``, report A of slot ``s - 1`` (applied in ``4s - 1``) is clamped to the old limit and judged against the old threshold, and report B and the grant of slot ``s - 1`` take the new ones. A ``Q`` held above the new limit is kept until the VOQ's next report.
 
 The estimate and boost flag that an event leaves are the live values from three cycles after the cycle in which the event is applied. For example, report A of slot ``s`` is live from cycle ``4s + 6`` and the grant that commit issues in slot ``s`` from cycle ``4s + 8``. The boost flag changes only at events on the VOQ.
@@ -400,6 +402,8 @@ Commit turns the matching it receives at phase 3 of slot ``m`` into the grants o
 
 1. Edge check. For each matched input ``i`` with output ``o``, a class is eligible when its live estimate, less the grants commit issued for that VOQ that the estimate does not yet include, is nonzero, the output has credit for the class, and both ports are scheduled. Commit picks a boosted eligible class first, then high, then low. An edge with no eligible class is dropped and counted.
 2. Fill. Inputs and outputs left idle are matched by two iterations of round-robin request, grant and accept over eligible pairs. Outputs grant the first requesting input at or after their grant pointer, inputs accept the first granting output at or after their accept pointer, and both pointers move one past the partner only on first-iteration accepts. The class is chosen as in the edge check.
+
+The edge check and the fill of the matching delivered in slot ``m`` use the scheduled set of cycle ``4m + 4``, and the grant set is masked again with the scheduled set of cycle ``4m + 6`` before it is issued in cycle ``4m + 7``. The fence shows a new state from the second cycle of a slot. A port that enters the scheduled set at the start of slot ``u``, as at readmission, is therefore first granted in tx slot ``u + 2``. A port that leaves it at the start of slot ``u`` is granted for the last time in tx slot ``u``. In tx slot ``u + 1`` its matching edges are dropped and counted, and its fill grants are removed with no second fill.
 
 Every grant set is a partial permutation: at most one grant per input and per output. Commit issues a grant set in every slot, empty when no matching arrived.
 
