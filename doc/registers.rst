@@ -380,4 +380,4 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears i
 Interrupts
 ----------
 
-A cause sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds. Write 1 to a bit of ``IRQ_STATUS`` to clear it. A cause in the same cycle as the clearing write keeps the bit set; for ``counter_saturation`` that cycle is the one after the counter reached 0xFFFFFFFF. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+A cause sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds. ``state_change`` and ``degraded`` are set at the end of the first cycle in which ``PORT_STATE_0`` or ``PORT_STATE_1`` shows the new state, so a read of ``IRQ_STATUS`` whose setup cycle is that cycle still returns the bit clear. ``protocol_error`` is set at the end of the cycle in which ``PROTOCOL_ERRORS`` counts the error. Write 1 to a bit of ``IRQ_STATUS`` to clear it. A cause in the same cycle as the clearing write keeps the bit set; for ``counter_saturation`` that cycle is the one after the counter reached 0xFFFFFFFF. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
