@@ -211,6 +211,16 @@ Closure review
      - Low
      - The latency-change check compares against the last accepted APPLY.
      - ``dv/unit/csr`` (two APPLYs in consecutive slots and in one slot, refusal rule); passes on both builds
+   * - CR-16
+     - Every port goes DOWN at one slot boundary under load and a loop-latency change is applied one or two cycles after every port reads DOWN. The review held that the check could pass before commit's last grant is counted in flight, since slot_ctl counts a grant only from the cycle after its strobe, so that grant's answer would be judged under the new latency.
+     - Low
+     - Not a fault of this design: commit masks each grant set with the scheduled set of its issue cycle, so the last grant naming a port is strobed two cycles before that port reads DOWN and is already counted in flight. The check no longer relies on that mask. A latency change now also needs every port DOWN in the three cycles before its first access cycle, which covers a grant decided at commit's edge check.
+     - ``dv/unit/csr`` (``test_latency_change_after_ports_down``: access 0 to 5 cycles after every port reads DOWN, and 0 to 4 cycles after one port's single cycle in RESYNC), ``dv/tests/test_top_csr.py``, ``test_top_register_access``, ``test_top_reset_edges``; pass at 8 ports. A monitor on a copy of the 8-port top saw the last grant set two cycles before every port read DOWN in each of six admin clears at load 0.95
+   * - CR-17
+     - The specification did not say what a VOQ shows between its port's entry into RESYNC and its first event after it, or which cycle's scheduled set commit's edge check reads when a port is readmitted, so the tracker model could not be checked against the text there.
+     - Low
+     - The interface specification now gives both (VOQ tracking and Commit): a VOQ keeps its live estimate and boost flag until its first event, and the edge check and fill read the scheduled set of cycle ``4m + 4`` and the grant set is masked with that of cycle ``4m + 6``.
+     - ``test_top_sched_readmission[8]``; passes
 
 Protocol models
 ---------------
