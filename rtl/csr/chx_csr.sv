@@ -247,7 +247,8 @@ module chx_csr
         (request_latency_change && !(apply_ports_settled && slot_none_in_flight));
   end
 
-  // Count the cycles in which every port has read DOWN, up to the settle count
+  // Count the cycles in which every port has read DOWN, up to the settle count. Reset starts it
+  // settled, because every port is DOWN in reset and no grant is in flight.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ports_down_run_q <= DOWN_RUN_SETTLED;
