@@ -219,7 +219,7 @@ Closure review
    * - CR-17
      - The specification did not say what a VOQ shows between its port's entry into RESYNC and its first event after it, or which cycle's scheduled set commit's edge check reads when a port is readmitted, so the tracker model could not be checked against the text there.
      - Low
-     - The interface specification now gives both (VOQ tracking and Commit): a VOQ keeps its live estimate and boost flag until its first event, and the edge check and fill read the scheduled set of cycle ``4m + 4`` and the grant set is masked with that of cycle ``4m + 6``.
+     - The interface specification now gives both (VOQ tracking and Commit): a VOQ keeps its live estimate and boost flag until its first event, and the edge check and fill use the scheduled set of cycles ``4m + 3`` and ``4m + 4`` (the same set) and the grant set is masked with that of cycle ``4m + 6``.
      - ``test_top_sched_readmission[8]``; passes
 
 Protocol models

@@ -403,7 +403,7 @@ Commit turns the matching it receives at phase 3 of slot ``m`` into the grants o
 1. Edge check. For each matched input ``i`` with output ``o``, a class is eligible when its live estimate, less the grants commit issued for that VOQ that the estimate does not yet include, is nonzero, the output has credit for the class, and both ports are scheduled. Commit picks a boosted eligible class first, then high, then low. An edge with no eligible class is dropped and counted.
 2. Fill. Inputs and outputs left idle are matched by two iterations of round-robin request, grant and accept over eligible pairs. Outputs grant the first requesting input at or after their grant pointer, inputs accept the first granting output at or after their accept pointer, and both pointers move one past the partner only on first-iteration accepts. The class is chosen as in the edge check.
 
-The edge check and the fill of the matching delivered in slot ``m`` use the scheduled set of cycle ``4m + 4``, and the grant set is masked again with the scheduled set of cycle ``4m + 6`` before it is issued in cycle ``4m + 7``. The fence shows a new state from the second cycle of a slot. A port that enters the scheduled set at the start of slot ``u``, as at readmission, is therefore first granted in tx slot ``u + 2``. A port that leaves it at the start of slot ``u`` is granted for the last time in tx slot ``u``. In tx slot ``u + 1`` its matching edges are dropped and counted, and its fill grants are removed with no second fill.
+The edge check and the fill of the matching delivered in slot ``m`` use the scheduled set that the fence shows in cycles ``4m + 3`` and ``4m + 4``, which is the same in both, and the grant set is masked again with the scheduled set of cycle ``4m + 6`` before it is issued in cycle ``4m + 7``. The fence shows a new state from the second cycle of a slot. A port that enters the scheduled set at the start of slot ``u``, as at readmission, is therefore first granted in tx slot ``u + 2``. A port that leaves it at the start of slot ``u`` is granted for the last time in tx slot ``u``. In tx slot ``u + 1`` its matching edges are dropped and counted, and its fill grants are removed with no second fill.
 
 Every grant set is a partial permutation: at most one grant per input and per output. Commit issues a grant set in every slot, empty when no matching arrived.
 

@@ -217,9 +217,9 @@ module chx_csr
   logic                               apply_ports_settled;
   logic                               apply_refused;
 
-  // A grant set is strobed three cycles after commit's edge check reads the scheduled set, and slot_ctl
-  // counts it in flight from the next cycle. A latency change therefore also waits until every port has
-  // read DOWN for the three cycles before its access.
+  // Commit decides a grant set on the scheduled set of a slot's first cycle and strobes it in the slot's
+  // last cycle, and slot_ctl counts it in flight from the next. A latency change therefore also waits
+  // until every port has read DOWN for the three cycles before its access.
   localparam int unsigned DOWN_SETTLE_CYCLES = 3;
   typedef logic [$clog2(DOWN_SETTLE_CYCLES + 1)-1:0] down_run_t;
 
