@@ -33,6 +33,7 @@ module chx_csr
     output logic                                         cfg_apply,
     output logic          [    NPORTS-1:0]               cfg_admin_enable,
     output credit_t       [    NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
+    output credit_t       [    NPORTS-1:0][NCLASSES-1:0] cfg_staged_credit_limit,
     output logic                                         cfg_latency_apply,
     input  logic                                         slot_none_in_flight,
     input  fence_state_e  [    NPORTS-1:0]               fence_state,
@@ -372,6 +373,8 @@ module chx_csr
   logic staged_latency_change_q;
   logic [NPORTS-1:0] staged_admin_enable_q;
   credit_t [NPORTS-1:0][NCLASSES-1:0] staged_credit_limit_q;
+
+  assign cfg_staged_credit_limit = staged_credit_limit_q;
 
   always_comb begin
     apply_accepted = apply_request && !apply_refused;
