@@ -1,5 +1,6 @@
 # Credit: outstanding (granted - freed) below the limit at every grant, and a refused freed
-# count never moves freed. NPORTS = 2, constant limits, unbounded proof by k-induction (depth 16).
+# count never moves freed. NPORTS = 2, limits changed by an apply at the end of any slot, unbounded
+# proof by k-induction (depth 16).
 [options]
 mode prove
 depth 16

@@ -8,7 +8,8 @@ module chx_credit_props
     input logic                               clk,
     input grant_t  [NPORTS-1:0]               commit_slot_grant,
     input answer_t [NPORTS-1:0]               slot_answer,
-    input credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
+    input credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_staged_credit_limit,
+    input logic                               apply_request,
     input logic    [NPORTS-1:0]               rx_credit_freed_valid,
     input credit_t [NPORTS-1:0][NCLASSES-1:0] rx_credit_freed
 );
@@ -27,19 +28,11 @@ module chx_credit_props
     rst_n <= 1'b1;
   end
 
-  // A limit fixed for the whole run; a lowered limit leaves outstanding above it
-  credit_t [NPORTS-1:0][NCLASSES-1:0] credit_limit_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit_limit_q <= cfg_credit_limit;
-    end
-  end
-
   // Slot phase and strobes
   phase_t slot_phase;
   logic   commit_grant_strobe;
   logic   slot_answer_strobe;
+  logic   cfg_apply;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,6 +45,18 @@ module chx_credit_props
   always_comb begin
     commit_grant_strobe = rst_n && slot_phase == GRANT_PHASE;
     slot_answer_strobe  = rst_n && slot_phase == ANSWER_PHASE;
+    cfg_apply           = rst_n && slot_phase == GRANT_PHASE && apply_request;
+  end
+
+  // Live limit as csr keeps it: any staged value, loaded at the end of any slot
+  credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_credit_limit <= {NPORTS{{NCLASSES{CREDIT_LIMIT_RESET}}}};
+    end else if (cfg_apply) begin
+      cfg_credit_limit <= cfg_staged_credit_limit;
+    end
   end
 
   logic    [NPORTS-1:0][NCLASSES-1:0] credit_available;
@@ -65,6 +70,8 @@ module chx_credit_props
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg_credit_limit        (cfg_credit_limit),
+      .cfg_staged_credit_limit (cfg_staged_credit_limit),
+      .cfg_apply               (cfg_apply),
       .commit_slot_grant       (commit_slot_grant),
       .commit_grant_strobe     (commit_grant_strobe),
       .slot_answer             (slot_answer),
@@ -181,7 +188,6 @@ module chx_credit_props
   // Environment: commit, slot_ctl and the egress cards as the contract states them
   always_comb begin
     if (rst_n) begin
-      assume (cfg_credit_limit == credit_limit_q);
       for (int unsigned port = 0; port < NPORTS; port++) begin
         assume ((grant_to_output[port] & (grant_to_output[port] - 1'b1)) == '0);
         assume ((answer_to_output[port] & (answer_to_output[port] - 1'b1)) == '0);
@@ -232,7 +238,10 @@ module chx_credit_props
       assert (credit_tx_delivered == model_delivered_q);
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
         for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
-          assert (model_outstanding[output_port][cls] <= cfg_credit_limit[output_port][cls]);
+          assert (u_credit.available_q[output_port][cls]
+                  == (model_outstanding[output_port][cls] < cfg_credit_limit[output_port][cls]));
+          assert (slot_phase == SAMPLE_PHASE || !available_sampled_q[output_port][cls]
+                  || model_outstanding[output_port][cls] < cfg_credit_limit[output_port][cls]);
           assert (model_inflight_q[output_port][cls] == model_granted_q[output_port][cls]
                   - model_delivered_q[output_port][cls]);
           assert (model_delivered_q[output_port][cls] - model_freed_q[output_port][cls]

@@ -1014,12 +1014,8 @@ TESTCASES = (
     "freed_count_moves_back",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
-KNOWN_ISSUES = {
-    "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
-    "credit, so the grant that the new limit allows comes one tx slot late",
-}
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES, KNOWN_ISSUES))
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES))
 def test_top_precedence(nports, testcase):
     run_top(__file__, nports, testcase)

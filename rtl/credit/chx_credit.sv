@@ -11,6 +11,8 @@ module chx_credit
     input  logic                               rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
+    input  credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_staged_credit_limit,
+    input  logic                               cfg_apply,
     input  grant_t  [NPORTS-1:0]               commit_slot_grant,
     input  logic                               commit_grant_strobe,
     input  answer_t [NPORTS-1:0]               slot_answer,
@@ -75,7 +77,6 @@ module chx_credit
   logic    [NPORTS-1:0][NCLASSES-1:0] freed_accept;
   credit_t [NPORTS-1:0][NCLASSES-1:0] outstanding_next;
   logic    [NPORTS-1:0][NCLASSES-1:0] outstanding_load;
-  logic    [NPORTS-1:0][NCLASSES-1:0] limit_moved;
   logic    [NPORTS-1:0][NCLASSES-1:0] available_load;
   logic    [NPORTS-1:0]               freed_refused_q;
 
@@ -177,20 +178,17 @@ module chx_credit
   // outstanding is positive exactly when outstanding is below the limit, also
   // when a lowered limit leaves outstanding above it. The compare for every
   // possible event is made in parallel so the event decode only selects.
-  // Without an event the count holds, so a flag that disagrees with its
-  // compare has seen the limit change.
+  // On cfg_apply the flag is loaded against the staged limit, which is live
+  // from the next edge, so commit's first read of a new limit already sees it.
   always_comb begin
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
         credit_t limit;
         credit_t freed_outstanding;
-        logic    held_available;
-        limit = cfg_credit_limit[output_port][cls];
+        limit = cfg_apply ? cfg_staged_credit_limit[output_port][cls]
+            : cfg_credit_limit[output_port][cls];
         freed_outstanding = granted_q[output_port][cls] - rx_credit_freed[output_port][cls];
-        held_available = outstanding_q[output_port][cls] < limit;
-        limit_moved[output_port][cls] = held_available != available_q[output_port][cls];
-        available_load[output_port][cls] = outstanding_load[output_port][cls]
-            || limit_moved[output_port][cls];
+        available_load[output_port][cls] = outstanding_load[output_port][cls] || cfg_apply;
         if (freed_accept[output_port][cls]) begin
           available_next[output_port][cls] = freed_outstanding < limit;
         end else if (grant_hit[output_port][cls]) begin
@@ -198,15 +196,16 @@ module chx_credit
         end else if (return_hit[output_port][cls]) begin
           available_next[output_port][cls] = outstanding_q[output_port][cls] - 1'b1 < limit;
         end else begin
-          available_next[output_port][cls] = held_available;
+          available_next[output_port][cls] = outstanding_q[output_port][cls] < limit;
         end
       end
     end
   end
 
+  // The live limit leaves reset at CREDIT_LIMIT_RESET with nothing outstanding
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      available_q <= '0;
+      available_q <= {NPORTS{{NCLASSES{CREDIT_LIMIT_RESET != '0}}}};
     end else begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
         for (int unsigned cls = 0; cls < NCLASSES; cls++) begin

@@ -7,12 +7,16 @@ module chx_credit_checker
 ) (
     input logic                               clk,
     input logic                               rst_n,
+    input credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
+    input credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_staged_credit_limit,
+    input logic                               cfg_apply,
     input grant_t  [NPORTS-1:0]               commit_slot_grant,
     input logic                               commit_grant_strobe,
     input answer_t [NPORTS-1:0]               slot_answer,
     input logic                               slot_answer_strobe,
     input logic                               freed_take_q,
     input logic    [NPORTS-1:0][NCLASSES-1:0] grant_hit,
+    input credit_t [NPORTS-1:0][NCLASSES-1:0] outstanding_q,
     input logic    [NPORTS-1:0][NCLASSES-1:0] credit_available
 );
 
@@ -59,6 +63,15 @@ module chx_credit_checker
         freed_take_q
     );
 
+  // The live limit loads the staged limit on the apply strobe and holds otherwise
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_apply |=> cfg_credit_limit == $past(
+      cfg_staged_credit_limit
+  ))
+  else $error("credit: live limit did not load the staged limit on cfg_apply");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_apply |=> $stable(cfg_credit_limit))
+  else $error("credit: live limit changed without cfg_apply");
+
   for (genvar output_port = 0; output_port < NPORTS; output_port++) begin : g_output
 
     // One grant and one answer per output and slot
@@ -82,10 +95,24 @@ module chx_credit_checker
           answer_to_output[output_port]
       );
 
-    // Every grant had the credit commit saw when it chose it
-    // The outstanding count itself may pass the limit at such a grant, because
-    // a freed count that moves freed back is taken after commit's choice.
     for (genvar cls = 0; cls < NCLASSES; cls++) begin : g_class
+      // Availability is outstanding below the live limit in every cycle
+      assert property (@(posedge clk) disable iff (!rst_n)
+          credit_available[output_port][cls]
+          == (outstanding_q[output_port][cls] < cfg_credit_limit[output_port][cls]))
+      else
+        $error(
+            "credit output %0d class %0d: available %0b at %0d outstanding, limit %0d",
+            output_port,
+            cls,
+            credit_available[output_port][cls],
+            outstanding_q[output_port][cls],
+            cfg_credit_limit[output_port][cls]
+        );
+
+      // Every grant had the credit commit saw when it chose it
+      // The outstanding count itself may pass the limit at such a grant, because
+      // a freed count that moves freed back is taken after commit's choice.
       assert property (@(posedge clk) disable iff (!rst_n)
           grant_hit[output_port][cls] |-> available_seen_q[CHOICE_TO_GRANT-1][output_port][cls])
       else
@@ -103,13 +130,17 @@ endmodule
 bind chx_credit chx_credit_checker #(
     .NPORTS(NPORTS)
 ) u_credit_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .commit_slot_grant  (commit_slot_grant),
-    .commit_grant_strobe(commit_grant_strobe),
-    .slot_answer        (slot_answer),
-    .slot_answer_strobe (slot_answer_strobe),
-    .freed_take_q       (freed_take_q),
-    .grant_hit          (grant_hit),
-    .credit_available   (credit_available)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg_credit_limit       (cfg_credit_limit),
+    .cfg_staged_credit_limit(cfg_staged_credit_limit),
+    .cfg_apply              (cfg_apply),
+    .commit_slot_grant      (commit_slot_grant),
+    .commit_grant_strobe    (commit_grant_strobe),
+    .slot_answer            (slot_answer),
+    .slot_answer_strobe     (slot_answer_strobe),
+    .freed_take_q           (freed_take_q),
+    .grant_hit              (grant_hit),
+    .outstanding_q          (outstanding_q),
+    .credit_available       (credit_available)
 );

@@ -20,10 +20,6 @@ module chx_credit_formal_checker
 
   // Commit reads availability in phase 0 and strobes its grants in phase 3
   localparam int unsigned SAMPLE_TO_GRANT = 3;
-  localparam int unsigned SLOT_CYCLES = 2 ** PHASE_W;
-  localparam int unsigned STEADY_W = $clog2(SLOT_CYCLES + 1);
-
-  typedef logic [STEADY_W-1:0] steady_t;
 
   // Availability as commit read it
   logic [SAMPLE_TO_GRANT-1:0][NPORTS-1:0][NCLASSES-1:0] available_delay_q;
@@ -33,28 +29,6 @@ module chx_credit_formal_checker
       available_delay_q <= '0;
     end else begin
       available_delay_q <= {available_delay_q[SAMPLE_TO_GRANT-2:0], credit_available};
-    end
-  end
-
-  // Cycles since each limit last changed
-  credit_t [NPORTS-1:0][NCLASSES-1:0] limit_q;
-  steady_t [NPORTS-1:0][NCLASSES-1:0] limit_steady_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      limit_q        <= '0;
-      limit_steady_q <= '0;
-    end else begin
-      limit_q <= cfg_credit_limit;
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
-          if (cfg_credit_limit[output_port][cls] != limit_q[output_port][cls]) begin
-            limit_steady_q[output_port][cls] <= '0;
-          end else if (limit_steady_q[output_port][cls] != steady_t'(SLOT_CYCLES)) begin
-            limit_steady_q[output_port][cls] <= limit_steady_q[output_port][cls] + 1'b1;
-          end
-        end
-      end
     end
   end
 
@@ -112,9 +86,10 @@ module chx_credit_formal_checker
     for (genvar cls = 0; cls < NCLASSES; cls++) begin : g_class
 
       // Outstanding below the limit at a grant that found credit
+      // The apply strobe falls in the grant cycle, so the limit commit read is
+      // still live at the grant, also in the first slot of a new limit.
       assert property (@(posedge clk) disable iff (!rst_n)
           grant_hit[output_port][cls] && available_delay_q[SAMPLE_TO_GRANT-1][output_port][cls]
-          && limit_steady_q[output_port][cls] == steady_t'(SLOT_CYCLES)
           && !raised_since_sample[output_port][cls]
           |-> outstanding_q[output_port][cls] < cfg_credit_limit[output_port][cls])
       else

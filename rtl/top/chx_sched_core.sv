@@ -15,6 +15,7 @@ module chx_sched_core
     input logic cfg_latency_apply,
     input logic [NPORTS-1:0] cfg_admin_enable,
     input credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
+    input credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_staged_credit_limit,
 
     // Slot grid
     output phase_t slot_phase,
@@ -220,6 +221,8 @@ module chx_sched_core
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg_credit_limit        (cfg_credit_limit),
+      .cfg_staged_credit_limit (cfg_staged_credit_limit),
+      .cfg_apply               (cfg_apply),
       .commit_slot_grant       (commit_grant),
       .commit_grant_strobe     (commit_grant_strobe),
       .slot_answer             (slot_answer),

@@ -55,6 +55,7 @@ module chx_top
   logic cfg_latency_apply;
   logic [NPORTS-1:0] cfg_admin_enable;
   credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit;
+  credit_t [NPORTS-1:0][NCLASSES-1:0] cfg_staged_credit_limit;
   phase_t slot_phase;
   slot_t slot_count;
   rx_cell_t [NPORTS-1:0] rx_slot_cell;
@@ -141,6 +142,7 @@ module chx_top
       .cfg_latency_apply          (cfg_latency_apply),
       .cfg_admin_enable           (cfg_admin_enable),
       .cfg_credit_limit           (cfg_credit_limit),
+      .cfg_staged_credit_limit    (cfg_staged_credit_limit),
       .slot_phase                 (slot_phase),
       .slot_count                 (slot_count),
       .rx_slot_cell               (rx_slot_cell),
@@ -196,6 +198,7 @@ module chx_top
       .cfg_apply                  (cfg_apply),
       .cfg_admin_enable           (cfg_admin_enable),
       .cfg_credit_limit           (cfg_credit_limit),
+      .cfg_staged_credit_limit    (cfg_staged_credit_limit),
       .cfg_latency_apply          (cfg_latency_apply),
       .slot_none_in_flight        (slot_none_in_flight),
       .fence_state                (fence_state),

@@ -92,9 +92,13 @@ class CreditBench:
     """Drives the credit unit on the contract's cycle timeline and checks it against the model every slot.
 
     Slot s: freed counts held in cycles 4s..4s+3, answers strobed in cycle 4s+1, grants strobed in 4s+3.
-    Grants are chosen, as commit chooses them, from credit_available read in cycle 4s."""
+    Grants are chosen, as commit chooses them, from credit_available read in cycle 4s. A limit change is
+    staged at a slot boundary and loaded as csr loads it: cfg_apply in the last cycle of that slot, the live
+    limit from the next cycle. With `staged_noise` the staged limits carry random values outside the apply
+    cycle, which the unit must ignore."""
 
-    def __init__(self, dut, seed, limit, latency_slots=3, outputs=NPORTS, check_delivered_early=True):
+    def __init__(self, dut, seed, limit, latency_slots=3, outputs=NPORTS, check_delivered_early=True,
+                 staged_noise=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.model = CreditModel(limit)
@@ -106,6 +110,9 @@ class CreditBench:
         self.card_freed = [[0] * NCLASSES for _ in range(NPORTS)]
         self.refused_expected = [0] * NPORTS
         self.checks = 0
+        self.staged_noise = staged_noise
+        self.staged = None
+        self.applies = 0
 
     async def start(self, clock=True):
         """Reset the unit; the first bench of a test starts the clock, later ones reset it under traffic."""
@@ -116,6 +123,8 @@ class CreditBench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         dut.cfg_credit_limit.value = pack_counts(self.model.limit)
+        dut.cfg_staged_credit_limit.value = pack_counts(self.model.limit)
+        dut.cfg_apply.value = 0
         dut.commit_slot_grant.value = 0
         dut.commit_grant_strobe.value = 0
         dut.slot_answer.value = 0
@@ -146,15 +155,31 @@ class CreditBench:
                 counts[out][cls] = (self.model.granted[out][cls] + self.rng.randint(1, 200)) & CREDIT_MASK
         return counts
 
+    def drive_staged_noise(self):
+        if self.staged_noise:
+            self.dut.cfg_staged_credit_limit.value = self.rng.getrandbits(NPORTS * NCLASSES * CREDIT_W)
+
     async def run_slot(self, slot, freed_valid_rate=0.8, bogus_rate=0.02, forward_rate=0.8,
                        grant_rate=0.9, hot_pair=None, limits=None, freed_offsets=None):
+        """Run slot `slot`; `limits` lists (output, class, limit) to stage at its start and apply at its end."""
         dut = self.dut
         rng = self.rng
         model = self.model
 
-        # Cycle 4s: the previous slot is complete; take this slot's freed counts
+        # Cycle 4s: the previous slot is complete; load a limit applied at its end and take this slot's freed counts
         await self.next_cycle()
         dut.commit_grant_strobe.value = 0
+        if self.staged is not None:
+            dut.cfg_apply.value = 0
+            dut.cfg_credit_limit.value = pack_counts(self.staged)
+            model.limit = self.staged
+            self.staged = None
+            self.applies += 1
+        if limits is not None:
+            self.staged = [row[:] for row in model.limit]
+            for out, cls, limit in limits:
+                self.staged[out][cls] = limit
+        self.drive_staged_noise()
         freed_counts = self.card_counts(bogus_rate)
         freed_valid = 0
         for out in range(self.outputs):
@@ -168,16 +193,9 @@ class CreditBench:
             freed_valid |= 1 << out
         dut.rx_credit_freed_valid.value = freed_valid
         dut.rx_credit_freed.value = pack_counts(freed_counts)
-        if limits is not None:
-            new_limits = [row[:] for row in model.limit]
-            for out, cls, limit in limits:
-                new_limits[out][cls] = limit
-            dut.cfg_credit_limit.value = pack_counts(new_limits)
         await ReadOnly()
         self.check_state(slot - 1)
         available = int(dut.credit_available.value.to_unsigned())
-        if limits is not None:
-            model.limit = new_limits
 
         # Cycle 4s+1: answers of the grants issued L slots ago, and some ungranted answers
         await self.next_cycle()
@@ -192,10 +210,12 @@ class CreditBench:
                                  rng.choice([FATE_NONE, FATE_UNEXPECTED, FATE_HEADER_ERROR]))
         dut.slot_answer.value = pack_answers(answers)
         dut.slot_answer_strobe.value = 1
+        self.drive_staged_noise()
 
         # Cycle 4s+2: delivered counts include this slot's answers; freed counts are judged after them
         await self.next_cycle()
         dut.slot_answer_strobe.value = 0
+        self.drive_staged_noise()
         if self.check_delivered_early:
             await ReadOnly()
             self.check_counts("delivered", dut.credit_tx_delivered, model.delivered, slot)
@@ -221,6 +241,13 @@ class CreditBench:
                 self.in_flight.setdefault(slot + 1 + self.latency, []).append((port, out, cls))
         dut.commit_slot_grant.value = pack_grants(grants)
         dut.commit_grant_strobe.value = 1
+
+        # Raise the apply strobe with the grants, as csr does in the last cycle of the slot
+        if self.staged is not None:
+            dut.cfg_staged_credit_limit.value = pack_counts(self.staged)
+            dut.cfg_apply.value = 1
+        else:
+            self.drive_staged_noise()
         await ReadOnly()
         refused = int(dut.credit_csr_freed_refused.value.to_unsigned())
         for out in range(NPORTS):
@@ -256,7 +283,7 @@ class CreditBench:
 async def random_traffic(dut):
     """Checks availability, delivered and freed counts and refusals every slot under random grants, answers
     of every fate, lost and bogus freed counts, and limit changes that leave outstanding above the limit."""
-    bench = CreditBench(dut, seed=11, limit=6)
+    bench = CreditBench(dut, seed=11, limit=6, staged_noise=True)
     await bench.start()
     for slot in range(1, 3001):
         limits = None
@@ -268,6 +295,47 @@ async def random_traffic(dut):
         await bench.run_slot(slot, freed_valid_rate=0.0 if lost else 0.8, limits=limits)
         if slot % 500 == 0:
             dut._log.info("random_traffic: slot %d, %d slot checks passed", slot, bench.checks)
+
+
+@cocotb.test()
+async def limit_applies(dut):
+    """Raises a class-0 limit by one on an output that has used all its credit: the new limit is read in the
+    first cycle after the apply and allows exactly one more grant, in the slot after the apply. Then applies
+    random limits from 0 to 8, now and then in consecutive slots, with random staged values between applies."""
+    bench = CreditBench(dut, seed=83, limit=4, staged_noise=True)
+    await bench.start()
+    model = bench.model
+
+    # Use up output 0 class 0 with no freed counts
+    for slot in range(1, 21):
+        await bench.run_slot(slot, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=1.0, grant_rate=1.0,
+                             hot_pair=(0, 0))
+    assert not model.available(0, 0), f"output 0 class 0 still has credit at {model.outstanding(0, 0)} outstanding"
+
+    # Raise its limit by one and count the grants of each following slot
+    granted = model.granted[0][0]
+    await bench.run_slot(21, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=1.0, grant_rate=1.0,
+                         hot_pair=(0, 0), limits=[(0, 0, 5)])
+    assert model.granted[0][0] == granted, "output 0 class 0 granted in the apply slot, before the new limit"
+    per_slot = []
+    for slot in range(22, 25):
+        before = model.granted[0][0]
+        await bench.run_slot(slot, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=1.0, grant_rate=1.0,
+                             hot_pair=(0, 0))
+        per_slot.append((model.granted[0][0] - before) & CREDIT_MASK)
+    assert per_slot == [1, 0, 0], f"grants to output 0 class 0 in the slots after the raise {per_slot}, expected [1, 0, 0]"
+    dut._log.info("limit_applies: limit raised from 4 to 5, grants per slot after the apply %s", per_slot)
+
+    # Apply random limits, some in consecutive slots
+    rng = random.Random(89)
+    for slot in range(25, 2025):
+        limits = None
+        if rng.random() < 0.2:
+            limits = [(out, cls, rng.randint(0, 8)) for out in range(NPORTS) for cls in range(NCLASSES)
+                      if rng.random() < 0.5]
+        await bench.run_slot(slot, freed_valid_rate=0.6, bogus_rate=0.0, limits=limits)
+    assert bench.applies > 300, f"only {bench.applies} applies in 2,000 slots"
+    dut._log.info("limit_applies: %d applies, %d slot checks passed", bench.applies, bench.checks)
 
 
 @cocotb.test()
