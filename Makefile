@@ -78,9 +78,11 @@ timing:
 	  echo "timing: $$row"; $(MAKE) --no-print-directory timing-$$row || { echo "timing: $$row FAILED"; status=1; }; \
 	done; exit $$status
 
-# Each auction pipeline stage alone at 32 ports in a wrapper that gives every stage input its own flop
+# Each auction pipeline stage alone at 32 ports in a wrapper that gives every stage input its own flop.
+# AUCTION_STAGES picks the stages to run.
+AUCTION_STAGES ?= 1 2 3 4
 timing-auction-stages:
-	@status=0; for stage in 1 2 3 4; do \
+	@status=0; for stage in $(AUCTION_STAGES); do \
 	  syn/unit_timing.sh chx_auction_iter_wrap $(BUILD)/timing/auction32_stage$$stage -G NPORTS=32 -G STAGE=$$stage \
 	    rtl/pkg/chx_pkg.sv rtl/auction/chx_auction_pkg.sv rtl/auction/chx_auction_rank.sv \
 	    rtl/auction/chx_auction_value.sv \

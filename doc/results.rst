@@ -6,7 +6,7 @@ Churu-XBAR is closed against one 480 MHz clock (2,083 ps) on ASAP7. This page gi
 Unit timing
 -----------
 
-``make timing`` synthesizes each unit alone with Yosys, places it globally and buffers it with OpenROAD, and times it with OpenSTA at the slow ASAP7 corner with an ideal clock. ``make timing-<row>`` runs one row. ``make timing-auction-stages`` times each auction stage at 32 ports in a wrapper (``syn/auction_iter_wrap.sv``) that gives every stage input its own flop. Rows marked ``CHX_KEEP_NAMES=1`` were run with that option, which keeps flop names readable in the path report.
+``make timing`` synthesizes each unit alone with Yosys, places it globally and buffers it with OpenROAD, and times it with OpenSTA at the slow ASAP7 corner with an ideal clock. ``make timing-<row>`` runs one row. ``make timing-auction-stages`` times each auction stage at 32 ports in a wrapper (``syn/auction_iter_wrap.sv``) that gives every stage input its own flop, and ``AUCTION_STAGES=2`` (for example) runs the named stages alone. Rows marked ``CHX_KEEP_NAMES=1`` were run with that option, which keeps flop names readable in the path report.
 
 .. list-table::
    :header-rows: 1
