@@ -46,7 +46,7 @@ module chx_auction_iter_wrap
   typedef struct packed {
     port_t [NPORTS-1:0] choice;
     weight_t [NPORTS-1:0] best_weight;
-    increment_t [NPORTS-1:0] increment;
+    value_t [NPORTS-1:0] best_value;
     value_t [NPORTS-1:0] second_value;
     logic [NPORTS-1:0] bidder;
     price_t [NPORTS-1:0] price;
@@ -148,7 +148,7 @@ module chx_auction_iter_wrap
     reduce_operands_t operands;
     port_t [NPORTS-1:0] s3_choice;
     weight_t [NPORTS-1:0] s3_best_weight;
-    increment_t [NPORTS-1:0] s3_increment;
+    value_t [NPORTS-1:0] s3_best_value;
     value_t [NPORTS-1:0] s3_second_value;
     logic [NPORTS-1:0] s3_bidder;
 
@@ -166,14 +166,14 @@ module chx_auction_iter_wrap
         .s2_lone(operands.lone),
         .s3_choice(s3_choice),
         .s3_best_weight(s3_best_weight),
-        .s3_increment(s3_increment),
+        .s3_best_value(s3_best_value),
         .s3_second_value(s3_second_value),
         .s3_bidder(s3_bidder)
     );
 
     always_comb begin
       result_fold = fold(
-          RESULT_MAX_W'({s3_choice, s3_best_weight, s3_increment, s3_second_value, s3_bidder}));
+          RESULT_MAX_W'({s3_choice, s3_best_weight, s3_best_value, s3_second_value, s3_bidder}));
     end
   end else if (STAGE == 3) begin : g_increment
     increment_operands_t operands;
@@ -199,7 +199,7 @@ module chx_auction_iter_wrap
         .clk(clk),
         .s3_choice(operands.choice),
         .s3_best_weight(operands.best_weight),
-        .s3_increment(operands.increment),
+        .s3_best_value(operands.best_value),
         .s3_second_value(operands.second_value),
         .s3_bidder(operands.bidder),
         .s3_price(operands.price),

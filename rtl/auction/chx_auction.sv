@@ -85,7 +85,7 @@ module chx_auction
   logic [NPORTS-1:0] s2_bidder;
   port_t [NPORTS-1:0] s3_choice;
   weight_t [NPORTS-1:0] s3_best_weight;
-  increment_t [NPORTS-1:0] s3_increment;
+  value_t [NPORTS-1:0] s3_best_value;
   value_t [NPORTS-1:0] s3_second_value;
   logic [NPORTS-1:0] s3_bidder;
   price_t s3_renorm_price;
@@ -497,7 +497,7 @@ module chx_auction
       .s2_lone(s2_row_lone_q),
       .s3_choice(s3_choice),
       .s3_best_weight(s3_best_weight),
-      .s3_increment(s3_increment),
+      .s3_best_value(s3_best_value),
       .s3_second_value(s3_second_value),
       .s3_bidder(s3_bidder)
   );
@@ -549,7 +549,7 @@ module chx_auction
       .clk(clk),
       .s3_choice(s3_choice),
       .s3_best_weight(s3_best_weight),
-      .s3_increment(s3_increment),
+      .s3_best_value(s3_best_value),
       .s3_second_value(s3_second_value),
       .s3_bidder(s3_bidder),
       .s3_price(s3_price_q),

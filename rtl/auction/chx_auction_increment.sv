@@ -9,7 +9,7 @@ module chx_auction_increment
     input logic clk,
     input port_t [NPORTS-1:0] s3_choice,
     input weight_t [NPORTS-1:0] s3_best_weight,
-    input increment_t [NPORTS-1:0] s3_increment,
+    input value_t [NPORTS-1:0] s3_best_value,
     input value_t [NPORTS-1:0] s3_second_value,
     input logic [NPORTS-1:0] s3_bidder,
     input price_t [NPORTS-1:0] s3_price,
@@ -35,14 +35,12 @@ module chx_auction_increment
 
   localparam int unsigned INDEX_W = $clog2(NPORTS);
   localparam int unsigned SUM_W = BID_W + 1;
-  localparam int unsigned RANK_W = INC_W + 1;
 
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic [RANK_W-1:0] rank_t;
 
   logic [NPORTS-1:0][NPORTS-1:0] choice_onehot;
+  logic [NPORTS-1:0][NPORTS-1:0] pair_lower_wins;
   logic [NPORTS-1:0][NPORTS-1:0] loses;
-  rank_t [NPORTS-1:0] rank_key;
   logic [NPORTS-1:0] won;
   logic [NPORTS-1:0] got_bid;
   logic [NPORTS-1:0] keep;
@@ -107,11 +105,29 @@ module chx_auction_increment
   // Pairwise increment comparison
   // One comparison per input pair serves every output, because only inputs that chose the
   // same output compete. Epsilon is common to both increments and drops out, so the
-  // increments v - u from stage 2, with the input's priority bit below, rank the pair. The
-  // lower input wins equal keys.
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      rank_key[input_index] = {s3_increment[input_index], s3_priority[input_index]};
+  // increments v - u, with the input's priority bit below, rank the pair. The sign of
+  // (2v_lo + pri_lo + 2u_hi) - (2v_hi + pri_hi + 2u_lo) ranks it without forming either
+  // increment. The lower input wins equal keys. Each compare is its own generate instance
+  // because the synthesis front end caps the loop iterations that one procedure may unroll.
+  for (genvar lower = 0; lower < NPORTS; lower++) begin : g_lower
+    assign pair_lower_wins[lower][lower] = 1'b1;
+
+    for (genvar upper = lower + 1; upper < NPORTS; upper++) begin : g_upper
+      assign pair_lower_wins[lower][upper] = !fold_negative(
+          fold_t'(key_t'({
+            s3_best_value[lower], s3_priority[lower]
+          })),
+          fold_t'(key_t'({
+            s3_second_value[upper], 1'b0
+          })),
+          fold_t'(key_t'({
+            s3_best_value[upper], s3_priority[upper]
+          })),
+          fold_t'(key_t'({
+            s3_second_value[lower], 1'b0
+          }))
+      );
+      assign pair_lower_wins[upper][lower] = 1'b0;
     end
   end
 
@@ -122,7 +138,7 @@ module chx_auction_increment
         logic same_choice;
         logic lower_wins;
         same_choice = s3_bidder[lower] && s3_bidder[upper] && s3_choice[lower] == s3_choice[upper];
-        lower_wins = rank_key[lower] >= rank_key[upper];
+        lower_wins = pair_lower_wins[lower][upper];
         loses[lower][upper] = same_choice && !lower_wins;
         loses[upper][lower] = same_choice && lower_wins;
       end

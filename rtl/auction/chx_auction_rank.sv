@@ -1,4 +1,4 @@
-// Auction top-two ranking
+// Auction winner and runner-up ranking
 
 module chx_auction_rank #(
     parameter int unsigned MEMBERS = 4
@@ -6,7 +6,7 @@ module chx_auction_rank #(
     // beats[a][b] is set when member a ranks above member b, and the diagonal is ignored
     input  logic [MEMBERS-1:0][MEMBERS-1:0] beats,
     output logic [MEMBERS-1:0]              winner,
-    output logic [MEMBERS-1:0][MEMBERS-1:0] top_two
+    output logic [MEMBERS-1:0]              runner_up
 );
 
   typedef logic [MEMBERS-1:0] member_mask_t;
@@ -18,16 +18,11 @@ module chx_auction_rank #(
     end
   end
 
-  // Select each pair of winner and runner-up, one-hot over [winner][runner-up]
-  // The runner-up beats every member but the winner, so both are decided from the compares at once
-  // and no select waits for the winner.
+  // Select the member that beats every member but the winner, one-hot
   always_comb begin
-    for (int unsigned first = 0; first < MEMBERS; first++) begin
-      for (int unsigned second = 0; second < MEMBERS; second++) begin
-        top_two[first][second] = first != second && winner[first]
-            && &(beats[second] | member_mask_t'(member_mask_t'(1) << first)
-            | member_mask_t'(member_mask_t'(1) << second));
-      end
+    for (int unsigned member = 0; member < MEMBERS; member++) begin
+      runner_up[member] = !winner[member]
+          && &(beats[member] | winner | member_mask_t'(member_mask_t'(1) << member));
     end
   end
 

@@ -13,30 +13,25 @@ module chx_auction_reduce
     input logic [NPORTS-1:0] s2_lone,
     output port_t [NPORTS-1:0] s3_choice,
     output weight_t [NPORTS-1:0] s3_best_weight,
-    output increment_t [NPORTS-1:0] s3_increment,
+    output value_t [NPORTS-1:0] s3_best_value,
     output value_t [NPORTS-1:0] s3_second_value,
     output logic [NPORTS-1:0] s3_bidder
 );
 
   typedef logic [NGROUPS-1:0] group_mask_t;
-  typedef logic signed [VALUE_W:0] difference_t;
 
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] beats;
   group_mask_t [NPORTS-1:0][NGROUPS-1:0] second_holds;
   group_mask_t [NPORTS-1:0] winner;
-  group_mask_t [NPORTS-1:0][NGROUPS-1:0] top_two;
+  group_mask_t [NPORTS-1:0] runner_up;
   group_mask_t [NPORTS-1:0] take_own;
-  group_mask_t [NPORTS-1:0][NGROUPS-1:0] take_cross;
   group_mask_t [NPORTS-1:0] take_best;
   group_mask_t [NPORTS-1:0] lone_negative;
-  group_mask_t [NPORTS-1:0] lone_positive;
-  value_t [NPORTS-1:0][NGROUPS-1:0] best_value;
-  increment_t [NPORTS-1:0][NGROUPS-1:0] own_increment;
-  increment_t [NPORTS-1:0][NGROUPS-1:0][NGROUPS-1:0] cross_increment;
+  value_t [NPORTS-1:0][NGROUPS-1:0] group_value;
   port_t [NPORTS-1:0] choice;
   weight_t [NPORTS-1:0] best_weight;
+  value_t [NPORTS-1:0] best_value;
   value_t [NPORTS-1:0] second_value;
-  increment_t [NPORTS-1:0] increment;
 
   // Compare every pair of groups at once
   // One level of comparators replaces a tree of merges, so the path crosses one compare and one
@@ -76,99 +71,73 @@ module chx_auction_reduce
     end
   end
 
-  // Every increment v - u the selection can produce
-  // Each candidate difference is formed beside the compares, so stage 3 ranks increments
-  // without a subtraction in front of its comparators. Only non-negative ones are selected.
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        own_increment[input_index][holder] = increment_t'(
-            difference_t'(s2_group[input_index][holder].best >>> 1)
-            - difference_t'(s2_group[input_index][holder].second >>> 1));
-        for (int unsigned other = 0; other < NGROUPS; other++) begin
-          cross_increment[input_index][holder][other] = increment_t'(
-              difference_t'(s2_group[input_index][holder].best >>> 1)
-              - difference_t'(s2_group[input_index][other].best >>> 1));
-        end
-      end
-    end
-  end
-
-  // Winner group, and each pair of winner and runner-up group, one-hot
+  // Winner and runner-up group, one-hot
   for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_rank_row
     chx_auction_rank #(
         .MEMBERS(NGROUPS)
     ) u_rank (
-        .beats  (beats[input_index]),
-        .winner (winner[input_index]),
-        .top_two(top_two[input_index])
+        .beats    (beats[input_index]),
+        .winner   (winner[input_index]),
+        .runner_up(runner_up[input_index])
     );
   end
 
-  // Source of the second value and the increment
+  // Source of the second value
   // The winner's own second key is the second value when it holds over the best key of every other
-  // group, and the runner-up group's best key is otherwise. Every source is decided from the compares
-  // at once, so the values cross one one-hot select. A lone candidate prices against zero, so its
-  // second value is min(v, 0) and its increment max(v, 0).
+  // group, and the runner-up group's best key is otherwise. Both sources are decided from the
+  // compares at once. A lone candidate prices against zero, so its second value is min(v, 0).
+  // The increment v - u is not formed here, because stage 3 folds it into its own compares.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        best_value[input_index][holder] = value_t'(s2_group[input_index][holder].best >>> 1);
+        group_value[input_index][holder] = value_t'(s2_group[input_index][holder].best >>> 1);
         take_own[input_index][holder] = !s2_lone[input_index] && winner[input_index][holder]
             && &(second_holds[input_index][holder] | group_mask_t'(group_mask_t'(1) << holder));
-        take_cross[input_index][holder] = s2_lone[input_index] ? '0 :
-            top_two[input_index][holder] & ~second_holds[input_index][holder];
         lone_negative[input_index][holder] = s2_lone[input_index] && winner[input_index][holder]
-            && best_value[input_index][holder][VALUE_W-1];
-        lone_positive[input_index][holder] = s2_lone[input_index] && winner[input_index][holder]
-            && !best_value[input_index][holder][VALUE_W-1];
+            && group_value[input_index][holder][VALUE_W-1];
       end
 
-      take_best[input_index] = lone_negative[input_index];
-      for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-        take_best[input_index] = take_best[input_index] | take_cross[input_index][holder];
+      for (int unsigned other = 0; other < NGROUPS; other++) begin
+        logic winner_holds;
+        winner_holds = 1'b0;
+        for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
+          winner_holds = winner_holds
+              | winner[input_index][holder] & second_holds[input_index][holder][other];
+        end
+        take_best[input_index][other] = lone_negative[input_index][other]
+            || !s2_lone[input_index] && runner_up[input_index][other] && !winner_holds;
       end
     end
   end
 
-  // Select the second value and the increment
+  // Select the second value
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       second_value[input_index] = '0;
-      increment[input_index] = '0;
       for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
         if (take_own[input_index][holder]) begin
           second_value[input_index] = second_value[input_index]
               | value_t'(s2_group[input_index][holder].second >>> 1);
-          increment[input_index] = increment[input_index] | own_increment[input_index][holder];
         end
         if (take_best[input_index][holder]) begin
-          second_value[input_index] = second_value[input_index] | best_value[input_index][holder];
-        end
-        if (lone_positive[input_index][holder]) begin
-          increment[input_index] = increment[input_index]
-              | increment_t'(best_value[input_index][holder]);
-        end
-        for (int unsigned other = 0; other < NGROUPS; other++) begin
-          if (take_cross[input_index][holder][other]) begin
-            increment[input_index] = increment[input_index]
-                | cross_increment[input_index][holder][other];
-          end
+          second_value[input_index] = second_value[input_index] | group_value[input_index][holder];
         end
       end
     end
   end
 
-  // Select the winner's choice and weight
+  // Select the winner's choice, weight and value
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       choice[input_index] = '0;
       best_weight[input_index] = '0;
+      best_value[input_index] = '0;
       for (int unsigned group_index = 0; group_index < NGROUPS; group_index++) begin
         if (winner[input_index][group_index]) begin
           choice[input_index] = choice[input_index] | s2_group[input_index][group_index].choice;
           best_weight[input_index] = best_weight[input_index]
               | s2_group[input_index][group_index].weight;
+          best_value[input_index] = best_value[input_index] | group_value[input_index][group_index];
         end
       end
     end
@@ -178,8 +147,8 @@ module chx_auction_reduce
   always_ff @(posedge clk) begin
     s3_choice <= choice;
     s3_best_weight <= best_weight;
+    s3_best_value <= best_value;
     s3_second_value <= second_value;
-    s3_increment <= increment;
     s3_bidder <= s2_bidder;
   end
 

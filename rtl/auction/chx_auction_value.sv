@@ -82,23 +82,13 @@ module chx_auction_value
   // Best and second-best outputs of each group, one-hot
   for (genvar input_index = 0; input_index < NPORTS; input_index++) begin : g_rank_row
     for (genvar group_index = 0; group_index < NGROUPS; group_index++) begin : g_rank_group
-      member_mask_t [GROUP_SIZE-1:0] top_two;
-
       chx_auction_rank #(
           .MEMBERS(GROUP_SIZE)
       ) u_rank (
-          .beats  (beats[input_index][group_index]),
-          .winner (winner[input_index][group_index]),
-          .top_two(top_two)
+          .beats    (beats[input_index][group_index]),
+          .winner   (winner[input_index][group_index]),
+          .runner_up(runner_up[input_index][group_index])
       );
-
-      always_comb begin
-        runner_up[input_index][group_index] = '0;
-        for (int unsigned member = 0; member < GROUP_SIZE; member++) begin
-          runner_up[input_index][group_index] = runner_up[input_index][group_index]
-              | top_two[member];
-        end
-      end
     end
   end
 
