@@ -119,6 +119,36 @@ package chx_auction_pkg;
     return sum_second[FOLD_W-1] ^ carry_second[FOLD_W-1] ^ generate_bits[0];
   endfunction
 
+  // Whether one key ranks below another, a signed compare
+  // Flipping both sign bits turns it into an unsigned compare, and only the carry out of
+  // a + ~b + 1 is formed, by the same kind of tree as fold_negative. It spares the two carry-save
+  // levels that fold_negative would spend on zero operands.
+  function automatic logic key_less(input key_t first, input key_t second);
+    logic [KEY_W-1:0] generate_bits;
+    logic [KEY_W-1:0] propagate_bits;
+    logic [KEY_W-1:0] first_unsigned;
+    logic [KEY_W-1:0] second_inverted;
+
+    first_unsigned  = {~first[KEY_W-1], first[KEY_W-2:0]};
+    second_inverted = ~{~second[KEY_W-1], second[KEY_W-2:0]};
+    generate_bits   = first_unsigned & second_inverted;
+    propagate_bits  = first_unsigned | second_inverted;
+    for (int unsigned width = KEY_W; width > 1; width = (width + 1) / 2) begin
+      for (int unsigned node = 0; node < width / 2; node++) begin
+        generate_bits[node] = generate_bits[2*node+1]
+            | propagate_bits[2*node+1] & generate_bits[2*node];
+        propagate_bits[node] = propagate_bits[2*node+1] & propagate_bits[2*node];
+      end
+      if (width % 2 == 1) begin
+        generate_bits[width/2]  = generate_bits[width-1];
+        propagate_bits[width/2] = propagate_bits[width-1];
+      end
+    end
+
+    // The +1 is the carry in, so the sum carries out unless first < second
+    return !(generate_bits[0] | propagate_bits[0]);
+  endfunction
+
   // Control of the cycle with a given frame position
   function automatic frame_ctl_t frame_control(input frame_t frame);
     frame_ctl_t control;

@@ -42,11 +42,8 @@ module chx_auction_reduce
       assign beats[input_index][lower][lower] = 1'b0;
 
       for (genvar upper = lower + 1; upper < NGROUPS; upper++) begin : g_upper
-        assign beats[input_index][lower][upper] = !fold_negative(
-            fold_t'(s2_group[input_index][lower].best),
-            '0,
-            fold_t'(s2_group[input_index][upper].best),
-            '0
+        assign beats[input_index][lower][upper] = !key_less(
+            s2_group[input_index][lower].best, s2_group[input_index][upper].best
         );
         assign beats[input_index][upper][lower] = !beats[input_index][lower][upper];
       end
@@ -60,11 +57,8 @@ module chx_auction_reduce
         if (holder == other) begin : g_self
           assign second_holds[input_index][holder][other] = 1'b0;
         end else begin : g_pair
-          assign second_holds[input_index][holder][other] = !fold_negative(
-              fold_t'(s2_group[input_index][holder].second),
-              '0,
-              fold_t'(s2_group[input_index][other].best),
-              '0
+          assign second_holds[input_index][holder][other] = !key_less(
+              s2_group[input_index][holder].second, s2_group[input_index][other].best
           );
         end
       end
