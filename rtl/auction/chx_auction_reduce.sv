@@ -95,8 +95,10 @@ module chx_auction_reduce
         logic winner_holds;
         winner_holds = 1'b0;
         for (int unsigned holder = 0; holder < NGROUPS; holder++) begin
-          winner_holds = winner_holds
-              | winner[input_index][holder] & second_holds[input_index][holder][other];
+          if (holder != other) begin
+            winner_holds = winner_holds
+                | winner[input_index][holder] & second_holds[input_index][holder][other];
+          end
         end
         take_best[input_index][other] = lone_negative[input_index][other]
             || !s2_lone[input_index] && runner_up[input_index][other] && !winner_holds;
