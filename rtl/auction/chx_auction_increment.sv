@@ -37,10 +37,8 @@ module chx_auction_increment
   localparam int unsigned SUM_W = BID_W + 1;
 
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic [KEY_W-1:0] rank_t;
 
   logic [NPORTS-1:0][NPORTS-1:0] choice_onehot;
-  rank_t [NPORTS-1:0] rank_key;
   logic [NPORTS-1:0][NPORTS-1:0] pair_lower_wins;
   logic [NPORTS-1:0][NPORTS-1:0] loses;
   logic [NPORTS-1:0] won;
@@ -104,27 +102,31 @@ module chx_auction_increment
     end
   end
 
-  // Increment v - u of each bidder, with its priority bit below
-  // Since v >= u, the difference modulo 2^19 is exact.
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      rank_key[input_index] = {
-        increment_t'(value_difference(s3_best_value[input_index], s3_second_value[input_index])),
-        s3_priority[input_index]
-      };
-    end
-  end
-
   // Pairwise increment comparison
   // One comparison per input pair serves every output, because only inputs that chose the
-  // same output compete. Epsilon is common to both increments and drops out. The lower input
-  // wins equal keys. Each compare is its own generate instance because the synthesis front end
-  // caps the loop iterations that one procedure may unroll.
+  // same output compete. Epsilon is common to both increments and drops out, so the
+  // increments v - u, with the input's priority bit below, rank the pair. The sign of
+  // (2v_lo + pri_lo + 2u_hi) - (2v_hi + pri_hi + 2u_lo) ranks it without forming either
+  // increment. The lower input wins equal keys. Each compare is its own generate instance
+  // because the synthesis front end caps the loop iterations that one procedure may unroll.
   for (genvar lower = 0; lower < NPORTS; lower++) begin : g_lower
     assign pair_lower_wins[lower][lower] = 1'b1;
 
     for (genvar upper = lower + 1; upper < NPORTS; upper++) begin : g_upper
-      assign pair_lower_wins[lower][upper] = !key_below(rank_key[lower], rank_key[upper]);
+      assign pair_lower_wins[lower][upper] = !fold_negative(
+          fold_t'(key_t'({
+            s3_best_value[lower], s3_priority[lower]
+          })),
+          fold_t'(key_t'({
+            s3_second_value[upper], 1'b0
+          })),
+          fold_t'(key_t'({
+            s3_best_value[upper], s3_priority[upper]
+          })),
+          fold_t'(key_t'({
+            s3_second_value[lower], 1'b0
+          }))
+      );
       assign pair_lower_wins[upper][lower] = 1'b0;
     end
   end

@@ -119,14 +119,20 @@ package chx_auction_pkg;
     return sum_second[FOLD_W-1] ^ carry_second[FOLD_W-1] ^ generate_bits[0];
   endfunction
 
-  // Whether one key ranks below another as unsigned numbers
-  // Only the carry out of a + ~b + 1 is formed, by the same kind of tree as fold_negative.
-  function automatic logic key_below(input logic [KEY_W-1:0] first, input logic [KEY_W-1:0] second);
+  // Whether one key ranks below another, a signed compare
+  // Flipping both sign bits turns it into an unsigned compare, and only the carry out of
+  // a + ~b + 1 is formed, by the same kind of tree as fold_negative. It spares the two carry-save
+  // levels that fold_negative would spend on zero operands.
+  function automatic logic key_less(input key_t first, input key_t second);
     logic [KEY_W-1:0] generate_bits;
     logic [KEY_W-1:0] propagate_bits;
+    logic [KEY_W-1:0] first_unsigned;
+    logic [KEY_W-1:0] second_inverted;
 
-    generate_bits  = first & ~second;
-    propagate_bits = first | ~second;
+    first_unsigned  = {~first[KEY_W-1], first[KEY_W-2:0]};
+    second_inverted = ~{~second[KEY_W-1], second[KEY_W-2:0]};
+    generate_bits   = first_unsigned & second_inverted;
+    propagate_bits  = first_unsigned | second_inverted;
     for (int unsigned width = KEY_W; width > 1; width = (width + 1) / 2) begin
       for (int unsigned node = 0; node < width / 2; node++) begin
         generate_bits[node] = generate_bits[2*node+1]
@@ -141,38 +147,6 @@ package chx_auction_pkg;
 
     // The +1 is the carry in, so the sum carries out unless first < second
     return !(generate_bits[0] | propagate_bits[0]);
-  endfunction
-
-  // Whether one key ranks below another, a signed compare
-  // Flipping both sign bits turns it into an unsigned compare. It spares the two carry-save levels
-  // that fold_negative would spend on zero operands.
-  function automatic logic key_less(input key_t first, input key_t second);
-    return key_below({~first[KEY_W-1], first[KEY_W-2:0]}, {~second[KEY_W-1], second[KEY_W-2:0]});
-  endfunction
-
-  // Difference of two values, a - b modulo 2^VALUE_W
-  // The carries of a + ~b + 1 are formed by a prefix tree, because the adder that synthesis
-  // infers ripples through every bit.
-  function automatic value_t value_difference(input value_t minuend, input value_t subtrahend);
-    logic [VALUE_W-1:0] half_sum;
-    logic [VALUE_W-1:0] generate_bits;
-    logic [VALUE_W-1:0] propagate_bits;
-    logic [VALUE_W-1:0] carry;
-
-    half_sum = minuend ^ ~subtrahend;
-    generate_bits = minuend & ~subtrahend;
-    propagate_bits = minuend | ~subtrahend;
-    for (int unsigned span = 1; span < VALUE_W; span = span * 2) begin
-      for (int unsigned bit_index = VALUE_W - 1; bit_index >= span; bit_index--) begin
-        generate_bits[bit_index] = generate_bits[bit_index]
-            | propagate_bits[bit_index] & generate_bits[bit_index-span];
-        propagate_bits[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
-      end
-    end
-
-    // Carry into each bit with the +1 as carry in
-    carry = {generate_bits[VALUE_W-2:0] | propagate_bits[VALUE_W-2:0], 1'b1};
-    return half_sum ^ carry;
   endfunction
 
   // Control of the cycle with a given frame position
