@@ -68,10 +68,10 @@ Unit timing
      - registers load on an event only
    * - csr
      - 32 ports
-     - +420.9 ps
-     - 96,291
+     - +458.2 ps
+     - 95,593
      - ``timing-csr32``
-     - counters and interrupts in their own modules
+     - counters and interrupts in their own modules, latency check with the three-cycle DOWN wait
    * - fence
      - 32 ports
      - +1,628.6 ps
