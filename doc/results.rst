@@ -104,34 +104,34 @@ Unit timing
      - worst path inside the Q* tree
    * - auction
      - 8 ports
-     - +278.2 ps
-     - 57,246
+     - +208.3 ps
+     - 55,680
      - ``timing-auction8``
-     - taken before the shared rank module and the stage 2 changes
+     - +278.2 ps before the shared rank module and the stage 2 and 3 changes
    * - auction
      - 32 ports, stage 1
-     - -32.1 ps, missed
-     - 371,739
+     - +70.7 ps
+     - 371,723
      - ``timing-auction-stages``
-     - +81.8 ps before the shared rank module
+     -
    * - auction
      - 32 ports, stage 2
-     - -607.5 ps, missed
-     - 454,278
+     - +246.9 ps
+     - 157,423
      - ``timing-auction-stages``
      - see `auction`_
    * - auction
      - 32 ports, stage 3
-     - +202.8 ps
-     - 52,348
+     - -388.7 ps, missed
+     - 107,799
      - ``timing-auction-stages``
-     -
+     - see `auction`_
    * - auction
      - 32 ports, stage 4
      - +212.2 ps
      - 30,857
      - ``timing-auction-stages``
-     -
+     - inputs unchanged by the stage 2 and 3 redesign
    * - auction
      - 32 ports, whole unit
      - not measured
@@ -152,7 +152,38 @@ commit misses by 612.7 ps at 32 ports. The matching's valid bit is now folded in
 auction
 ~~~~~~~
 
-Stage 2 (``chx_auction_reduce``) was redesigned twice. Every row now has its own registered copy of the lone-candidate flag, selected by the row's own stage 1 ring and loaded only when it changes, so that Yosys keeps the copies apart. A bound checker assertion ties every copy to the stage's context flag. With the copies alone stage 2 missed by 450.6 ps (478,468 cells), against 1,161.3 ps before. Its worst path then ran from one row's best-key bits through about 1.1 ns of compare logic and a chain of 27 wire buffers into the increment select. The second design selects the runner-up value and the increment in one one-hot level decided from the group compares, and the group ranking of stages 1 and 2 is one module (``chx_auction_rank``). The committed RTL is that second design and misses by 607.5 ps (454,278 cells, total negative slack -35,153.5 ps). The copies alone, before the shared rank module and the one-level select, gave the best figure, -450.6 ps, so the shared ranking costs about 150 ps at 32 ports. It also takes stage 1 from +81.8 ps to a miss of 32.1 ps (371,739 cells), on a path to the stage's outputs. On a stand-in of 8 rows of 8 groups (``syn/unit_timing.sh`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``, no make target) the copies alone gave -301.1 ps, the one-level select -318.2 ps, and the copies through the rank module -496.2 ps. In every form about 0.8 to 1.2 ns of wire inside each row lies on the select paths, so the next step is to move the group compares into another stage or to make each row's logic smaller, and it is not built.
+Stage 2 (``chx_auction_reduce``) forms no increment. Each row compares the groups' best keys pair by pair and each group's second key with every other group's best key, ranks the groups with ``chx_auction_rank``, and selects the winner's choice, weight and value and the second value. Stage 3 ranks two bidders that chose the same output by the sign of (2v_lo + pri_lo + 2u_hi) - (2v_hi + pri_hi + 2u_lo), in the way stage 1 ranks two outputs, so the increment v - u is never formed. Each row of stage 2 thereby loses 72 subtractors and an 80-way increment select. The stage 2 compares use a two-operand carry tree (``key_less`` in ``chx_auction_pkg``) in place of ``fold_negative`` with two zero operands. ``chx_auction_rank`` gives the winner and the runner-up, which is the member that beats every member but the winner, and stage 1 takes both from it as it did before the rank module was shared.
+
+The table below gives the forms that were timed. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Form
+     - Stage 2 stand-in
+     - Stage 3, 16 ports
+     - 32 ports
+   * - Increments formed in stage 2 (before)
+     - -318.2 ps
+     - +675.2 ps (19,647 cells)
+     - stage 2 -607.5 ps, stage 3 +202.8 ps
+   * - Folded compare in stage 3, folded compares in stage 2
+     - +122.5 ps (66,776 cells)
+     - +271.6 ps (33,077 cells)
+     - stage 3 -388.7 ps (107,799 cells)
+   * - As above, two-operand compares in stage 2 (committed)
+     - +442.5 ps (39,164 cells)
+     - as above
+     - stage 1 +70.7 ps, stage 2 +246.9 ps (157,423 cells), stage 3 as above
+   * - One prefix-tree subtraction per bidder in stage 3, then a two-operand compare
+     - as above
+     - +307.2 ps (21,775 cells)
+     - stage 3 -455.8 ps (56,775 cells)
+
+Stage 2 gave +167.6 ps at 32 ports while its runner-up select still read the diagonal of the second-key compares, a difference of one masked AND term, so the placement alone moves the figure by about 80 ps.
+
+Stage 3 now misses at 32 ports. In the folded form its worst path runs from one bidder's operand flops through two gates and about 0.6 ns of wire buffers (18 in a chain) to a far pair compare, through the two carry-save levels and the carry tree of the compare, and then through an OR of the loss terms into a stage 4 register. Each bidder sends 39 operand bits to its 31 compares where it sent 20 before, so the stage has twice the cells and its operands travel further. Subtracting once per bidder halves the cells, but the subtraction sits on the same path and the result was worse. The increment is best formed where both its operands are one row's own data, which is stage 2, so the next step is to form it there without the 72 subtractors a row, and it is not built.
 
 The whole 32-port auction has not been timed.
 
