@@ -4,7 +4,7 @@ import os
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from tb import crc
 from tb.apb import COUNTER_NAMES, GLOBAL_COUNTERS, apply_live_cycle
@@ -54,9 +54,12 @@ UNSOLICITED_SPACING_SLOTS = 13
 # Counters that the traffic and faults below must have moved before the clear, so the clear is seen
 MOVED_BEFORE_CLEAR = ("CELLS_RX", "FORWARDED", "HEADER_ERRORS", "PCS_ERRORS", "FRAMING_ERRORS", "UNEXPECTED")
 
-# The counters are compared with trace records that lie inside the read window by this margin on each
-# side, because the register description does not give the cycle at which a matching is counted
+# DROPPED_EDGES is compared with trace records that lie inside the read window by this margin on each
+# side, because the register description does not give the cycle at which an edge is counted
 COUNT_MARGIN_CYCLES = 12
+COUNT_WARMUP_SLOTS = 40
+# Phases of the clearing write's and the read's first access cycles, one pair a round; trace_valid is at phase 3
+COUNT_ROUNDS = ((3, 0), (0, 1), (1, 2), (2, 3))
 TRACE_LOAD = 0.95
 DROP_LOAD = 0.5
 TRACE_SLOTS = {8: 600, 32: 200}
@@ -290,50 +293,94 @@ async def counters_clear_each(dut):
         env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
 
 
+async def wait_cycle(env, cycle):
+    """Return at the falling edge of `cycle`, where a transfer with `aligned` starts its setup phase."""
+    while env.cycle < cycle:
+        await ClockCycles(env.dut.clk, cycle - env.cycle, rising=False)
+    if env.cycle != cycle:
+        env.fail(f"cycle {env.cycle}: too late for an APB setup phase in cycle {cycle}")
+
+
+async def access_at(env, first_access, name, write=False):
+    """Clear (`write`) or read global register `name` with the first access cycle at `first_access`."""
+    await wait_cycle(env, first_access - 1)
+    value = None
+    if write:
+        await env.apb.write_reg(name, 0, aligned=True)
+    else:
+        value = await env.apb.read_reg(name, aligned=True)
+    if env.apb.last_access_cycle != first_access:
+        env.fail(f"{name}: APB first access cycle {env.apb.last_access_cycle}, planned {first_access}")
+    return value
+
+
+def counted_records(env, cleared, read, converged_only):
+    """Trace records a counter holds when its clearing write's first access cycle is `cleared` and a read's
+    is `read`: a matching counts at the end of its trace_valid cycle, an event in the clearing cycle counts
+    after the clear, and a read returns the value of its setup cycle, read - 1."""
+    return [
+        record for record in env.trace
+        if cleared <= record.cycle <= read - 2 and (record.converged or not converged_only)
+    ]
+
+
 @cocotb.test()
 async def matching_counters_follow_trace(dut):
-    """MATCHINGS and CONVERGED, cleared and read back around a run of the diagonal pattern at load 0.95,
-    count the matchings on the trace ports and those of them with trace_converged set. The register
-    description does not give the cycle at which a matching is counted, so each count must lie between
-    the trace records well inside the window and those of a window widened by the same margin."""
+    """MATCHINGS and CONVERGED, cleared and read back in rounds under the diagonal pattern at load 0.95,
+    hold exactly the matchings on the trace ports, and those with trace_converged set, from the first
+    access cycle of the clearing write through the cycle before the read's setup cycle. Across the rounds
+    the clear falls at each phase, a matching on trace_valid in the clearing cycle itself, and in the cycle
+    before it, and the read's setup cycle on a trace_valid cycle and on the cycle after one."""
     env = await start_env(dut, 8000, latency=3)
     await env.bring_up()
     slots = TRACE_SLOTS[env.nports]
     first = env.slot + 2
     env.set_load(diagonal_rates(env.nports, TRACE_LOAD), first, first + slots)
-    await env.wait_slot(first + slots // 4)
+    await env.wait_slot(first + COUNT_WARMUP_SLOTS)
+    round_slots = (slots - 2 * COUNT_WARMUP_SLOTS) // len(COUNT_ROUNDS)
+    wrong = []
+    boundaries = {"in the clearing cycle": 0, "before the clearing cycle": 0, "in the setup cycle": 0, "before the setup cycle": 0}
+    unconverged = 0
+    for clear_phase, read_phase in COUNT_ROUNDS:
+        base = 4 * (env.slot + 2)
 
-    # Clear both counters, run, read both
-    await env.apb.write_reg("MATCHINGS", 0)
-    matchings_from = env.cycle
-    await env.apb.write_reg("CONVERGED", 0)
-    converged_from = env.cycle
-    await env.wait_slot(first + slots)
-    matchings_to = env.cycle
-    matchings = await env.apb.read_reg("MATCHINGS")
-    converged_to = env.cycle
-    converged = await env.apb.read_reg("CONVERGED")
+        # Clear both counters a slot apart at the clear phase
+        cleared = {"MATCHINGS": base + clear_phase, "CONVERGED": base + 4 + clear_phase}
+        for name, cycle in cleared.items():
+            await access_at(env, cycle, name, write=True)
 
-    def count(low, high, converged_only):
-        return sum(
-            1 for record in env.trace
-            if low < record.cycle <= high and (record.converged or not converged_only)
+        # Read both after the round at the read phase
+        end = 4 * (env.slot + round_slots)
+        reads = {"MATCHINGS": end + read_phase, "CONVERGED": end + 4 + read_phase}
+        values = {name: await access_at(env, cycle, name) for name, cycle in reads.items()}
+
+        # Compare each count with the trace
+        traced = {record.cycle for record in env.trace}
+        for name, converged_only in (("MATCHINGS", False), ("CONVERGED", True)):
+            expected = len(counted_records(env, cleared[name], reads[name], converged_only))
+            env.log.info(
+                f"slot {env.slot}: {name} cleared in cycle {cleared[name]}, read in {reads[name]}: "
+                f"{values[name]}, trace {expected}"
+            )
+            if values[name] != expected:
+                wrong.append(
+                    f"{name} cleared with first access cycle {cleared[name]} and read with first access cycle "
+                    f"{reads[name]}: {values[name]}, trace shows {expected}"
+                )
+            boundaries["in the clearing cycle"] += cleared[name] in traced
+            boundaries["before the clearing cycle"] += cleared[name] - 1 in traced
+            boundaries["in the setup cycle"] += reads[name] - 1 in traced
+            boundaries["before the setup cycle"] += reads[name] - 2 in traced
+        unconverged += len(counted_records(env, cleared["MATCHINGS"], reads["MATCHINGS"], False)) - len(
+            counted_records(env, cleared["MATCHINGS"], reads["MATCHINGS"], True)
         )
 
-    margin = COUNT_MARGIN_CYCLES
-    wrong = []
-    for name, value, low, high, converged_only in (
-        ("MATCHINGS", matchings, matchings_from, matchings_to, False),
-        ("CONVERGED", converged, converged_from, converged_to, True),
-    ):
-        least = count(low + margin, high - margin, converged_only)
-        most = count(low - margin, high + margin, converged_only)
-        env.log.info(f"slot {env.slot}: {name} {value}, trace records {least} to {most}")
-        if not least <= value <= most:
-            wrong.append(f"{name} {value}, trace shows {least} to {most} between cycles {low} and {high}")
-    unconverged = count(converged_from, converged_to, False) - count(converged_from, converged_to, True)
+    env.log.info(f"slot {env.slot}: trace records at the window edges {boundaries}, {unconverged} unconverged")
+    missing = [where for where, count in boundaries.items() if not count]
+    if missing:
+        wrong.append(f"no trace record fell {', '.join(missing)}, so those edges of the window were not checked")
     if not unconverged:
-        wrong.append("no unconverged matching in the window, so CONVERGED was not told apart from MATCHINGS")
+        wrong.append("no unconverged matching in the windows, so CONVERGED was not told apart from MATCHINGS")
     env.stop_load(env.slot)
     await env.drain()
     await env.check_accounting()
@@ -346,7 +393,9 @@ async def dropped_edges_follow_trace(dut):
     """DROPPED_EDGES of each input, cleared and read back around a run of uniform load 0.5, counts the
     traced matchings in which the input held an output in the pre-fill matching and was not granted that
     output. Commit drops an edge only when no class of it is eligible, and the fill cannot grant that pair
-    either, so the trace shows every dropped edge. The window margin is that of the matching counters."""
+    either, so the trace shows every dropped edge. The register description gives no cycle at which an edge
+    is counted, so each count must lie between the trace records 12 cycles inside the window and those of a
+    window widened by as much."""
     env = await start_env(dut, 8000, latency=3)
     await env.bring_up()
     slots = TRACE_SLOTS[env.nports]
