@@ -54,15 +54,13 @@ UNSOLICITED_SPACING_SLOTS = 13
 # Counters that the traffic and faults below must have moved before the clear, so the clear is seen
 MOVED_BEFORE_CLEAR = ("CELLS_RX", "FORWARDED", "HEADER_ERRORS", "PCS_ERRORS", "FRAMING_ERRORS", "UNEXPECTED")
 
-# DROPPED_EDGES is compared with trace records that lie inside the read window by this margin on each
-# side, because the register description does not give the cycle at which an edge is counted
-COUNT_MARGIN_CYCLES = 12
 COUNT_WARMUP_SLOTS = 40
 # Phases of the clearing write's and the read's first access cycles, one pair a round; trace_valid is at phase 3
 COUNT_ROUNDS = ((3, 0), (0, 1), (1, 2), (2, 3))
 TRACE_LOAD = 0.95
 DROP_LOAD = 0.5
 TRACE_SLOTS = {8: 600, 32: 200}
+DROP_ROUND_SLOTS = {8: 100, 32: 30}
 
 
 async def start_env(dut, watchdog_slots, **kwargs):
@@ -301,14 +299,14 @@ async def wait_cycle(env, cycle):
         env.fail(f"cycle {env.cycle}: too late for an APB setup phase in cycle {cycle}")
 
 
-async def access_at(env, first_access, name, write=False):
-    """Clear (`write`) or read global register `name` with the first access cycle at `first_access`."""
+async def access_at(env, first_access, name, write=False, port=None):
+    """Clear (`write`) or read register `name`, of `port` if given, with the first access cycle at `first_access`."""
     await wait_cycle(env, first_access - 1)
     value = None
     if write:
-        await env.apb.write_reg(name, 0, aligned=True)
+        await env.apb.write_reg(name, 0, port=port, aligned=True)
     else:
-        value = await env.apb.read_reg(name, aligned=True)
+        value = await env.apb.read_reg(name, port=port, aligned=True)
     if env.apb.last_access_cycle != first_access:
         env.fail(f"{name}: APB first access cycle {env.apb.last_access_cycle}, planned {first_access}")
     return value
@@ -388,51 +386,67 @@ async def matching_counters_follow_trace(dut):
         env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
 
 
+def dropped_edge(record, port):
+    """True when `port` held an output in the traced pre-fill matching and was not granted that output."""
+    return port in record.match and record.grants.get(port, (None, None))[0] != record.match[port]
+
+
 @cocotb.test()
 async def dropped_edges_follow_trace(dut):
-    """DROPPED_EDGES of each input, cleared and read back around a run of uniform load 0.5, counts the
-    traced matchings in which the input held an output in the pre-fill matching and was not granted that
-    output. Commit drops an edge only when no class of it is eligible, and the fill cannot grant that pair
-    either, so the trace shows every dropped edge. The register description gives no cycle at which an edge
-    is counted, so each count must lie between the trace records 12 cycles inside the window and those of a
-    window widened by as much."""
+    """DROPPED_EDGES of each input, cleared and read back in rounds under uniform load 0.5, counts exactly
+    the traced matchings in which the input held an output in the pre-fill matching and was not granted
+    that output, from the first access cycle of the clearing write through the cycle before the read's
+    setup cycle. Commit drops an edge only when no class of it is eligible, and the fill cannot grant that
+    pair either, so the trace shows every dropped edge. The clears and reads take the phases of the
+    matching counter rounds."""
     env = await start_env(dut, 8000, latency=3)
     await env.bring_up()
-    slots = TRACE_SLOTS[env.nports]
+    round_slots = DROP_ROUND_SLOTS[env.nports]
+    slots = 2 * COUNT_WARMUP_SLOTS + len(COUNT_ROUNDS) * (round_slots + 2 * env.nports + 4)
     first = env.slot + 2
     env.set_load(uniform_rates(env.nports, DROP_LOAD), first, first + slots)
-    await env.wait_slot(first + slots // 4)
-
-    # Clear every input's count, run, read every count
-    cleared = {}
-    for port in range(env.nports):
-        await env.apb.write_reg("DROPPED_EDGES", 0, port=port)
-        cleared[port] = env.cycle
-    await env.wait_slot(first + slots)
-    counts = {}
-    for port in range(env.nports):
-        read_cycle = env.cycle
-        counts[port] = (await env.apb.read_reg("DROPPED_EDGES", port=port), read_cycle)
-
-    def dropped(port, low, high):
-        return sum(
-            1 for record in env.trace
-            if low < record.cycle <= high and port in record.match
-            and record.grants.get(port, (None, None))[0] != record.match[port]
-        )
-
-    margin = COUNT_MARGIN_CYCLES
+    await env.wait_slot(first + COUNT_WARMUP_SLOTS)
     wrong = []
     total = 0
-    for port, (value, read_cycle) in counts.items():
-        least = dropped(port, cleared[port] + margin, read_cycle - margin)
-        most = dropped(port, cleared[port] - margin, read_cycle + margin)
-        total += value
-        if not least <= value <= most:
-            wrong.append(f"input {port}: DROPPED_EDGES {value}, trace shows {least} to {most}")
-    env.log.info(f"slot {env.slot}: {total} dropped edges over {env.nports} inputs")
-    if not total:
-        wrong.append("no edge was dropped, so the counter was not exercised")
+    boundaries = {"in the clearing cycle": 0, "before the clearing cycle": 0, "in the setup cycle": 0, "before the setup cycle": 0}
+    for clear_phase, read_phase in COUNT_ROUNDS:
+        base = 4 * (env.slot + 2)
+
+        # Clear every input's count, one port a slot, at the clear phase
+        cleared = {port: base + 4 * port + clear_phase for port in range(env.nports)}
+        for port, cycle in cleared.items():
+            await access_at(env, cycle, "DROPPED_EDGES", write=True, port=port)
+
+        # Read every count after the round at the read phase
+        end = 4 * (env.slot + round_slots)
+        reads = {port: end + 4 * port + read_phase for port in range(env.nports)}
+        values = {port: await access_at(env, cycle, "DROPPED_EDGES", port=port) for port, cycle in reads.items()}
+
+        # Compare each count with the trace
+        by_cycle = {record.cycle: record for record in env.trace}
+        for port in range(env.nports):
+            expected = sum(
+                1 for record in env.trace if cleared[port] <= record.cycle <= reads[port] - 2 and dropped_edge(record, port)
+            )
+            total += values[port]
+            if values[port] != expected:
+                wrong.append(
+                    f"input {port}: DROPPED_EDGES cleared with first access cycle {cleared[port]} and read with first "
+                    f"access cycle {reads[port]}: {values[port]}, trace shows {expected}"
+                )
+            for where, cycle in (
+                ("in the clearing cycle", cleared[port]),
+                ("before the clearing cycle", cleared[port] - 1),
+                ("in the setup cycle", reads[port] - 1),
+                ("before the setup cycle", reads[port] - 2),
+            ):
+                boundaries[where] += cycle in by_cycle and dropped_edge(by_cycle[cycle], port)
+        env.log.info(f"slot {env.slot}: round with clear phase {clear_phase} and read phase {read_phase}: counts {values}")
+
+    env.log.info(f"slot {env.slot}: {total} dropped edges over {env.nports} inputs, at the window edges {boundaries}")
+    missing = [where for where, count in boundaries.items() if not count]
+    if missing:
+        wrong.append(f"no dropped edge fell {', '.join(missing)}, so those edges of the window were not checked")
     env.stop_load(env.slot)
     await env.drain()
     await env.check_accounting()
