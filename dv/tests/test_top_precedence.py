@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from tb import crc
 from tb.apb import APPLY_LIVE_SLOTS, apply_live_cycle
-from tb.env import Env
+from tb.env import Env, uniform_rates
 from tb.pcs import FRAMING_GAP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER
 from tb.top_run import cases, run_top
 from test_top_protocol_errors import record_freed
@@ -96,6 +96,12 @@ CREDIT_STEP_LIMIT = 4
 CREDIT_STEP_BACKLOG = 30
 CREDIT_STEP_SETTLE_SLOTS = 60
 CREDIT_STEP_AFTER_SLOTS = 20
+
+# Latency change as every port goes DOWN
+LATENCY_STEP = 4
+LATENCY_LOAD = 0.95
+LATENCY_LOAD_SLOTS = 900
+LATENCY_WARMUP_SLOTS = 40
 
 
 async def start_env(dut, watchdog_slots, **kwargs):
@@ -1003,6 +1009,98 @@ async def age_threshold_between_reports(dut):
         env.fail("; ".join(problems))
 
 
+# Latency change as every port goes DOWN
+
+
+async def refused_latency_apply(env, monitor, new_latency, first_access, problems):
+    """Bring every port DOWN at slot boundary u under load, write a new LOOP_LATENCY, then APPLY with its
+    first access cycle at 4u + `first_access`, which must be refused because the grants of tx slots up to
+    u are still in flight. Returns u and the last tx slot that carried a grant."""
+    everyone = all_ports(env)
+    await env.apb.write_reg("ADMIN_ENABLE", 0)
+    down = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, down, {})
+    await env.apb.write_reg("LOOP_LATENCY", new_latency)
+    await wait_cycle(env, 4 * down + first_access - 1)
+    _, slverr = await env.apb.transfer(env.regs.addr("APPLY"), True, env.regs["APPLY_GO_MASK"], aligned=True)
+    access = env.apb.last_access_cycle
+    if access != 4 * down + first_access:
+        env.fail(f"APPLY first access cycle {access}, planned {4 * down + first_access}")
+
+    # Check that every port went DOWN at the boundary and grants were in flight at the access
+    await env.wait_slot(down + 2)
+    late = [card.port for card in env.cards if first_state_after(card.fence_history, crc.FENCE_DOWN, down) != down]
+    granted = [slot for slot, grants in env.grants_by_slot.items() if grants]
+    in_flight = [slot for slot in granted if slot + env.latency > down]
+    where = f"every port DOWN from tx slot {down}, latency APPLY in cycle {access}"
+    env.log.info(f"{where}: pslverr {slverr}, grants in tx slots {granted[-4:]} with answer slots after slot {down}: {in_flight[-4:]}")
+    if late:
+        problems.append(f"{where}: ports {late} not DOWN from tx slot {down}")
+    if not in_flight:
+        problems.append(f"{where}: no grant was in flight, so the refusal was not owed")
+    if not slverr:
+        problems.append(f"{where}: accepted with grants of tx slots {in_flight} in flight, expected PSLVERR")
+        env.latency = new_latency
+        for card in env.cards:
+            card.latency = new_latency
+    return down, max(granted)
+
+
+async def wait_cycle(env, cycle):
+    """Return at the falling edge of `cycle`, where an aligned transfer starts its setup phase."""
+    while env.cycle < cycle:
+        await ClockCycles(env.dut.clk, cycle - env.cycle, rising=False)
+    if env.cycle != cycle:
+        env.fail(f"cycle {env.cycle}: too late for an APB setup phase in cycle {cycle}")
+
+
+@cocotb.test()
+async def latency_change_as_ports_go_down(dut):
+    """Every port UP under uniform load 0.95. ADMIN_ENABLE is cleared with an APPLY live from slot u, so every
+    port reads DOWN from cycle 4u + 1, and a new LOOP_LATENCY is applied with its first access cycle at
+    4u + 1, 4u + 2 and 4u + 3 in three rounds. Each is refused with PSLVERR, because the grants of tx slots
+    up to u have not reached their answer slots, and the ports come back UP on the old latency. After the
+    third round the same apply, placed once the last grant has passed its answer slot, is accepted, and
+    traffic at the new latency delivers every cell once or counts it as fenced."""
+    env = await start_env(dut, 6000)
+    monitor = ApplyMonitor(env)
+    problems = []
+    old_latency = env.latency
+    new_latency = old_latency + LATENCY_STEP
+    await env.bring_up()
+    first = env.slot + 1
+    env.set_load(uniform_rates(env.nports, LATENCY_LOAD), first, first + LATENCY_LOAD_SLOTS)
+    await env.wait_slots(LATENCY_WARMUP_SLOTS)
+
+    # Refuse the change one, two and three cycles after the ports read DOWN
+    for first_access in (1, 2, 3):
+        down, last_grant = await refused_latency_apply(env, monitor, new_latency, first_access, problems)
+        if first_access < 3:
+            await env.bring_up()
+            await env.wait_slots(LATENCY_WARMUP_SLOTS)
+
+    # Apply the change once the last grant has reached its answer slot
+    await env.wait_slot(last_grant + old_latency + 1)
+    await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"])
+    env.log.info(f"slot {env.slot}: LOOP_LATENCY {new_latency} applied, last grant in tx slot {last_grant}")
+    env.latency = new_latency
+    for card in env.cards:
+        card.latency = new_latency
+    await env.wait_slots(APPLY_LIVE_SLOTS + 1)
+    await env.bring_up()
+    # Run on at the new latency; every card checks each grant stamp against tx slot + new latency
+    up = env.slot
+    await env.wait_slot(first + LATENCY_LOAD_SLOTS)
+    granted = sum(1 for card in env.cards for grant in card.grant_log if grant.tx_slot >= up)
+    env.log.info(f"slot {env.slot}: {granted} grants at latency {new_latency} since slot {up}")
+    if not granted:
+        problems.append(f"no grant at latency {new_latency} after the ports came back UP")
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    if problems:
+        env.fail("; ".join(problems))
+
+
 TESTCASES = (
     "fate_precedence",
     "fence_priority",
@@ -1012,6 +1110,7 @@ TESTCASES = (
     "age_threshold_between_reports",
     "freed_count_moves_back_held",
     "freed_count_moves_back",
+    "latency_change_as_ports_go_down",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
