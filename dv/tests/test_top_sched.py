@@ -626,6 +626,13 @@ RENORM_EPSILON = 1 | WEIGHT_MAX << 16
 RENORM_SLOTS = 400
 # A matching's last write-back is 16 cycles after its start; the rest covers the APB read
 SATURATION_SETTLED_CYCLES = 24
+JOIN_HI_SHIFT = 13
+JOIN_CELLS = 300
+JOIN_SPACING_SLOTS = 4
+JOIN_UP_LIMIT_SLOTS = 80
+JOIN_SETTLE_SLOTS = 40
+# Largest build on which the model finds no saturation in this case
+JOIN_NONSATURATING_PORTS = 8
 READMIT_PORT = 5
 READMIT_LOAD = 0.6
 READMIT_LOW_FRACTION = 0.5
@@ -1042,6 +1049,74 @@ async def price_renormalization(dut):
     finish(env, monitor, extra)
 
 
+@cocotb.test()
+async def price_saturation_as_ports_join(dut):
+    """Constant epsilon 8191 and hi_shift 13, so a single high-class cell weighs 8191. Input i holds cells for
+    outputs i and i + 1 before any port comes up. Port 0 comes up alone, then one more port is enabled every
+    four slots, so every context latches one new port in each matching. The new port enters at price zero,
+    the minimum that renormalization takes off stays zero, and the prices of the others climb by up to two
+    bid steps of 16,382 a matching. Every carried price and matching equals the auction model, and
+    PRICE_SATURATIONS, read once the scheduled set has held still, equals the model's count of iterations
+    with a saturated price. On the 32-port build the model must saturate. On the 8-port build the model
+    reaches about eight bid steps (131,056) and saturates nothing, so the case checks that the counter
+    stays at the model's zero while the set moves."""
+    registers = {"EPSILON": RENORM_EPSILON, "WEIGHT": JOIN_HI_SHIFT | 1024 << 16}
+    env = SchedEnv(dut, latency=LOOP_LATENCY, seed=arrival_seed())
+    n = env.nports
+    env.set_watchdog(4 * (JOIN_SPACING_SLOTS * n + JOIN_CELLS * 3 + 2000))
+    await env.start()
+    monitor = SchedMonitor(env, **monitor_config(registers))
+    env.monitor = monitor
+    monitor.enabled = True
+
+    # Fill VOQs (i, i) and (i, i + 1) before the ports come up
+    for card in env.cards:
+        for output in (card.port, (card.port + 1) % n):
+            card.add_cells(output, 0, JOIN_CELLS, env.slot)
+
+    # Bring port 0 up alone, then enable one more port every four slots
+    await env.bring_up(ports=[0], registers=registers)
+    start = env.slot + 1
+    enabled = 1
+    for port in range(1, n):
+        await env.wait_slot(start + JOIN_SPACING_SLOTS * (port - 1))
+        enabled |= 1 << port
+        await env.configure(admin_enable=enabled)
+    await env.wait_slots(JOIN_UP_LIMIT_SLOTS)
+    up_slots = [first_state_after_slot(card.fence_history, crc.FENCE_UP, start - 1) for card in env.cards]
+    if None in up_slots[1:]:
+        env.fail(f"slot {env.slot}: ports not UP: {[port for port, slot in enumerate(up_slots) if slot is None]}")
+    spacing = sorted({later - earlier for earlier, later in zip(up_slots[1:], up_slots[2:])})
+    env.log.info(f"slot {env.slot}: ports UP in tx slots {up_slots}, spacing {spacing}")
+
+    # Read the counter once the set has held still long enough for every saturating matching to finish
+    await env.wait_slots(JOIN_SETTLE_SLOTS)
+    before = env.cycle
+    saturations = await env.apb.read_reg("PRICE_SATURATIONS")
+    settled = sum(count for cycle, count in monitor.saturation_log if cycle < before - SATURATION_SETTLED_CYCLES)
+    started = sum(count for _, count in monitor.saturation_log)
+    env.log.info(
+        f"slot {env.slot}: {len(monitor.saturation_log)} matchings, PRICE_SATURATIONS {saturations}, model {settled} "
+        f"settled and {started} started, highest model price after an iteration {monitor.price_peak}"
+    )
+    extra = []
+    if settled != started:
+        extra.append(f"the model saturated a price within {SATURATION_SETTLED_CYCLES} cycles of the read")
+    if saturations != started:
+        extra.append(f"PRICE_SATURATIONS {saturations}, model {started}")
+    if n > JOIN_NONSATURATING_PORTS and not started:
+        extra.append(f"no price saturated in the model (highest {monitor.price_peak}), so the counter was not exercised")
+    monitor.enabled = False
+    await env.drain()
+    await env.check_accounting()
+    finish(env, monitor, extra)
+
+
+def first_state_after_slot(history, state, after_slot):
+    """Tx slot of the first downlink header after `after_slot` that shows `state`, or None."""
+    return next((slot for slot, seen in history if slot > after_slot and seen == state), None)
+
+
 async def credit_probe(env, monitor, limit, cells=24):
     """With every egress holding its cells, offer `cells` cells from each input to each output's class 0.
     Each output must take exactly `limit` cells: fewer means leaked credit, more means invented credit."""
@@ -1326,6 +1401,12 @@ def test_top_sched(testcase):
 def test_top_sched_renormalization(nports):
     """Carried prices and PRICE_SATURATIONS against the auction model with renormalization at work."""
     run_top(__file__, nports, "price_renormalization")
+
+
+@pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
+def test_top_sched_price_saturation(nports):
+    """PRICE_SATURATIONS against the auction model while ports join the scheduled set one a matching."""
+    run_top(__file__, nports, "price_saturation_as_ports_join")
 
 
 @pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
