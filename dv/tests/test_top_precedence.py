@@ -97,6 +97,14 @@ CREDIT_STEP_BACKLOG = 30
 CREDIT_STEP_SETTLE_SLOTS = 60
 CREDIT_STEP_AFTER_SLOTS = 20
 
+# A port leaving and joining the scheduled set at a slot boundary
+BOUNDARY_LATENCY = 3
+BOUNDARY_PORTS = (1, 2, 5, 6)
+BOUNDARY_LOAD = 0.9
+BOUNDARY_LOAD_SLOTS = 1200
+BOUNDARY_BACKLOG = 6
+BOUNDARY_AFTER_SLOTS = 6
+
 # Latency change as every port goes DOWN
 LATENCY_STEP = 4
 LATENCY_LOAD = 0.95
@@ -1009,6 +1017,138 @@ async def age_threshold_between_reports(dut):
         env.fail("; ".join(problems))
 
 
+# A port leaving and joining the scheduled set at a slot boundary
+
+
+def names_port(grants, port):
+    """Inputs of a grant set {input: (output, class)} whose grant comes from or goes to `port`."""
+    return sorted(i for i, (o, _) in grants.items() if i == port or o == port)
+
+
+async def port_leaves_at_boundary(env, monitor, port, problems):
+    """Take `port` out of the scheduled set at the start of slot u under load and check the grants, the
+    trace and the fate of every answer around u. Returns the number of grants naming the port in tx slot
+    u and the number of the port's answers fenced."""
+    latency = env.latency
+    everyone = all_ports(env)
+    before = await env.read_counters(names=("FENCED",))
+    await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+    down = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, down, {})
+    await env.wait_slot(down + latency + BOUNDARY_AFTER_SLOTS)
+    after = await env.read_counters(names=("FENCED",))
+    where = f"port {port} DOWN from slot {down}"
+    if first_state_after(env.cards[port].fence_history, crc.FENCE_DOWN, down - 1) != down:
+        problems.append(f"{where}: fence history {state_names(env.cards[port].fence_history[-3:])}")
+
+    # Check that no grant names the port after tx slot u, nor any fill grant in tx slot u + 1
+    late = {slot: names_port(env.grants_by_slot.get(slot, {}), port) for slot in range(down + 1, down + latency + 2)}
+    late = {slot: inputs for slot, inputs in late.items() if inputs}
+    if late:
+        problems.append(f"{where}: grants naming it in tx slots {late}, the last allowed in tx slot {down}")
+    record = env.trace_by_slot.get((down + 1) & 0xFFFF)
+    if record is None:
+        problems.append(f"{where}: no trace record for tx slot {down + 1}")
+    else:
+        edges = {i: o for i, o in record.match.items() if i == port or o == port}
+        kept = {i: record.grants[i] for i in edges if i in record.grants}
+        env.log.info(f"{where}: tx slot {down + 1} pre-fill edges naming it {edges}, grants {record.grants}")
+        if kept:
+            problems.append(f"{where}: tx slot {down + 1} kept edges {kept} of the pre-fill matching {edges}")
+
+    # Count the grants whose answer slots fall after the boundary, which the fence reclaims
+    reclaimed = {i: 0 for i in range(env.nports)}
+    for slot in range(down - latency + 1, down + 1):
+        for i in names_port(env.grants_by_slot.get(slot, {}), port):
+            reclaimed[i] += 1
+    fenced = {i: after[i]["FENCED"] - before[i]["FENCED"] for i in range(env.nports)}
+    env.log.info(
+        f"{where}: grants naming it in tx slots {down - latency} to {down}: "
+        f"{[names_port(env.grants_by_slot.get(slot, {}), port) for slot in range(down - latency, down + 1)]}, "
+        f"FENCED changes {fenced}"
+    )
+    if fenced != reclaimed:
+        problems.append(
+            f"{where}: FENCED changed by {fenced}, expected the grants of tx slots {down - latency + 1} to {down} "
+            f"naming it, {reclaimed} (answer slot {down} uses the fence state before the boundary)"
+        )
+
+    # Check the cells answered in slot u and after it
+    received = env.received_cells()
+    for card in env.cards:
+        for seq, cell in card.sent.items():
+            if cell.grant_tx_slot is None or not (card.port == port or cell.dest == port):
+                continue
+            delivered = (card.port, seq) in received
+            if cell.slot == down and not delivered:
+                problems.append(f"{where}: cell {card.port} -> {cell.dest} answered in slot {down} was not forwarded")
+            if down < cell.slot <= down + latency and delivered:
+                problems.append(f"{where}: cell {card.port} -> {cell.dest} answered in slot {cell.slot} was forwarded")
+    at_boundary = sum(
+        1 for card in env.cards for cell in card.sent.values()
+        if cell.slot == down and cell.grant_tx_slot is not None and (card.port == port or cell.dest == port)
+    )
+    return len(names_port(env.grants_by_slot.get(down, {}), port)), sum(reclaimed.values()), at_boundary
+
+
+async def port_joins_at_boundary(env, port, problems):
+    """Enable `port` again and check that it is first granted two tx slots after the one whose header first
+    shows it UP. Returns True when it was granted in exactly that tx slot."""
+    readmit = env.slot
+    await env.configure(admin_enable=all_ports(env))
+    history = env.cards[port].fence_history
+    while first_state_after(history, crc.FENCE_UP, readmit) is None:
+        if env.slot > readmit + READMIT_SLOTS:
+            env.fail(f"slot {env.slot}: port {port} not UP {READMIT_SLOTS} slots after its admin enable")
+        await env.wait_slots(1)
+    up = first_state_after(history, crc.FENCE_UP, readmit)
+    await env.wait_slot(up + BOUNDARY_AFTER_SLOTS)
+    granted = [slot for slot in range(readmit, up + BOUNDARY_AFTER_SLOTS) if names_port(env.grants_by_slot.get(slot, {}), port)]
+    env.log.info(f"port {port} UP from tx slot {up}: granted in tx slots {granted[:4]}")
+    if granted and granted[0] < up + 2:
+        problems.append(f"port {port} UP from tx slot {up}: granted in tx slot {granted[0]}, before tx slot {up + 2}")
+    return bool(granted) and granted[0] == up + 2
+
+
+@cocotb.test()
+async def scheduled_set_at_boundary(dut):
+    """Uniform load 0.9 with L = 3, every port holding a backlog for every output. Ports 1, 2, 5 and 6 in turn
+    leave the scheduled set at the start of a slot u by an admin clear. No grant names the port after tx
+    slot u, and in tx slot u + 1 every edge of the pre-fill matching that names it is dropped. An answer in
+    slot u takes the fence state of cycle 4u, before the transition, so a cell answered in slot u is
+    forwarded, every cell answered in slots u + 1 to u + L is dropped, and FENCED of each input rises by
+    exactly its grants of tx slots u - L + 1 to u that name the port. The port is then enabled again, and
+    it is first granted two tx slots after the tx slot whose header first shows it UP."""
+    env = await start_env(dut, 8000, latency=BOUNDARY_LATENCY)
+    monitor = ApplyMonitor(env)
+    problems = []
+    await env.bring_up()
+    for card in env.cards:
+        for output in range(env.nports):
+            card.add_cells(output, 0, BOUNDARY_BACKLOG, env.slot)
+    first = env.slot + 1
+    env.set_load(uniform_rates(env.nports, BOUNDARY_LOAD), first, first + BOUNDARY_LOAD_SLOTS)
+    await env.wait_slots(LATENCY_WARMUP_SLOTS)
+
+    # Take each port out, then back in
+    totals = dict(last_grants=0, reclaimed=0, answered_at_boundary=0, granted_at_up=0)
+    for port in BOUNDARY_PORTS:
+        last_grants, reclaimed, answered = await port_leaves_at_boundary(env, monitor, port, problems)
+        totals["last_grants"] += last_grants
+        totals["reclaimed"] += reclaimed
+        totals["answered_at_boundary"] += answered
+        totals["granted_at_up"] += await port_joins_at_boundary(env, port, problems)
+    env.log.info(f"slot {env.slot}: over ports {BOUNDARY_PORTS}: {totals}")
+    missing = [name for name, count in totals.items() if not count]
+    if missing:
+        problems.append(f"no case of {missing} arose, so those edges of the boundary were not checked: {totals}")
+    env.stop_load(env.slot)
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # Latency change as every port goes DOWN
 
 
@@ -1111,6 +1251,7 @@ TESTCASES = (
     "freed_count_moves_back_held",
     "freed_count_moves_back",
     "latency_change_as_ports_go_down",
+    "scheduled_set_at_boundary",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
