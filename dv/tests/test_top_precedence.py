@@ -105,6 +105,10 @@ BOUNDARY_LOAD_SLOTS = 1200
 BOUNDARY_BACKLOG = 6
 BOUNDARY_AFTER_SLOTS = 6
 
+# Interrupt status against a port state change
+IRQ_PORT = 3
+IRQ_STATE_CHANGE = 1 << 0
+
 # Latency change as every port goes DOWN
 LATENCY_STEP = 4
 LATENCY_LOAD = 0.95
@@ -1149,6 +1153,75 @@ async def scheduled_set_at_boundary(dut):
         env.fail("; ".join(problems))
 
 
+# Interrupt status against a port state change
+
+
+@dataclass
+class StateChangeAccess:
+    """One access placed around a port's transition to DOWN at the start of slot u: register, write or read,
+    first access cycle as an offset from 4u, and the register bits expected (read at once for a read, after
+    the transition for a write)."""
+
+    name: str
+    register: str
+    write: bool
+    offset: int
+    expected: int
+
+
+STATE_CHANGE_ACCESSES = (
+    StateChangeAccess("PORT_STATE read with setup cycle 4u", "PORT_STATE_0", False, 1, crc.FENCE_UP),
+    StateChangeAccess("PORT_STATE read with setup cycle 4u + 1", "PORT_STATE_0", False, 2, crc.FENCE_DOWN),
+    StateChangeAccess("IRQ_STATUS read with setup cycle 4u + 1", "IRQ_STATUS", False, 2, 0),
+    StateChangeAccess("IRQ_STATUS read with setup cycle 4u + 2", "IRQ_STATUS", False, 3, IRQ_STATE_CHANGE),
+    StateChangeAccess("IRQ_STATUS cleared with first access cycle 4u + 1", "IRQ_STATUS", True, 1, IRQ_STATE_CHANGE),
+    StateChangeAccess("IRQ_STATUS cleared with first access cycle 4u + 2", "IRQ_STATUS", True, 2, 0),
+)
+
+
+async def transfer_at(env, first_access, addr, write, data=0):
+    """One APB transfer with its first access cycle at `first_access`; returns (read data, pslverr)."""
+    await wait_cycle(env, first_access - 1)
+    result = await env.apb.transfer(addr, write, data, aligned=True)
+    if env.apb.last_access_cycle != first_access:
+        env.fail(f"APB access to {addr:#06x}: first access cycle {env.apb.last_access_cycle}, planned {first_access}")
+    return result
+
+
+@cocotb.test()
+async def irq_clear_meets_state_change(dut):
+    """Port 3 is admin-cleared, with no traffic, so that it goes DOWN at the start of slot u and PORT_STATE_0
+    first shows DOWN in cycle 4u + 1. The state_change cause is set at the end of that cycle. A read of
+    PORT_STATE_0 returns UP with setup cycle 4u and DOWN with setup cycle 4u + 1; a read of IRQ_STATUS returns
+    state_change clear with setup cycle 4u + 1 and set with 4u + 2. A write of 1 to state_change in the
+    cause's cycle (first access cycle 4u + 1) leaves the bit set, and one in the next cycle clears it. Each
+    access takes its own transition, with the port brought back UP and IRQ_STATUS cleared in between."""
+    env = await start_env(dut, 4000)
+    monitor = ApplyMonitor(env)
+    problems = []
+    port = IRQ_PORT
+    everyone = all_ports(env)
+    await env.bring_up()
+    for access in STATE_CHANGE_ACCESSES:
+        await env.apb.write_reg("IRQ_STATUS", 0xF)
+        await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+        down = env.slot + APPLY_LEAD_SLOTS
+        await apply_live_from(env, monitor, down, {})
+        addr = env.regs.addr(access.register)
+        data, _ = await transfer_at(env, 4 * down + access.offset, addr, access.write, IRQ_STATE_CHANGE)
+        if access.write:
+            data = await env.apb.read_reg(access.register)
+        seen = data >> env.regs.port_state_shift(port) & 3 if access.register == "PORT_STATE_0" else data & IRQ_STATE_CHANGE
+        env.log.info(f"port {port} DOWN from slot {down}: {access.name}: {seen:#x}, expected {access.expected:#x}")
+        if seen != access.expected:
+            problems.append(f"port {port} DOWN from slot {down}: {access.name}: {seen:#x}, expected {access.expected:#x}")
+        if first_state_after(env.cards[port].fence_history, crc.FENCE_DOWN, down - 1) != down:
+            problems.append(f"port {port}: not DOWN from tx slot {down}: {state_names(env.cards[port].fence_history[-3:])}")
+        await env.bring_up()
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # Latency change as every port goes DOWN
 
 
@@ -1252,6 +1325,7 @@ TESTCASES = (
     "freed_count_moves_back",
     "latency_change_as_ports_go_down",
     "scheduled_set_at_boundary",
+    "irq_clear_meets_state_change",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
