@@ -105,6 +105,17 @@ BOUNDARY_LOAD_SLOTS = 1200
 BOUNDARY_BACKLOG = 6
 BOUNDARY_AFTER_SLOTS = 6
 
+# Freed count against the answers and grants of its slot
+ORDER_LATENCY = 3
+ORDER_INPUT = 1
+ORDER_OUTPUT = 2
+ORDER_BACKLOG = 400
+ORDER_SETTLE_SLOTS = 40
+ORDER_LEAD_SLOTS = 8
+ORDER_AFTER_SLOTS = 12
+# (freed count above the grants of tx slots up to s, grant of answer slot s written off)
+ORDER_CASES = ((1, False), (0, False), (0, True), (-1, True), (1, False), (0, True))
+
 # Interrupt status against a port state change
 IRQ_PORT = 3
 IRQ_STATE_CHANGE = 1 << 0
@@ -1153,6 +1164,133 @@ async def scheduled_set_at_boundary(dut):
         env.fail("; ".join(problems))
 
 
+# Freed count against the answers and grants of its slot
+
+
+class FreedForger:
+    """Makes the egress card send, in the uplink cell of a chosen slot s, a class-0 freed count of
+    (grants to the egress of tx slots up to s) + `delta`, predicting the grants it cannot see yet as one a
+    slot, and makes the ingress card answer the grant of answer slot s idle where asked, so the fabric
+    writes it off. The counts are recorded as sent."""
+
+    def __init__(self, env, ingress, egress):
+        self.env = env
+        self.ingress = env.cards[ingress]
+        self.egress = env.cards[egress]
+        self.output = egress
+        self.plans = {}
+        self.sent = {}
+        honest = self.egress.freed
+        build_egress = self.egress.build_cell
+        build_ingress = self.ingress.build_cell
+        self.building = None
+
+        def egress_cell(slot):
+            self.building = slot
+            try:
+                return build_egress(slot)
+            finally:
+                self.building = None
+
+        def freed():
+            counts = honest()
+            plan = self.plans.get(self.building)
+            if plan is None:
+                return counts
+            forged = (self.predicted(self.building) + plan[0]) & crc.COUNT_MASK
+            self.sent[self.building] = forged
+            return (forged, counts[1])
+
+        def ingress_cell(slot):
+            plan = self.plans.get(slot)
+            if plan is None or not plan[1]:
+                return build_ingress(slot)
+            self.ingress.answering = False
+            try:
+                return build_ingress(slot)
+            finally:
+                self.ingress.answering = True
+
+        self.egress.build_cell = egress_cell
+        self.egress.freed = freed
+        self.ingress.build_cell = ingress_cell
+
+    def granted_to(self, tx_slot):
+        return sum(1 for o, c in self.env.grants_by_slot.get(tx_slot, {}).values() if (o, c) == (self.output, 0))
+
+    def predicted(self, slot):
+        """Granted after the answers of `slot` as far as the card can tell: the grants to the egress's class
+        0 of tx slots up to `slot`, one a slot for those not yet read, less the idle answers before `slot`."""
+        known = max(self.env.grants_by_slot)
+        grants = sum(self.granted_to(t) for t in range(known + 1)) + max(0, slot - known)
+        return grants - self.written_off(0, slot - 1)
+
+    def written_off(self, first, last):
+        """Grants to the egress's class 0 with answer slots `first` to `last` that the ingress answered idle."""
+        return sum(
+            1 for answer in self.ingress.answers
+            if answer.empty and answer.grant.tx_slot is not None and first <= answer.grant.answer_slot <= last
+            and (answer.grant.port, answer.grant.cls) == (self.output, 0)
+        )
+
+    def granted_after_answers(self, slot):
+        """The fabric's class-0 granted count of the egress after the answers of `slot`: every grant of tx
+        slots up to `slot`, less every grant with an answer slot up to `slot` that the ingress answered idle."""
+        grants = sum(self.granted_to(t) for t in range(slot + 1))
+        return (grants - self.written_off(0, slot)) & crc.COUNT_MASK
+
+
+@cocotb.test()
+async def freed_count_meets_answers_and_grants(dut):
+    """Input 1 holds a backlog for output 2 class 0, granted in every slot, and card 2 frees every cell at
+    once. In chosen slots s card 2 sends a class-0 freed count near the fabric's granted count. In a slot
+    the answers are applied first, the freed count is checked next and the slot's grants are counted last,
+    so the count is compared with granted as the answers of slot s left it. A count one above it is
+    refused with a protocol error even though the grant that commit issues in slot s would make it equal,
+    and a count equal to it is taken. Where card 1 answers the grant of answer slot s idle, the write-off
+    lowers granted before the check, so a count equal to granted before the write-off is refused and one
+    below it is taken. Every cell is delivered once."""
+    env = await start_env(dut, 4000, latency=ORDER_LATENCY)
+    forger = FreedForger(env, ORDER_INPUT, ORDER_OUTPUT)
+    await env.bring_up()
+    env.cards[ORDER_INPUT].add_cells(ORDER_OUTPUT, 0, ORDER_BACKLOG, env.slot)
+    await env.wait_slots(ORDER_SETTLE_SLOTS)
+    problems = []
+    boundary_cases = 0
+    for delta, write_off in ORDER_CASES:
+        before = (await env.read_counters(ports=[ORDER_OUTPUT], names=("PROTOCOL_ERRORS",)))[ORDER_OUTPUT]["PROTOCOL_ERRORS"]
+        slot = env.slot + ORDER_LEAD_SLOTS
+        forger.plans[slot] = (delta, write_off)
+        await env.wait_slot(slot + ORDER_AFTER_SLOTS)
+        after = (await env.read_counters(ports=[ORDER_OUTPUT], names=("PROTOCOL_ERRORS",)))[ORDER_OUTPUT]["PROTOCOL_ERRORS"]
+
+        # Judge the count against granted after the slot's answers, before its grants
+        granted = forger.granted_after_answers(slot)
+        forged = forger.sent.get(slot)
+        if forged is None:
+            env.fail(f"slot {slot}: card {ORDER_OUTPUT} built no uplink cell with the forged count")
+        refused = 0 < (forged - granted) % (crc.COUNT_MASK + 1) < (crc.COUNT_MASK + 1) // 2
+        granted_next = forger.granted_to(slot + 1)
+        written_off = forger.written_off(slot, slot)
+        what = (
+            f"slot {slot}: freed {forged} against granted {granted} after the answers"
+            f"{' (one written off)' if written_off else ''}, {granted_next} grant counted after the check"
+        )
+        env.log.info(f"{what}: PROTOCOL_ERRORS {before} to {after}, expected {'refused' if refused else 'taken'}")
+        if after - before != int(refused):
+            problems.append(f"{what}: PROTOCOL_ERRORS rose by {after - before}, expected {int(refused)}")
+        if bool(written_off) != write_off:
+            problems.append(f"{what}: the planned write-off {'did not' if write_off else 'did'} happen")
+        if forged == (granted + 1) & crc.COUNT_MASK and (granted_next or written_off):
+            boundary_cases += 1
+    if boundary_cases < 2:
+        problems.append(f"only {boundary_cases} counts one above granted met a grant or write-off in their slot")
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # Interrupt status against a port state change
 
 
@@ -1326,6 +1464,7 @@ TESTCASES = (
     "latency_change_as_ports_go_down",
     "scheduled_set_at_boundary",
     "irq_clear_meets_state_change",
+    "freed_count_meets_answers_and_grants",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
