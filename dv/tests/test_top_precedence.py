@@ -96,6 +96,9 @@ CREDIT_STEP_LIMIT = 4
 CREDIT_STEP_BACKLOG = 30
 CREDIT_STEP_SETTLE_SLOTS = 60
 CREDIT_STEP_AFTER_SLOTS = 20
+CREDIT_LOWER_INPUT = 1
+CREDIT_LOWER_HOLD_SLOTS = 6
+CREDIT_LOWER_CLASS1 = 64
 
 # A port leaving and joining the scheduled set at a slot boundary
 BOUNDARY_LATENCY = 3
@@ -732,6 +735,60 @@ async def credit_limit_at_boundary(dut):
     if granted != [live + 1]:
         problems.append(f"output {FREED_OUTPUT}: limit raised by one live from slot {live}, grants in tx slots {granted}, expected [{live + 1}]")
     egress.drain_rate = float("inf")
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
+@cocotb.test()
+async def credit_limit_lowered_at_boundary(dut):
+    """Input 1 holds a backlog for output 2, granted in every slot, and card 2 stops freeing cells, so the
+    outstanding count of output 2 class 0 rises by one a slot under a limit of 64. The limit is lowered,
+    live from slot v, to the outstanding count after the grants of tx slots up to v. Commit reads the
+    credit for the grants of tx slot v + 1 in the first cycle of slot v, so output 2 is granted in every
+    tx slot up to v and in none after it while card 2 holds its cells."""
+    env = await start_env(dut, 2000)
+    monitor = ApplyMonitor(env)
+    egress = env.cards[FREED_OUTPUT]
+    output = FREED_OUTPUT
+    await env.bring_up()
+    env.cards[CREDIT_LOWER_INPUT].add_cells(output, 0, CREDIT_STEP_BACKLOG * 4, env.slot)
+    await env.wait_slots(CREDIT_STEP_SETTLE_SLOTS // 2)
+
+    # Hold the egress, then lower the limit to the outstanding count the grants of tx slot v will leave
+    egress.drain_rate = 0.0
+    await env.wait_slots(CREDIT_LOWER_HOLD_SLOTS)
+    live = env.slot + APPLY_LEAD_SLOTS
+
+    def granted_to(tx_slot):
+        return sum(1 for o, c in env.grants_by_slot.get(tx_slot, {}).values() if (o, c) == (output, 0))
+
+    known = max(env.grants_by_slot)
+    freed = egress.freed()[0]
+    predicted = sum(granted_to(t) for t in range(known + 1)) + live - known
+    lowered = (predicted - freed) & crc.COUNT_MASK
+    await env.apb.write_reg("CREDIT_LIMIT", lowered | CREDIT_LOWER_CLASS1 << env.regs["CREDIT_LIMIT_CLASS1_SHIFT"], port=output)
+    await apply_live_from(env, monitor, live, {})
+    await env.wait_slot(live + CREDIT_STEP_AFTER_SLOTS)
+
+    # Check the grants around the boundary against the outstanding count they left
+    granted = [t for t in range(live - CREDIT_LOWER_HOLD_SLOTS, live + CREDIT_STEP_AFTER_SLOTS) if granted_to(t)]
+    outstanding = (sum(granted_to(t) for t in range(live + 1)) - freed) & crc.COUNT_MASK
+    env.log.info(
+        f"slot {env.slot}: class-0 limit of output {output} lowered to {lowered} live from slot {live}, outstanding "
+        f"{outstanding} after tx slot {live}, freed {freed}, grants in tx slots {granted}"
+    )
+    problems = []
+    if egress.freed()[0] != freed:
+        problems.append(f"card {output} freed cells while held: {freed} then {egress.freed()[0]}")
+    if outstanding != lowered:
+        problems.append(f"the grants up to tx slot {live} left {outstanding} outstanding, the limit was set to {lowered}, so the case missed its boundary")
+    expected = list(range(live - CREDIT_LOWER_HOLD_SLOTS, live + 1))
+    if granted != expected:
+        problems.append(f"output {output}: limit lowered to the outstanding count live from slot {live}, grants in tx slots {granted}, expected {expected}")
+    egress.drain_rate = float("inf")
+    await env.configure(credit_limits={output: (64, 64)})
     await env.drain()
     await env.check_accounting()
     if problems:
@@ -1457,6 +1514,7 @@ TESTCASES = (
     "fence_priority",
     "applies_back_to_back",
     "credit_limit_at_boundary",
+    "credit_limit_lowered_at_boundary",
     "voq_limit_between_reports",
     "age_threshold_between_reports",
     "freed_count_moves_back_held",
@@ -1470,6 +1528,9 @@ LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
     "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
     "credit, so the grant that the new limit allows comes one tx slot late",
+    "credit_limit_lowered_at_boundary": "commit's edge check in the first cycle of a lowered credit limit still "
+    "finds the old limit's credit, so output 2 is granted once more in the tx slot after the boundary and its "
+    "outstanding count passes the new limit",
 }
 
 
