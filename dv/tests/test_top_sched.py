@@ -633,6 +633,15 @@ JOIN_UP_LIMIT_SLOTS = 80
 JOIN_SETTLE_SLOTS = 40
 # Largest build on which the model finds no saturation in this case
 JOIN_NONSATURATING_PORTS = 8
+TOGGLE_LATENCY = 4
+TOGGLE_LOAD = 0.8
+TOGGLE_LOW_FRACTION = 0.3
+TOGGLE_AGE_THRESHOLD = 64
+TOGGLE_SLOTS = 1500
+TOGGLE_SPACING = (10, 40)
+TOGGLE_MIN_ENABLED = 2
+TOGGLE_MIN_READMISSIONS = 8
+TOGGLE_UP_SLOTS = 80
 READMIT_PORT = 5
 READMIT_LOAD = 0.6
 READMIT_LOW_FRACTION = 0.5
@@ -1112,6 +1121,67 @@ async def price_saturation_as_ports_join(dut):
     finish(env, monitor, extra)
 
 
+@cocotb.test()
+async def random_admin_toggles(dut):
+    """Uniform load 0.8 with a third of the cells in the low class, L = 4 and AGE_THRESHOLD 64. Every 10 to 40
+    slots, drawn on the run's seed, one port's admin enable is toggled, keeping at least two ports enabled,
+    so ports leave the scheduled set under traffic, grants are reclaimed, and ports readmitted through RESYNC
+    meet the others' grants, reports and answers in the same slots. Every matching, carried price and
+    snapshot weight equals the models, every grant is within commit's estimate, credit and the card's cells,
+    PRICE_SATURATIONS equals the model's count, and after every port is enabled again and the cards drain,
+    every cell is delivered once or counted as fenced."""
+    registers = {"AGE_THRESHOLD": TOGGLE_AGE_THRESHOLD}
+    env, monitor = await start_sched(dut, TOGGLE_SLOTS + 4000, latency=TOGGLE_LATENCY, registers=registers)
+    n = env.nports
+    everyone = (1 << n) - 1
+    rng = np.random.Generator(np.random.PCG64(arrival_seed() * 131 + 7))
+    first = env.slot + 1
+    env.set_load(uniform_rates(n, TOGGLE_LOAD, TOGGLE_LOW_FRACTION), first, first + TOGGLE_SLOTS)
+    monitor.enabled = True
+
+    # Toggle one admin enable at a time at random spacings
+    enabled = everyone
+    toggles = []
+    while env.slot < first + TOGGLE_SLOTS - TOGGLE_SPACING[1]:
+        await env.wait_slots(int(rng.integers(*TOGGLE_SPACING)))
+        port = int(rng.integers(n))
+        if enabled >> port & 1 and bin(enabled).count("1") <= TOGGLE_MIN_ENABLED:
+            continue
+        enabled ^= 1 << port
+        await env.configure(admin_enable=enabled)
+        toggles.append((env.slot, port, enabled >> port & 1))
+    env.log.info(f"slot {env.slot}: {len(toggles)} toggles: {toggles}")
+
+    # Enable every port again, let the load end and drain
+    await env.configure(admin_enable=everyone)
+    await env.wait_slot(first + TOGGLE_SLOTS)
+    await env.wait_slots(TOGGLE_UP_SLOTS)
+    down = [card.port for card in env.cards if card.fence_state != crc.FENCE_UP]
+    monitor.enabled = False
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    before = env.cycle
+    saturations = await env.apb.read_reg("PRICE_SATURATIONS")
+    started = sum(count for _, count in monitor.saturation_log)
+    settled = sum(count for cycle, count in monitor.saturation_log if cycle < before - SATURATION_SETTLED_CYCLES)
+    counts = monitor.counts
+    env.log.info(
+        f"slot {env.slot}: {counts['matchings']} matchings, {counts['converged']} converged, Lemma 2 on "
+        f"{counts['lemma2']}, weight checks {monitor.weight_checks}, PRICE_SATURATIONS {saturations}, model "
+        f"{started}, highest model price {monitor.price_peak}, RESYNC entries {len(monitor.resyncs)}"
+    )
+    extra = []
+    if down:
+        extra.append(f"ports {down} not UP {TOGGLE_UP_SLOTS} slots after every admin enable was set")
+    if saturations != started or settled != started:
+        extra.append(f"PRICE_SATURATIONS {saturations}, model {settled} settled and {started} started")
+    if sum(1 for _, _, on in toggles if on) < TOGGLE_MIN_READMISSIONS:
+        extra.append(f"only {len(toggles)} toggles, too few readmissions: {toggles}")
+    if not monitor.weight_checks["exact"]:
+        extra.append(f"no snapshot weight checked exactly: {monitor.weight_checks}")
+    finish(env, monitor, extra)
+
+
 def first_state_after_slot(history, state, after_slot):
     """Tx slot of the first downlink header after `after_slot` that shows `state`, or None."""
     return next((slot for slot, seen in history if slot > after_slot and seen == state), None)
@@ -1407,6 +1477,12 @@ def test_top_sched_renormalization(nports):
 def test_top_sched_price_saturation(nports):
     """PRICE_SATURATIONS against the auction model while ports join the scheduled set one a matching."""
     run_top(__file__, nports, "price_saturation_as_ports_join")
+
+
+@pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
+def test_top_sched_random_toggles(nports):
+    """Random admin enable toggles under load, every matching, weight and grant against the models."""
+    run_top(__file__, nports, "random_admin_toggles")
 
 
 @pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
