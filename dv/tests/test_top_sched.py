@@ -642,6 +642,7 @@ TOGGLE_SPACING = (10, 40)
 TOGGLE_MIN_ENABLED = 2
 TOGGLE_MIN_READMISSIONS = 8
 TOGGLE_UP_SLOTS = 80
+TOGGLE_ERROR_RATES = dict(header=0.002, payload=0.002, down_header=0.002, reports=0.01)
 READMIT_PORT = 5
 READMIT_LOAD = 0.6
 READMIT_LOW_FRACTION = 0.5
@@ -1121,15 +1122,14 @@ async def price_saturation_as_ports_join(dut):
     finish(env, monitor, extra)
 
 
-@cocotb.test()
-async def random_admin_toggles(dut):
+async def admin_toggle_run(dut, errors):
     """Uniform load 0.8 with a third of the cells in the low class, L = 4 and AGE_THRESHOLD 64. Every 10 to 40
-    slots, drawn on the run's seed, one port's admin enable is toggled, keeping at least two ports enabled,
-    so ports leave the scheduled set under traffic, grants are reclaimed, and ports readmitted through RESYNC
-    meet the others' grants, reports and answers in the same slots. Every matching, carried price and
-    snapshot weight equals the models, every grant is within commit's estimate, credit and the card's cells,
-    PRICE_SATURATIONS equals the model's count, and after every port is enabled again and the cards drain,
-    every cell is delivered once or counted as fenced."""
+    slots, drawn on the run's seed, one port's admin enable is toggled, keeping at least two ports enabled.
+    With `errors`, uplink header and payload errors, downlink header errors and report drops run on every
+    port until the toggles end. Every matching, carried price and snapshot weight equals the models, every
+    grant is within commit's estimate and credit (and the card's cells without errors), PRICE_SATURATIONS
+    equals the model's count, and after every port is enabled again and the cards drain, every cell is
+    delivered once or counted as fenced."""
     registers = {"AGE_THRESHOLD": TOGGLE_AGE_THRESHOLD}
     env, monitor = await start_sched(dut, TOGGLE_SLOTS + 4000, latency=TOGGLE_LATENCY, registers=registers)
     n = env.nports
@@ -1137,6 +1137,9 @@ async def random_admin_toggles(dut):
     rng = np.random.Generator(np.random.PCG64(arrival_seed() * 131 + 7))
     first = env.slot + 1
     env.set_load(uniform_rates(n, TOGGLE_LOAD, TOGGLE_LOW_FRACTION), first, first + TOGGLE_SLOTS)
+    if errors:
+        env.set_error_rates(**TOGGLE_ERROR_RATES)
+        monitor.check_occupancy = False
     monitor.enabled = True
 
     # Toggle one admin enable at a time at random spacings
@@ -1150,9 +1153,12 @@ async def random_admin_toggles(dut):
         enabled ^= 1 << port
         await env.configure(admin_enable=enabled)
         toggles.append((env.slot, port, enabled >> port & 1))
-    env.log.info(f"slot {env.slot}: {len(toggles)} toggles: {toggles}")
+    injected = sum(len(pcs.injections) for pcs in env.pcs)
+    dropped = sum(card.stats.report_drops for card in env.cards)
+    env.log.info(f"slot {env.slot}: {len(toggles)} toggles {toggles}, {injected} faults injected, {dropped} reports dropped")
 
     # Enable every port again, let the load end and drain
+    env.set_error_rates()
     await env.configure(admin_enable=everyone)
     await env.wait_slot(first + TOGGLE_SLOTS)
     await env.wait_slots(TOGGLE_UP_SLOTS)
@@ -1176,10 +1182,24 @@ async def random_admin_toggles(dut):
     if saturations != started or settled != started:
         extra.append(f"PRICE_SATURATIONS {saturations}, model {settled} settled and {started} started")
     if sum(1 for _, _, on in toggles if on) < TOGGLE_MIN_READMISSIONS:
-        extra.append(f"only {len(toggles)} toggles, too few readmissions: {toggles}")
+        extra.append(f"too few readmissions among the toggles {toggles}")
+    if errors and not (injected and dropped):
+        extra.append(f"{injected} faults injected and {dropped} reports dropped, so the errors were not exercised")
     if not monitor.weight_checks["exact"]:
         extra.append(f"no snapshot weight checked exactly: {monitor.weight_checks}")
     finish(env, monitor, extra)
+
+
+@cocotb.test()
+async def random_admin_toggles(dut):
+    """Random admin enable toggles under load, without faults."""
+    await admin_toggle_run(dut, errors=False)
+
+
+@cocotb.test()
+async def random_admin_toggles_with_errors(dut):
+    """Random admin enable toggles under load, with uplink, downlink and report faults."""
+    await admin_toggle_run(dut, errors=True)
 
 
 def first_state_after_slot(history, state, after_slot):
@@ -1480,9 +1500,10 @@ def test_top_sched_price_saturation(nports):
 
 
 @pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
-def test_top_sched_random_toggles(nports):
+@pytest.mark.parametrize("testcase", ["random_admin_toggles", "random_admin_toggles_with_errors"])
+def test_top_sched_random_toggles(nports, testcase):
     """Random admin enable toggles under load, every matching, weight and grant against the models."""
-    run_top(__file__, nports, "random_admin_toggles")
+    run_top(__file__, nports, testcase)
 
 
 @pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
