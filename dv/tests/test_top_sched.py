@@ -37,7 +37,7 @@ from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PCS_HEADER
 from tb.runner import BUILD, run
-from tb.top_run import DEFAULT_VERILATOR_SEED, FILELISTS, run_top, toplevel
+from tb.top_run import DEFAULT_VERILATOR_SEED, FILELISTS, cases, run_top, toplevel
 from test_top_fence import check_port_isolated, check_readmission
 
 EXAMPLES_KEPT = 5
@@ -145,6 +145,7 @@ class SchedMonitor:
         self.renormalized = [0] * NCONTEXTS
         self.price_peak = 0
         self.enabled = False
+        self.start_hooks = []
         for card in env.cards:
             self._wrap_card(card)
         env.slot_hooks.append(self._slot)
@@ -220,6 +221,8 @@ class SchedMonitor:
             self.weight_pending.append(started)
             self.pending[context].append(started)
             self.history[context] = self.history[context][-2:] + [started]
+            for hook in self.start_hooks:
+                hook(started)
 
     # Snapshot discount
 
@@ -633,6 +636,13 @@ JOIN_UP_LIMIT_SLOTS = 80
 JOIN_SETTLE_SLOTS = 40
 # Largest build on which the model finds no saturation in this case
 JOIN_NONSATURATING_PORTS = 8
+SHIFT_CELLS = 150
+SHIFT_SEQUENCE = (2, 1, 2, 1, 2, 1, 2, 1)
+SHIFT_SPACING_SLOTS = 24
+# A pair is checked exactly when none of its VOQs had an event this many slots before the latch slot or later
+SHIFT_QUIET_SLOTS = 5
+SHIFT_CHECK_BEFORE_CYCLES = 8
+SHIFT_CHECK_AFTER_CYCLES = 24
 TOGGLE_LATENCY = 4
 TOGGLE_LOAD = 0.8
 TOGGLE_LOW_FRACTION = 0.3
@@ -1122,6 +1132,125 @@ async def price_saturation_as_ports_join(dut):
     finish(env, monitor, extra)
 
 
+class ShiftSweepCheck:
+    """Exact snapshot weights of high-class pairs around hi_shift changes.
+
+    A pair's high-class term is recomputed by the sweep in every cycle c with (c + i) mod NPORTS equal to
+    its output, with the hi_shift of cycle c - 1, and used in the weight from cycle c + 2. Where the pair's
+    VOQs had no tracker event in the five slots before the latch slot, its last recompute before the latch
+    is that sweep, so its snapshot weight is min(8191, q_hi << shift) with the shift of the cycle before
+    that sweep. Only pairs with no low-class cells, no boost and at least PAIR_CELLS_MAX cells are checked."""
+
+    def __init__(self, monitor, first_shift):
+        self.monitor = monitor
+        self.env = monitor.env
+        self.n = monitor.n
+        self.shifts = [(0, first_shift)]
+        self.windows = []
+        self.pending = deque()
+        self.last_event = {}
+        self.counts = dict(old=0, new=0, mismatches=0)
+        self.mismatches = []
+        tracker = monitor.tracker
+        for name in ("answer", "report", "grant"):
+            self._wrap(tracker, name)
+        monitor.start_hooks.append(self._start)
+        self.env.slot_hooks.append(self._slot)
+
+    def _wrap(self, tracker, name):
+        method = getattr(tracker, name)
+
+        def logged(ingress, output, cls, *args):
+            self.last_event[(ingress, output, cls)] = args[-1]
+            return method(ingress, output, cls, *args)
+
+        setattr(tracker, name, logged)
+
+    def change(self, live_cycle, shift):
+        """Note a hi_shift that is live from `live_cycle`, and check the starts around it."""
+        self.shifts.append((live_cycle, shift))
+        self.windows.append((live_cycle - SHIFT_CHECK_BEFORE_CYCLES, live_cycle + SHIFT_CHECK_AFTER_CYCLES))
+
+    def shift_at(self, cycle):
+        return [shift for live, shift in self.shifts if live <= cycle][-1]
+
+    def _start(self, started):
+        latch = started.cycle - 1
+        if any(low <= latch <= high for low, high in self.windows):
+            self.pending.append(started)
+
+    def _slot(self, slot):
+        # Check a start once the tracker model has replayed the slot after its latch slot
+        while self.pending and (self.pending[0].cycle - 1) // CYCLES_PER_SLOT + 3 <= slot:
+            self._check(self.pending.popleft())
+
+    def _check(self, started):
+        monitor = self.monitor
+        latch = started.cycle - 1
+        latch_slot = latch // CYCLES_PER_SLOT
+        for i in range(self.n):
+            for o in range(self.n):
+                quiet = all(self.last_event.get((i, o, c), -1) < latch_slot - SHIFT_QUIET_SLOTS for c in range(NCLASSES))
+                high = monitor.tracker.estimate(i, o, 0)
+                record_low = monitor.tracker.record(i, o, 1)
+                if not quiet or high < PAIR_CELLS_MAX or monitor.tracker.estimate(i, o, 1) or record_low.boost:
+                    continue
+                if monitor.tracker.record(i, o, 0).boost or monitor.credit.available(o, 0) <= CREDIT_MARGIN:
+                    continue
+                sweep = latch - 2 - (latch - 2 + i - o) % self.n
+                shift = self.shift_at(sweep - 1)
+                expected = min(WEIGHT_MAX, high << shift)
+                seen = started.snapshot[i][o]
+                self.counts["new" if shift == self.shifts[-1][1] and sweep - 1 >= self.shifts[-1][0] else "old"] += 1
+                if seen != expected:
+                    self.counts["mismatches"] += 1
+                    if len(self.mismatches) < 100:
+                        self.mismatches.append(
+                            f"latch cycle {latch} context {started.context} pair ({i}, {o}): snapshot {seen}, expected "
+                            f"{high} << {shift} = {expected} (last sweep in cycle {sweep}, shifts {self.shifts[-2:]})"
+                        )
+
+
+@cocotb.test()
+async def hi_shift_change_sweep(dut):
+    """Every VOQ of class 0 holds 150 cells and nothing else arrives, with AGE_THRESHOLD 4095 so no VOQ is
+    boosted. WEIGHT's hi_shift is applied alternately as 2 and 1, each live from a chosen slot boundary, at
+    eight boundaries of different frame positions. Around each change every snapshot weight of a pair whose
+    VOQs held still is exactly the sweep's: min(8191, q_hi << shift) with the shift of the cycle before the
+    pair's last sweep, so in the NPORTS cycles after the change each pair takes the new shift at its own
+    sweep. The scheduling monitor checks every other snapshot weight, matching and grant."""
+    from test_top_precedence import ApplyMonitor, apply_live_from
+
+    registers = {"WEIGHT": 1 | 1024 << 16, "AGE_THRESHOLD": AGE_MOD - 1}
+    env, monitor = await start_sched(dut, 4000, registers=registers)
+    apply_monitor = ApplyMonitor(env)
+    check = ShiftSweepCheck(monitor, 1)
+    for card in env.cards:
+        for output in range(env.nports):
+            card.add_cells(output, 0, SHIFT_CELLS, env.slot)
+    await env.wait_slots(SETTLE_SLOTS)
+    monitor.enabled = True
+
+    # Apply each shift live from a boundary and let the monitor's weights follow it
+    for index, shift in enumerate(SHIFT_SEQUENCE):
+        live = env.slot + SHIFT_SPACING_SLOTS + index % 4
+        await apply_live_from(env, apply_monitor, live, {"WEIGHT": shift | 1024 << 16})
+        check.change(4 * live, shift)
+        await env.wait_slot(live)
+        monitor.hi_shift = shift
+    await env.wait_slots(SHIFT_SPACING_SLOTS)
+    monitor.enabled = False
+    env.log.info(f"slot {env.slot}: exact sweep checks {check.counts}, monitor weight checks {monitor.weight_checks}")
+    extra = [f"hi_shift sweep: {example}" for example in check.mismatches]
+    if check.counts["mismatches"]:
+        extra.append(f"{check.counts['mismatches']} snapshot weights off the sweep")
+    if not check.counts["old"] or not check.counts["new"]:
+        extra.append(f"the sweep checks did not see both shifts around a change: {check.counts}")
+    await env.drain()
+    await env.check_accounting()
+    finish(env, monitor, extra)
+
+
 async def admin_toggle_run(dut, errors):
     """Uniform load 0.8 with a third of the cells in the low class, L = 4 and AGE_THRESHOLD 64. Every 10 to 40
     slots, drawn on the run's seed, one port's admin enable is toggled, keeping at least two ports enabled.
@@ -1491,6 +1620,22 @@ def test_top_sched(testcase):
 def test_top_sched_renormalization(nports):
     """Carried prices and PRICE_SATURATIONS against the auction model with renormalization at work."""
     run_top(__file__, nports, "price_renormalization")
+
+
+@pytest.mark.parametrize(
+    ("nports", "testcase"),
+    cases(
+        ["hi_shift_change_sweep"],
+        {(32, "hi_shift_change_sweep")},
+        {
+            "hi_shift_change_sweep": "a pair whose sweep falls in the first cycle of a new hi_shift is recomputed "
+            "with the new shift, where the specification gives the shift of the cycle before"
+        },
+    ),
+)
+def test_top_sched_hi_shift(nports, testcase):
+    """Snapshot weights against the hi_shift sweep around WEIGHT applies."""
+    run_top(__file__, nports, testcase)
 
 
 @pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
