@@ -138,8 +138,11 @@ class SchedMonitor:
         self.pair_weights = {}
         self.weight_pending = deque()
         self.weight_checks = {
-            "exact": 0, "within window": 0, "nonzero": 0, "unknown": 0, "starts": 0, "starts_without_window": 0
+            "exact": 0, "within window": 0, "nonzero": 0, "unknown": 0, "starts": 0, "starts_without_window": 0,
+            "starts_across_a_change": 0,
         }
+        # First live cycles of WEIGHT applies, whose transitions the per-slot weight window cannot date
+        self.weight_changes = []
         self.saturation_log = []
         self.resyncs = []
         self.renormalized = [0] * NCONTEXTS
@@ -265,6 +268,9 @@ class SchedMonitor:
         if any(window is None for window in weights + cells):
             if self.enabled:
                 self.weight_checks["starts_without_window"] += 1
+            return
+        if any(CYCLES_PER_SLOT * slots[0] <= change <= latch_cycle + CYCLES_PER_SLOT for change in self.weight_changes):
+            self.weight_checks["starts_across_a_change"] += self.enabled
             return
         claims = self.claims(started.context, latch_cycle)
         ports = scheduled_ports(started.scheduled, self.n)
@@ -643,6 +649,10 @@ SHIFT_SPACING_SLOTS = 24
 SHIFT_QUIET_SLOTS = 5
 SHIFT_CHECK_BEFORE_CYCLES = 8
 SHIFT_CHECK_AFTER_CYCLES = 24
+BOOST_VALUES = (4096, 1024)
+BOOST_LOAD = 0.5
+BOOST_SLOTS = 600
+BOOST_CHANGES = 8
 TOGGLE_LATENCY = 4
 TOGGLE_LOAD = 0.8
 TOGGLE_LOW_FRACTION = 0.3
@@ -1236,6 +1246,7 @@ async def hi_shift_change_sweep(dut):
         live = env.slot + SHIFT_SPACING_SLOTS + index % 4
         await apply_live_from(env, apply_monitor, live, {"WEIGHT": shift | 1024 << 16})
         check.change(4 * live, shift)
+        monitor.weight_changes.append(4 * live)
         await env.wait_slot(live)
         monitor.hi_shift = shift
     await env.wait_slots(SHIFT_SPACING_SLOTS)
@@ -1249,6 +1260,71 @@ async def hi_shift_change_sweep(dut):
     await env.drain()
     await env.check_accounting()
     finish(env, monitor, extra)
+
+
+@cocotb.test()
+async def boost_add_change_latch(dut):
+    """Uniform load 0.5 with AGE_THRESHOLD 0, so every VOQ with a nonzero estimate is boosted and every
+    nonzero pair weight is its cell term (under 1,024 here) plus boost_add. WEIGHT's boost_add is applied
+    alternately as 4096 and 1024, live from cycle 4v, with v placed so that each of the four contexts
+    latches in each of the cycles 4v to 4v + 3. The weight matrix of cycle x uses the boost_add of cycle
+    x - 2, so every nonzero snapshot weight of a latch in cycle y lies in [b, b + 1023] for the boost_add
+    b of cycle y - 2: the old value for a latch in 4v or 4v + 1, the new one from 4v + 2."""
+    from test_top_precedence import ApplyMonitor, apply_live_from
+
+    registers = {"WEIGHT": 1 | BOOST_VALUES[1] << 16, "AGE_THRESHOLD": 0}
+    env, monitor = await start_sched(dut, 4000, registers=registers)
+    apply_monitor = ApplyMonitor(env)
+    first = env.slot + 1
+    env.set_load(uniform_rates(env.nports, BOOST_LOAD), first, first + BOOST_SLOTS)
+    await env.wait_slots(SETTLE_SLOTS)
+    monitor.enabled = True
+    boosts = [(0, BOOST_VALUES[1])]
+    latches = []
+
+    def note(started):
+        latches.append(started)
+
+    monitor.start_hooks.append(note)
+
+    # Apply each boost_add live from a boundary at every slot position in the frame
+    for index in range(BOOST_CHANGES):
+        value = BOOST_VALUES[index % 2]
+        live = env.slot + SHIFT_SPACING_SLOTS
+        live += (index % 4 - live) % 4
+        await apply_live_from(env, apply_monitor, live, {"WEIGHT": 1 | value << 16})
+        boosts.append((4 * live, value))
+        monitor.weight_changes.append(4 * live)
+        await env.wait_slot(live)
+        monitor.boost_add = value
+    await env.wait_slots(SHIFT_SPACING_SLOTS)
+    monitor.enabled = False
+
+    # Classify every latch near a change by the boost_add its nonzero weights carry
+    extra = []
+    checked = {}
+    for started in latches:
+        latch = started.cycle - 1
+        change = [live for live, _ in boosts[1:] if live - 4 <= latch <= live + 8]
+        if not change:
+            continue
+        expected = [value for live, value in boosts if live <= latch - 2][-1]
+        weights = [w for row in started.snapshot for w in row if w]
+        wrong = [w for w in weights if not expected <= w < expected + BOOST_VALUES[1]]
+        offset = latch - change[0]
+        checked[offset] = checked.get(offset, 0) + 1
+        if wrong or not weights:
+            extra.append(
+                f"latch cycle {latch} (change live from {change[0]}): {len(wrong)} of {len(weights)} nonzero "
+                f"weights outside [{expected}, {expected + BOOST_VALUES[1] - 1}], first {wrong[:4]}"
+            )
+    env.log.info(f"slot {env.slot}: latches checked per offset from the change {dict(sorted(checked.items()))}")
+    missing = [offset for offset in range(4) if offset not in checked]
+    if missing:
+        extra.append(f"no latch in cycles 4v + {missing}")
+    await env.drain()
+    await env.check_accounting()
+    finish(env, monitor, extra[:8] + ([f"{len(extra)} latches wrong"] if len(extra) > 8 else []))
 
 
 async def admin_toggle_run(dut, errors):
@@ -1625,11 +1701,13 @@ def test_top_sched_renormalization(nports):
 @pytest.mark.parametrize(
     ("nports", "testcase"),
     cases(
-        ["hi_shift_change_sweep"],
-        {(32, "hi_shift_change_sweep")},
+        ["hi_shift_change_sweep", "boost_add_change_latch"],
+        {(32, "hi_shift_change_sweep"), (32, "boost_add_change_latch")},
         {
             "hi_shift_change_sweep": "a pair whose sweep falls in the first cycle of a new hi_shift is recomputed "
-            "with the new shift, where the specification gives the shift of the cycle before"
+            "with the new shift, where the specification gives the shift of the cycle before",
+            "boost_add_change_latch": "the weight matrix of cycle 4v + 1 already adds a boost_add live from cycle 4v, "
+            "where the specification gives the boost_add of cycle x - 2",
         },
     ),
 )
