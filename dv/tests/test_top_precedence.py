@@ -119,6 +119,16 @@ ORDER_AFTER_SLOTS = 12
 # (freed count above the grants of tx slots up to s, grant of answer slot s written off)
 ORDER_CASES = ((1, False), (0, False), (0, True), (-1, True), (1, False), (0, True))
 
+# Window end against a WINDOW apply
+WINDOW_APPLY_PORT = 2
+# Degrade threshold 1, 2 or 64, clear threshold 0
+WINDOW_APPLY_FIND = 1
+WINDOW_APPLY_LOW = 2
+WINDOW_APPLY_HIGH = 64
+WINDOW_APPLY_ERRORS = 3
+WINDOW_APPLY_ERROR_SPACING = 20
+WINDOW_APPLY_LEAD_SLOTS = 10
+
 # Interrupt status against a port state change
 IRQ_PORT = 3
 IRQ_STATE_CHANGE = 1 << 0
@@ -1417,6 +1427,76 @@ async def irq_clear_meets_state_change(dut):
         env.fail("; ".join(problems))
 
 
+# Window end against a WINDOW apply
+
+
+@cocotb.test()
+async def window_end_meets_apply(dut):
+    """Port 2 with no traffic. Its transitions on window ends are found from a first window with one header
+    error under degrade threshold 1, then come every 1,024 slots at boundaries E. A window ends in slot
+    E - 1 and its transition is taken at the boundary after it, E. In four later windows port 2 takes
+    three header errors, and the degrade threshold is changed by an APPLY live either from the start of
+    slot E - 1 or from boundary E. A window is judged with the thresholds live when it ends, so lowering
+    the threshold from 64 to 2 in slot E - 1 makes the port DEGRADED at E and lowering it at E does not,
+    and raising it from 2 to 64 in slot E - 1 keeps the port UP and raising it at E does not. A DEGRADED
+    port goes back UP at the next clean window end with clear threshold 0."""
+    env = await start_env(dut, 9 * WINDOW_CELLS)
+    monitor = ApplyMonitor(env)
+    port = WINDOW_APPLY_PORT
+    card = env.cards[port]
+    problems = []
+    await env.bring_up(registers={"WINDOW": WINDOW_APPLY_FIND})
+
+    # Find the port's window ends
+    env.pcs[port].schedule(env.slot + WINDOW_APPLY_LEAD_SLOTS, HEADER_BIT)
+    start = env.slot
+    while first_state_after(card.fence_history, crc.FENCE_DEGRADED, start) is None:
+        if env.slot > start + WINDOW_CELLS + RESYNC_LIMIT_SLOTS:
+            env.fail(f"slot {env.slot}: port {port} not DEGRADED a window after one header error")
+        await env.wait_slots(1)
+    end = first_state_after(card.fence_history, crc.FENCE_DEGRADED, start)
+    env.log.info(f"slot {env.slot}: port {port} DEGRADED from tx slot {end}, so its windows end at slots {end} + 1,024k")
+
+    # Meet each window end with an apply in its last slot or at the boundary after it
+    cases = (
+        ("lowered in the slot the window ends", WINDOW_APPLY_HIGH, WINDOW_APPLY_LOW, -1, crc.FENCE_DEGRADED),
+        ("lowered at the transition boundary", WINDOW_APPLY_HIGH, WINDOW_APPLY_LOW, 0, crc.FENCE_UP),
+        ("raised in the slot the window ends", WINDOW_APPLY_LOW, WINDOW_APPLY_HIGH, -1, crc.FENCE_UP),
+        ("raised at the transition boundary", WINDOW_APPLY_LOW, WINDOW_APPLY_HIGH, 0, crc.FENCE_DEGRADED),
+    )
+    for what, before, after, delay, expected in cases:
+        # Return to UP under the old thresholds, then put three header errors in the next window
+        await env.configure(registers={"WINDOW": before})
+        while state_at_slot(card, env.slot) != crc.FENCE_UP or (env.slot - end) % WINDOW_CELLS > WINDOW_CELLS // 2:
+            await env.wait_slots(1)
+        end += ((env.slot - end) // WINDOW_CELLS + 1) * WINDOW_CELLS
+        for index in range(WINDOW_APPLY_ERRORS):
+            env.pcs[port].schedule(end - WINDOW_APPLY_ERROR_SPACING * (index + 2), HEADER_BIT)
+        await env.wait_slot(end - APPLY_LEAD_SLOTS - 3)
+        await apply_live_from(env, monitor, end + delay, {"WINDOW": after})
+        await env.wait_slot(end + 2)
+        seen = state_at_slot(card, end)
+        env.log.info(f"port {port}: degrade threshold {what} (slot {end + delay}), state from tx slot {end}: {crc.FENCE_NAMES[seen]}")
+        if seen != expected or state_at_slot(card, end - 1) != crc.FENCE_UP:
+            problems.append(
+                f"port {port}: degrade threshold {what}, window end at slot {end}: fence history "
+                f"{state_names([entry for entry in card.fence_history if entry[0] >= end - 2])}, expected "
+                f"{crc.FENCE_NAMES[expected]} from tx slot {end}"
+            )
+    if problems:
+        env.fail("; ".join(problems))
+
+
+def state_at_slot(card, tx_slot):
+    """The fence state of the card's downlink header of `tx_slot` or the last one before it."""
+    state = None
+    for slot, seen in card.fence_history:
+        if slot > tx_slot:
+            break
+        state = seen
+    return state
+
+
 # Latency change as every port goes DOWN
 
 
@@ -1523,6 +1603,7 @@ TESTCASES = (
     "scheduled_set_at_boundary",
     "irq_clear_meets_state_change",
     "freed_count_meets_answers_and_grants",
+    "window_end_meets_apply",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
