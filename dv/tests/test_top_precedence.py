@@ -1497,6 +1497,84 @@ def state_at_slot(card, tx_slot):
     return state
 
 
+class IrqMonitor:
+    """The irq pin in every cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.levels = {}
+        self._task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if self.env.cycle is not None:
+                self.levels[self.env.cycle] = int(dut.irq.value)
+
+    def edges(self, first, last):
+        """(cycle, level) of every change of irq in cycles first + 1 .. last."""
+        return [(cycle, self.levels[cycle]) for cycle in range(first + 1, last + 1) if self.levels[cycle] != self.levels[cycle - 1]]
+
+
+@cocotb.test()
+async def irq_follows_status_and_enable(dut):
+    """irq is high in exactly the cycles in which a bit is set in both IRQ_STATUS and IRQ_ENABLE. With
+    state_change enabled, port 3 going DOWN at the start of slot u sets the cause at the end of cycle
+    4u + 1, so irq rises in cycle 4u + 2. A write of 1 to the status bit, a write of 0 to the enable and a
+    write of 1 to the enable each take effect at the end of their first access cycle a, so irq changes in
+    cycle a + 1 and in no other cycle."""
+    env = await start_env(dut, 4000)
+    apply_monitor = ApplyMonitor(env)
+    irq = IrqMonitor(env)
+    problems = []
+    port = IRQ_PORT
+    everyone = all_ports(env)
+    await env.bring_up()
+    await env.apb.write_reg("IRQ_STATUS", 0xF)
+    await env.apb.write_reg("IRQ_ENABLE", IRQ_STATE_CHANGE)
+
+    async def write_at(first_access, name, value):
+        await transfer_at(env, first_access, env.regs.addr(name), True, value)
+        return first_access
+
+    def expect(what, first, last, edges):
+        seen = irq.edges(first, last)
+        env.log.info(f"{what}: irq changes {seen}, expected {edges}")
+        if seen != edges:
+            problems.append(f"{what}: irq changes (cycle, level) {seen} in cycles {first + 1} to {last}, expected {edges}")
+
+    # Raise the cause by a port transition
+    await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+    down = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, apply_monitor, down, {})
+    await env.wait_slot(down + 3)
+    expect(f"port {port} DOWN from slot {down}", 4 * down - 8, 4 * down + 8, [(4 * down + 2, 1)])
+
+    # Clear the status bit, then raise it again and switch the enable off and on
+    cleared = await write_at(4 * env.slot + 5, "IRQ_STATUS", IRQ_STATE_CHANGE)
+    await env.wait_slots(3)
+    expect(f"IRQ_STATUS cleared in cycle {cleared}", cleared - 4, cleared + 4, [(cleared + 1, 0)])
+    await env.apb.write_reg("ADMIN_ENABLE", everyone)
+    up = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, apply_monitor, up, {})
+    await env.wait_slot(up + 3)
+    expect(f"port {port} RESYNC from slot {up}", 4 * up - 8, 4 * up + 8, [(4 * up + 2, 1)])
+    while state_at_slot(env.cards[port], env.slot) != crc.FENCE_UP:
+        await env.wait_slots(1)
+    await env.wait_slots(2)
+    disabled = await write_at(4 * env.slot + 6, "IRQ_ENABLE", 0)
+    enabled = await write_at(disabled + 6, "IRQ_ENABLE", IRQ_STATE_CHANGE)
+    await env.wait_slots(3)
+    expect(
+        f"IRQ_ENABLE cleared in cycle {disabled} and set in cycle {enabled}", disabled - 4, enabled + 4,
+        [(disabled + 1, 0), (enabled + 1, 1)],
+    )
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # Latency change as every port goes DOWN
 
 
@@ -1604,6 +1682,7 @@ TESTCASES = (
     "irq_clear_meets_state_change",
     "freed_count_meets_answers_and_grants",
     "window_end_meets_apply",
+    "irq_follows_status_and_enable",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
