@@ -90,6 +90,11 @@ FREED_MOVES = 12
 FREED_SPACING_SLOTS = 13
 FREED_AFTER_SLOTS = 60
 FREED_HELD_BACKLOG = 60
+FREED_CLASS_CELLS = 12
+FREED_CLASS_BACK = 3
+FREED_CLASS_AHEAD = 6
+FREED_CLASS_LEAD_SLOTS = 6
+FREED_CLASS_AFTER_SLOTS = 8
 
 # Credit limit at a slot boundary
 CREDIT_STEP_LIMIT = 4
@@ -1358,6 +1363,80 @@ async def freed_count_meets_answers_and_grants(dut):
         env.fail("; ".join(problems))
 
 
+async def forged_freed(env, card, slot, forge):
+    """Make `card` send, in the uplink cell of `slot` only, the freed counts forge(honest counts)."""
+    honest = card.freed
+    build = card.build_cell
+    state = {}
+
+    def build_cell(cell_slot):
+        state["now"] = cell_slot
+        try:
+            return build(cell_slot)
+        finally:
+            state.pop("now")
+
+    def freed():
+        counts = honest()
+        if state.get("now") == slot:
+            counts = tuple(count & crc.COUNT_MASK for count in forge(counts))
+            state["sent"] = counts
+        return counts
+
+    card.freed = freed
+    card.build_cell = build_cell
+    await env.wait_slot(slot + 1)
+    card.freed = honest
+    card.build_cell = build
+    return state.get("sent")
+
+
+@cocotb.test()
+async def freed_classes_judged_apart(dut):
+    """Card 2, with every cell it received already freed, sends in three slots s a good header whose freed
+    counts are (class 0 ahead of granted, class 1 three below its own), (both ahead) and (class 0 three
+    below, class 1 ahead). Each header counts exactly one protocol error on port 2. A class that is ahead
+    is refused and the other class, lower than the last freed count, is taken, so the downlink header of
+    port 2 in tx slot s + 1 carries the old count of the refused class and the new count of the taken one,
+    and the next header carries the card's own counts again."""
+    env = await start_env(dut, 3000)
+    card = env.cards[FREED_OUTPUT]
+    freed_seen = record_freed(card)
+    problems = []
+    await env.bring_up()
+    for port in FREED_INPUTS:
+        env.cards[port].add_cells(FREED_OUTPUT, 0, FREED_CLASS_CELLS, env.slot)
+        env.cards[port].add_cells(FREED_OUTPUT, 1, FREED_CLASS_CELLS, env.slot)
+    await env.drain()
+    cases = (
+        ("class 0 ahead, class 1 lower", lambda c: (c[0] + FREED_CLASS_AHEAD, c[1] - FREED_CLASS_BACK), (False, True)),
+        ("both ahead", lambda c: (c[0] + FREED_CLASS_AHEAD, c[1] + FREED_CLASS_AHEAD), (False, False)),
+        ("class 0 lower, class 1 ahead", lambda c: (c[0] - FREED_CLASS_BACK, c[1] + FREED_CLASS_AHEAD), (True, False)),
+    )
+    for what, forge, taken in cases:
+        before = (await env.read_counters(ports=[FREED_OUTPUT], names=("PROTOCOL_ERRORS",)))[FREED_OUTPUT]["PROTOCOL_ERRORS"]
+        honest = card.freed()
+        slot = env.slot + FREED_CLASS_LEAD_SLOTS
+        sent = await forged_freed(env, card, slot, forge)
+        await env.wait_slot(slot + FREED_CLASS_AFTER_SLOTS)
+        after = (await env.read_counters(ports=[FREED_OUTPUT], names=("PROTOCOL_ERRORS",)))[FREED_OUTPUT]["PROTOCOL_ERRORS"]
+        shown = dict(freed_seen)
+        expected = tuple(sent[c] if taken[c] else honest[c] for c in range(2))
+        env.log.info(
+            f"slot {slot}: {what}: sent {sent} with own counts {honest}; downlink freed in tx slots {slot + 1} and "
+            f"{slot + 2}: {shown.get(slot + 1)}, {shown.get(slot + 2)}; PROTOCOL_ERRORS {before} to {after}"
+        )
+        if after - before != 1:
+            problems.append(f"{what}: PROTOCOL_ERRORS rose by {after - before}, expected 1")
+        if shown.get(slot + 1) != expected or shown.get(slot + 2) != honest:
+            problems.append(
+                f"{what}: downlink freed {shown.get(slot + 1)} in tx slot {slot + 1} and {shown.get(slot + 2)} in "
+                f"{slot + 2}, expected {expected} then {honest}"
+            )
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # Interrupt status against a port state change
 
 
@@ -1683,6 +1762,7 @@ TESTCASES = (
     "freed_count_meets_answers_and_grants",
     "window_end_meets_apply",
     "irq_follows_status_and_enable",
+    "freed_classes_judged_apart",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
