@@ -716,6 +716,47 @@ async def applies_back_to_back(dut):
 
 
 @cocotb.test()
+async def refused_apply_after_accepted(dut):
+    """Port 6 under no traffic. An APPLY of its cleared admin enable has its first access in slot s, a new
+    LOOP_LATENCY is written with every port up, and a second APPLY follows in slot s + 1, once in cycle
+    4s + 6 after a first APPLY in 4s and once in the last cycle of the slot, 4s + 7, after one in 4s + 1.
+    The second is refused with PSLVERR and has no effect, so the first still takes effect at cycle 4s + 8:
+    port 6 is DOWN from tx slot s + 2 and stays DOWN, and the other ports stay UP."""
+    env = await start_env(dut, 2000)
+    problems = []
+    port = ADMIN_ALONE_PORT
+    everyone = all_ports(env)
+    apply_addr = env.regs.addr("APPLY")
+    go = env.regs["APPLY_GO_MASK"]
+    await env.bring_up()
+    for phase in (0, 1):
+        history = env.cards[port].fence_history
+        await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+        slot = env.slot + APPLY_LEAD_SLOTS
+        _, first_error = await transfer_at(env, 4 * slot + phase, apply_addr, True, go)
+        await env.apb.write_reg("LOOP_LATENCY", env.latency + LATENCY_STEP, aligned=True)
+        second = 4 * slot + phase + 6
+        _, second_error = await transfer_at(env, second, apply_addr, True, go)
+        await env.wait_slot(slot + RESYNC_LIMIT_SLOTS)
+        seen = [(tx_slot, state) for tx_slot, state in history if tx_slot >= slot]
+        others = [card.port for card in env.cards if card.port != port and card.fence_state != crc.FENCE_UP]
+        what = f"APPLY in cycle {4 * slot + phase} and a latency APPLY in cycle {second}"
+        env.log.info(f"{what}: pslverr {first_error} and {second_error}, port {port} {state_names(seen)}")
+        if first_error or not second_error:
+            problems.append(f"{what}: pslverr {first_error} and {second_error}, expected 0 and 1")
+        if seen != [(slot + APPLY_LIVE_SLOTS, crc.FENCE_DOWN)] or others:
+            problems.append(
+                f"{what}: port {port} fence history {state_names(seen)}, other ports not UP {others}, expected "
+                f"DOWN from tx slot {slot + APPLY_LIVE_SLOTS} only"
+            )
+        await env.apb.write_reg("LOOP_LATENCY", env.latency)
+        await env.configure(admin_enable=everyone)
+        await env.wait_slots(RESYNC_LIMIT_SLOTS)
+    if problems:
+        env.fail("; ".join(problems))
+
+
+@cocotb.test()
 async def credit_limit_at_boundary(dut):
     """Inputs 1 and 3 hold backlogs for output 2, whose card holds every cell it receives, with a class-0
     credit limit of 4: output 2 takes 4 cells and no more. The limit is then raised to 5, live from slot v.
@@ -1750,6 +1791,7 @@ TESTCASES = (
     "fate_precedence",
     "fence_priority",
     "applies_back_to_back",
+    "refused_apply_after_accepted",
     "credit_limit_at_boundary",
     "credit_limit_lowered_at_boundary",
     "voq_limit_between_reports",
