@@ -143,6 +143,10 @@ LATENCY_STEP = 4
 LATENCY_LOAD = 0.95
 LATENCY_LOAD_SLOTS = 900
 LATENCY_WARMUP_SLOTS = 40
+# Cycles before an APPLY's first access in which every port must already read DOWN for a latency change
+LATENCY_DOWN_CYCLES = 3
+LIGHT_LOAD = 0.3
+LIGHT_SLOTS = 200
 
 
 async def start_env(dut, watchdog_slots, **kwargs):
@@ -1695,6 +1699,58 @@ async def irq_follows_status_and_enable(dut):
         env.fail("; ".join(problems))
 
 
+# Latency change in the first cycles after every port reads DOWN
+
+
+@cocotb.test()
+async def latency_change_waits_three_cycles(dut):
+    """No traffic, so no grant is ever in flight. ADMIN_ENABLE is cleared with an APPLY live from slot u, so
+    every port reads DOWN from cycle 4u + 1, and a new LOOP_LATENCY is applied with its first access cycle
+    at 4u + 1, 4u + 2, 4u + 3 and 4u + 4 in four rounds. A latency change is refused unless every port was
+    DOWN in the first access cycle and in the three cycles before it, so the first three are refused with
+    PSLVERR and the ports come back UP on the old latency, and the fourth is accepted. Traffic then runs at
+    the new latency with every cell delivered once."""
+    env = await start_env(dut, 4000)
+    monitor = ApplyMonitor(env)
+    problems = []
+    new_latency = env.latency + LATENCY_STEP
+    await env.bring_up()
+    for first_access in (1, 2, 3, 4):
+        await env.apb.write_reg("ADMIN_ENABLE", 0)
+        down = env.slot + APPLY_LEAD_SLOTS
+        await apply_live_from(env, monitor, down, {})
+        await env.apb.write_reg("LOOP_LATENCY", new_latency)
+        _, slverr = await transfer_at(env, 4 * down + first_access, env.regs.addr("APPLY"), True, env.regs["APPLY_GO_MASK"])
+        await env.wait_slot(down + 2)
+        late = [card.port for card in env.cards if first_state_after(card.fence_history, crc.FENCE_DOWN, down - 1) != down]
+        expected = first_access < LATENCY_DOWN_CYCLES + 1
+        env.log.info(f"every port DOWN from slot {down}: latency APPLY in cycle 4u + {first_access}, pslverr {slverr}")
+        if late:
+            problems.append(f"ports {late} not DOWN from tx slot {down}")
+        if bool(slverr) != expected:
+            problems.append(
+                f"every port DOWN from cycle {4 * down + 1}: latency APPLY in cycle {4 * down + first_access} "
+                f"{'accepted' if not slverr else 'refused'}, expected {'refused' if expected else 'accepted'}"
+            )
+        if not slverr:
+            break
+        await env.bring_up()
+
+    # Run traffic at the new latency
+    env.latency = new_latency
+    for card in env.cards:
+        card.latency = new_latency
+    await env.wait_slots(APPLY_LIVE_SLOTS + 1)
+    await env.bring_up()
+    first = env.slot + 1
+    env.set_load(uniform_rates(env.nports, LIGHT_LOAD), first, first + LIGHT_SLOTS)
+    await env.wait_slot(first + LIGHT_SLOTS)
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # Latency change as every port goes DOWN
 
 
@@ -1799,6 +1855,7 @@ TESTCASES = (
     "freed_count_moves_back_held",
     "freed_count_moves_back",
     "latency_change_as_ports_go_down",
+    "latency_change_waits_three_cycles",
     "scheduled_set_at_boundary",
     "irq_clear_meets_state_change",
     "freed_count_meets_answers_and_grants",
@@ -1810,6 +1867,8 @@ LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
     "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
     "credit, so the grant that the new limit allows comes one tx slot late",
+    "latency_change_waits_three_cycles": "csr accepts a latency change in the first cycles in which every port "
+    "reads DOWN, before the three cycles that the register map asks for",
     "credit_limit_lowered_at_boundary": "commit's edge check in the first cycle of a lowered credit limit still "
     "finds the old limit's credit, so output 2 is granted once more in the tx slot after the boundary and its "
     "outstanding count passes the new limit",
