@@ -159,6 +159,7 @@ class LineCard:
         self.changed_at = [None] * self.nvoq
         self.last_reported = [None] * self.nvoq
         self.max_report_gap = [0] * self.nvoq
+        self.report_log = []
         self.pending_header = None
 
     # Traffic
@@ -264,6 +265,7 @@ class LineCard:
                 self.stats.sent_idle_granted += 1
                 self.answers.append(GrantAnswer(grant, None))
         report_a, report_b = self._reports(slot)
+        self.report_log.append((slot, tuple((report.port, report.cls) for report in (report_a, report_b) if report.valid)))
         header = crc.UpHeader(
             cell_type=cell_type,
             dest=dest,

@@ -9,7 +9,7 @@ import pytest
 
 from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
-from tb.pcs import HEADER_BIT
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, PCS_HEADER
 from tb.top_run import cases, run_top
 
 LOAD = 0.8
@@ -32,6 +32,10 @@ ERROR_SPACING_SLOTS = 100
 LINK_LOSS_SLOTS = 20
 WINDOW_SLACK_SLOTS = 8
 STAY_UP_SLOTS = 200
+
+
+# Uplink faults that keep a cell's header from the fabric
+HEADER_DESTROYING = (HEADER_BIT, PCS_HEADER, FRAMING_GAP, FRAMING_SOP, LINK_DOWN)
 
 
 def report_round(nports):
@@ -81,9 +85,22 @@ def carried_between_others(env, port, first_slot, last_slot):
     )
 
 
+def reported_voqs(env, port, first_slot, last_slot):
+    """VOQs (output, class) that card `port` reported in uplink cells entering in slots first .. last whose
+    header no injected fault destroyed."""
+    destroyed = {injection.slot for injection in env.pcs[port].injections if injection.kind in HEADER_DESTROYING}
+    return {
+        voq
+        for slot, voqs in env.cards[port].report_log
+        if first_slot <= slot <= last_slot and slot not in destroyed
+        for voq in voqs
+    }
+
+
 def check_readmission(env, port, readmit_slot):
-    """The port went DOWN, then RESYNC, then UP no sooner than one full report round after RESYNC, and no
-    grant issued to or from it after UP was answered idle (no stale tracker state)."""
+    """The port went DOWN, then RESYNC, then UP only after every one of its VOQs had been reported in a good
+    header since it entered RESYNC, and no grant issued to or from it after UP was answered idle (no stale
+    tracker state)."""
     full = env.cards[port].fence_history
     history = [(slot, state) for slot, state in full if slot >= readmit_slot]
     states = [state for _, state in history]
@@ -93,9 +110,13 @@ def check_readmission(env, port, readmit_slot):
     if states[index : index + 2] != [crc.FENCE_RESYNC, crc.FENCE_UP]:
         env.fail(f"port {port}: fence history after slot {readmit_slot}: {history}, expected RESYNC then UP")
     resync_slot, up_slot = history[index][0], history[index + 1][0]
-    round_slots = report_round(env.nports)
-    if up_slot - resync_slot < round_slots:
-        env.fail(f"port {port}: RESYNC at tx slot {resync_slot}, UP at {up_slot}, sooner than one round of {round_slots}")
+    every = {(output, cls) for output in range(env.nports) for cls in range(2)}
+    missing = sorted(every - reported_voqs(env, port, resync_slot, up_slot - 1))
+    if missing:
+        env.fail(
+            f"port {port}: RESYNC at tx slot {resync_slot}, UP at {up_slot} before VOQs {missing} were reported "
+            f"in a good header since RESYNC"
+        )
     for card in env.cards:
         for answer in card.answers:
             grant = answer.grant
