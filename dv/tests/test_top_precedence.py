@@ -137,6 +137,13 @@ WINDOW_APPLY_LEAD_SLOTS = 10
 # Interrupt status against a port state change
 IRQ_PORT = 3
 IRQ_STATE_CHANGE = 1 << 0
+IRQ_PROTOCOL_ERROR = 1 << 2
+
+# Protocol error counting cycles
+PROTOCOL_VOQ_LIMIT = 2
+# (output, class) of the empty VOQ whose report is clamped
+PROTOCOL_REPORT_VOQ = (0, 1)
+PROTOCOL_LEAD_SLOTS = 6
 
 # Latency change as every port goes DOWN
 LATENCY_STEP = 4
@@ -1699,6 +1706,95 @@ async def irq_follows_status_and_enable(dut):
         env.fail("; ".join(problems))
 
 
+# Protocol error counting cycles
+
+
+@dataclass
+class ProtocolErrorKind:
+    """A protocol error the uplink cell of slot s carries, its port and the cycle 4s + offset at whose end
+    PROTOCOL_ERRORS counts it."""
+
+    name: str
+    port: int
+    offset: int
+
+
+PROTOCOL_ERROR_KINDS = (
+    ProtocolErrorKind("freed count ahead of granted", 2, 3),
+    ProtocolErrorKind("report A above VOQ_LIMIT", 1, 5),
+    ProtocolErrorKind("report B above VOQ_LIMIT", 1, 6),
+)
+# (what, read or clear, first access cycle after the counting cycle c)
+PROTOCOL_ERROR_ACCESSES = (
+    ("PROTOCOL_ERRORS read with setup cycle c", "read", 1, 0),
+    ("PROTOCOL_ERRORS read with setup cycle c + 1", "read", 2, 1),
+    ("IRQ_STATUS cleared in cycle c", "clear", 0, IRQ_PROTOCOL_ERROR),
+    ("IRQ_STATUS cleared in cycle c + 1", "clear", 1, 0),
+)
+
+
+def plant_protocol_error(env, kind, slot):
+    """Make the card of `kind.port` send the error in its uplink cell of `slot`."""
+    card = env.cards[kind.port]
+    if kind.offset == 3:
+        honest = card.freed
+        build = card.build_cell
+        state = {}
+
+        def build_cell(cell_slot):
+            state["now"] = cell_slot
+            try:
+                return build(cell_slot)
+            finally:
+                state.pop("now")
+
+        card.freed = lambda: (honest()[0] + FREED_CLASS_AHEAD, honest()[1]) if state.get("now") == slot else honest()
+        card.build_cell = build_cell
+        return lambda: (setattr(card, "freed", honest), setattr(card, "build_cell", build))
+    voq = 2 * PROTOCOL_REPORT_VOQ[0] + PROTOCOL_REPORT_VOQ[1]
+    clamped = crc.Report(1, *PROTOCOL_REPORT_VOQ, PROTOCOL_VOQ_LIMIT + 1, card.grant_count[voq])
+    card.report_override[slot] = (clamped, crc.Report()) if kind.offset == 5 else (crc.Report(), clamped)
+    return lambda: None
+
+
+@cocotb.test()
+async def protocol_error_counting_cycles(dut):
+    """With no traffic and VOQ_LIMIT 2, port 2 sends a freed count ahead of granted and port 1 a report A or
+    a report B of an empty VOQ with occupancy 3, each in the uplink cell of a chosen slot s. PROTOCOL_ERRORS counts the freed count at the
+    end of cycle 4s + 3, report A at the end of 4s + 5 and report B at the end of 4s + 6, and
+    IRQ_STATUS.protocol_error is set at the end of the same cycle c. For each kind, a read of
+    PROTOCOL_ERRORS with setup cycle c returns the old count and one with setup cycle c + 1 the new one, a
+    write of 1 to protocol_error in cycle c leaves it set and one in cycle c + 1 clears it."""
+    env = await start_env(dut, 4000)
+    problems = []
+    await env.bring_up(registers={"VOQ_LIMIT": PROTOCOL_VOQ_LIMIT})
+    irq_addr = env.regs.addr("IRQ_STATUS")
+    for kind in PROTOCOL_ERROR_KINDS:
+        for what, access, after, expected in PROTOCOL_ERROR_ACCESSES:
+            await env.apb.write_reg("IRQ_STATUS", 0xF)
+            before = await env.apb.read_reg("PROTOCOL_ERRORS", port=kind.port)
+            slot = env.slot + PROTOCOL_LEAD_SLOTS
+            restore = plant_protocol_error(env, kind, slot)
+            counted = 4 * slot + kind.offset
+            if access == "read":
+                value, _ = await transfer_at(env, counted + after, env.regs.port_addr("PROTOCOL_ERRORS", kind.port), False)
+                seen = value - before
+            else:
+                await transfer_at(env, counted + after, irq_addr, True, IRQ_PROTOCOL_ERROR)
+                seen = await env.apb.read_reg("IRQ_STATUS") & IRQ_PROTOCOL_ERROR
+            await env.wait_slot(slot + 2)
+            restore()
+            total = await env.apb.read_reg("PROTOCOL_ERRORS", port=kind.port) - before
+            env.log.info(f"{kind.name} in slot {slot}, counted in cycle {counted}: {what}: {seen:#x}, expected {expected:#x}")
+            if seen != expected or total != 1:
+                problems.append(
+                    f"{kind.name} in slot {slot}, counted at the end of cycle {counted}: {what}: {seen:#x}, expected "
+                    f"{expected:#x}; PROTOCOL_ERRORS of port {kind.port} rose by {total}, expected 1"
+                )
+    if problems:
+        env.fail("; ".join(problems))
+
+
 # Latency change in the first cycles after every port reads DOWN
 
 
@@ -1862,6 +1958,7 @@ TESTCASES = (
     "window_end_meets_apply",
     "irq_follows_status_and_enable",
     "freed_classes_judged_apart",
+    "protocol_error_counting_cycles",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 KNOWN_ISSUES = {
