@@ -40,6 +40,8 @@ VERSION_MAJOR = 1
 VERSION_MINOR = 0
 PATTERNS = (0xFFFFFFFF, 0x00000000, 0xA5C35A3C, 0x5A3CA5C3)
 IRQ_STATE_CHANGE = 1 << 0
+IRQ_COUNTER_SATURATION = 1 << 3
+COUNTER_MAX = 0xFFFFFFFF
 ACCESS_CYCLES = 2
 APPLY_WAIT_SLOTS = 60
 PPROT_ALL = 0b111
@@ -386,6 +388,81 @@ async def matching_counters_follow_trace(dut):
         env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
 
 
+def deposit_global_counter(env, name, value):
+    """Load global counter `name` through the csr counter flops, packed 32 bits a counter in register map order."""
+    handle = env.dut.u_top.u_csr.u_counters.global_counter_q
+    offset = 32 * GLOBAL_COUNTERS.index(name)
+    handle.value = int(handle.value) & ~(COUNTER_MAX << offset) | value << offset
+
+
+@cocotb.test()
+async def counter_saturation_at_top(dut):
+    """MATCHINGS is loaded with 0xFFFFFFFE in the first cycle of a slot k, so the matching on trace_valid in
+    cycle c = 4k + 3 takes it to 0xFFFFFFFF, and counter_saturation is set at the end of cycle c + 1. In
+    separate rounds: a read of IRQ_STATUS with setup cycle c + 1 returns the bit clear and one with setup
+    cycle c + 2 returns it set; a read of MATCHINGS with setup cycle c + 1 returns 0xFFFFFFFF; a write of 1
+    to the bit in cycle c + 1 leaves it set and one in cycle c + 2 clears it; irq, with the bit enabled,
+    rises in cycle c + 2. MATCHINGS then holds 0xFFFFFFFF over later matchings until a write clears it."""
+    env = await start_env(dut, 4000)
+    problems = []
+    levels = {}
+    cocotb.start_soon(sample_irq(env, levels))
+    await env.bring_up()
+    await env.apb.write_reg("IRQ_ENABLE", IRQ_COUNTER_SATURATION)
+    irq_addr = env.regs.addr("IRQ_STATUS")
+    rounds = (
+        ("IRQ_STATUS read with setup cycle c + 1", "IRQ_STATUS", False, 2, 0),
+        ("IRQ_STATUS read with setup cycle c + 2", "IRQ_STATUS", False, 3, IRQ_COUNTER_SATURATION),
+        ("MATCHINGS read with setup cycle c + 1", "MATCHINGS", False, 2, COUNTER_MAX),
+        ("IRQ_STATUS cleared in cycle c + 1", "IRQ_STATUS", True, 1, IRQ_COUNTER_SATURATION),
+        ("IRQ_STATUS cleared in cycle c + 2", "IRQ_STATUS", True, 2, 0),
+    )
+    for what, register, write, after, expected in rounds:
+        await env.apb.write_reg("IRQ_STATUS", 0xF)
+        slot = env.slot + 4
+        counted = 4 * slot + 3
+        await wait_cycle(env, 4 * slot)
+        deposit_global_counter(env, "MATCHINGS", COUNTER_MAX - 1)
+        if write:
+            await wait_cycle(env, counted + after - 1)
+            await env.apb.write_reg(register, IRQ_COUNTER_SATURATION, aligned=True)
+            value = await env.apb.read_reg(register) & IRQ_COUNTER_SATURATION
+        else:
+            value = await access_at(env, counted + after, register)
+            if register == "IRQ_STATUS":
+                value &= IRQ_COUNTER_SATURATION
+        traced = any(record.cycle == counted for record in env.trace)
+        rose = [cycle for cycle in range(counted - 2, counted + 4) if levels.get(cycle)][:1]
+        env.log.info(f"MATCHINGS saturated at the end of cycle {counted}: {what}: {value:#x}, expected {expected:#x}, irq from {rose}")
+        if value != expected or not traced:
+            problems.append(f"MATCHINGS saturated at the end of cycle {counted} (traced {traced}): {what}: {value:#x}, expected {expected:#x}")
+        if not write and rose != [counted + 2]:
+            problems.append(f"MATCHINGS saturated at the end of cycle {counted}: irq high from cycle {rose}, expected {counted + 2}")
+
+    # Hold at the top of the range, then clear and count again
+    await env.wait_slots(4)
+    held = await env.apb.read_reg("MATCHINGS")
+    await env.apb.write_reg("MATCHINGS", 0)
+    cleared = env.apb.last_access_cycle
+    await env.wait_slots(4)
+    value = await env.apb.read_reg("MATCHINGS")
+    expected = len(counted_records(env, cleared, env.apb.last_access_cycle, False))
+    env.log.info(f"MATCHINGS {held:#x} after more matchings, {value} after a clear, trace {expected}")
+    if held != COUNTER_MAX or value != expected:
+        problems.append(f"MATCHINGS {held:#x} after more matchings, expected {COUNTER_MAX:#x}; {value} after a clear, expected {expected}")
+    if problems:
+        env.fail(f"slot {env.slot}: {'; '.join(problems)}")
+
+
+async def sample_irq(env, levels):
+    """Keep the irq pin of every cycle in `levels`."""
+    while True:
+        await FallingEdge(env.dut.clk)
+        await ReadOnly()
+        if env.cycle is not None:
+            levels[env.cycle] = int(env.dut.irq.value)
+
+
 def dropped_edge(record, port):
     """True when `port` held an output in the traced pre-fill matching and was not granted that output."""
     return port in record.match and record.grants.get(port, (None, None))[0] != record.match[port]
@@ -456,7 +533,16 @@ async def dropped_edges_follow_trace(dut):
 
 @pytest.mark.parametrize(
     ("nports", "testcase"),
-    cases(["register_fields", "counters_clear_each", "matching_counters_follow_trace", "dropped_edges_follow_trace"], ()),
+    cases(
+        [
+            "register_fields",
+            "counters_clear_each",
+            "matching_counters_follow_trace",
+            "dropped_edges_follow_trace",
+            "counter_saturation_at_top",
+        ],
+        {(32, "counter_saturation_at_top")},
+    ),
 )
 def test_top_register_access(nports, testcase):
     run_top(__file__, nports, testcase)
