@@ -104,6 +104,12 @@ CREDIT_STEP_AFTER_SLOTS = 20
 CREDIT_LOWER_INPUT = 1
 CREDIT_LOWER_HOLD_SLOTS = 6
 CREDIT_LOWER_CLASS1 = 64
+EXHAUST_LIMITS = (20, 21, 22, 23, 24, 25, 26, 27)
+EXHAUST_CELLS = 80
+EXHAUST_SETTLE_SLOTS = 40
+EXHAUST_WINDOW_CYCLES = 16
+WEIGHT_BITS = 13
+CONTEXTS = 4
 
 # A port leaving and joining the scheduled set at a slot boundary
 BOUNDARY_LATENCY = 3
@@ -860,6 +866,91 @@ async def credit_limit_lowered_at_boundary(dut):
     await env.check_accounting()
     if problems:
         env.fail("; ".join(problems))
+
+
+class LatchMonitor:
+    """Cycle and snapshot weight of one pair at every auction context start."""
+
+    def __init__(self, env, pair):
+        self.env = env
+        self.pair = pair
+        self.latches = []
+        auction = env.dut.u_top.u_sched.u_auction
+        self.start = auction.ctx_start_q
+        self.snapshot = auction.ctx_snapshot_q
+        self._task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        n = self.env.nports
+        i, o = self.pair
+        width = WEIGHT_BITS
+        while True:
+            await FallingEdge(self.env.dut.clk)
+            await ReadOnly()
+            start = int(self.start.value)
+            if not start or self.env.cycle is None:
+                continue
+            snapshots = int(self.snapshot.value)
+            for context in range(CONTEXTS):
+                if start >> context & 1:
+                    weight = snapshots >> (width * ((context * n + i) * n + o)) & ((1 << width) - 1)
+                    self.latches.append((self.env.cycle - 1, context, weight))
+
+
+@cocotb.test()
+async def credit_exhausted_against_latch(dut):
+    """Input 1 holds a backlog for output 2 class 0, and card 2 holds every cell it receives, so each grant
+    raises the outstanding count by one. With a class-0 limit of K, the grant that commit issues in slot s
+    and that takes the outstanding count to K is counted at the end of cycle 4s + 3, so output 2 has no
+    class-0 credit from cycle 4s + 4. The weight matrix of cycle x uses the credit of cycle x - 1, so pair
+    (1, 2) weighs nonzero in every snapshot latched up to cycle 4s + 4 and zero from 4s + 5 on. Eight rounds
+    with K from 20 to 27 move s through the frame, so each context latches at every offset around it."""
+    env = await start_env(dut, 4000)
+    monitor = LatchMonitor(env, (CREDIT_LOWER_INPUT, FREED_OUTPUT))
+    egress = env.cards[FREED_OUTPUT]
+    output = FREED_OUTPUT
+    problems = []
+    offsets = {}
+    await env.bring_up()
+    for limit in EXHAUST_LIMITS:
+        # Hold the egress under the round's limit and wait for the last grant the credit allows
+        env.cards[CREDIT_LOWER_INPUT].add_cells(output, 0, EXHAUST_CELLS, env.slot)
+        egress.drain_rate = float("inf")
+        await env.configure(credit_limits={output: (limit, 64)})
+        await env.wait_slots(EXHAUST_SETTLE_SLOTS)
+        egress.drain_rate = 0.0
+        held = env.slot
+        await env.wait_slots(EXHAUST_SETTLE_SLOTS)
+        granted = sorted(t for t, grants in env.grants_by_slot.items() if t > held and (output, 0) in grants.values())
+        if not granted or egress.held[0] != limit:
+            problems.append(f"limit {limit}: card {output} holds {egress.held[0]} cells, grants in tx slots {granted}")
+            continue
+        last = granted[-1] - 1
+        exhausted = 4 * last + 4
+
+        # Compare every latch around the slot with the credit of the cycle before it
+        for latch, context, weight in monitor.latches:
+            if not exhausted - EXHAUST_WINDOW_CYCLES <= latch <= exhausted + EXHAUST_WINDOW_CYCLES:
+                continue
+            expected_zero = latch - 1 >= exhausted
+            offsets[latch - exhausted] = offsets.get(latch - exhausted, 0) + 1
+            if bool(weight) == expected_zero:
+                problems.append(
+                    f"limit {limit}: last grant issued in slot {last}, no credit from cycle {exhausted}: context "
+                    f"{context} latched pair ({CREDIT_LOWER_INPUT}, {output}) at {weight} in cycle {latch}, expected "
+                    f"{'zero' if expected_zero else 'nonzero'}"
+                )
+        env.log.info(f"limit {limit}: last grant issued in slot {last}, output {output} without credit from cycle {exhausted}")
+    env.log.info(f"latches checked per offset from the first cycle without credit: {dict(sorted(offsets.items()))}")
+    missing = [offset for offset in (0, 1) if offset not in offsets]
+    if missing:
+        problems.append(f"no latch at offsets {missing} from the first cycle without credit")
+    egress.drain_rate = float("inf")
+    await env.configure(credit_limits={output: (64, 64)})
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems[:8]))
 
 
 # VOQ limit between reports A and B
@@ -1946,6 +2037,7 @@ TESTCASES = (
     "refused_apply_after_accepted",
     "credit_limit_at_boundary",
     "credit_limit_lowered_at_boundary",
+    "credit_exhausted_against_latch",
     "voq_limit_between_reports",
     "age_threshold_between_reports",
     "freed_count_moves_back_held",
