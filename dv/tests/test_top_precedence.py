@@ -109,6 +109,11 @@ EXHAUST_CELLS = 80
 EXHAUST_SETTLE_SLOTS = 40
 EXHAUST_WINDOW_CYCLES = 16
 WEIGHT_BITS = 13
+REPORT_LATCH_INPUT = 1
+REPORT_LATCH_ROUNDS = 8
+REPORT_LATCH_CELLS = 5
+REPORT_LATCH_LEAD_SLOTS = 6
+REPORT_LATCH_WINDOW = 16
 CONTEXTS = 4
 
 # A port leaving and joining the scheduled set at a slot boundary
@@ -948,6 +953,57 @@ async def credit_exhausted_against_latch(dut):
     egress.drain_rate = float("inf")
     await env.configure(credit_limits={output: (64, 64)})
     await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def report_against_latch(dut):
+    """Input 1 gets 5 cells for an empty VOQ and names it, for the first time, in report A or report B of a
+    chosen slot s, its reports before that slot being withheld. Report A is applied in cycle 4s + 3 and
+    report B in 4s + 4, each is live three cycles later and in the weight matrix one cycle after that, so
+    the pair weighs zero in every snapshot latched up to cycle 4s + 6 (A) or 4s + 7 (B) and nonzero from
+    the next cycle until commit's first grant of the VOQ can reach the weights. Eight rounds, four with
+    each report, move s through the frame, so each context latches at every offset around it."""
+    env = await start_env(dut, 4000)
+    card = env.cards[REPORT_LATCH_INPUT]
+    problems = []
+    offsets = {}
+    await env.bring_up()
+    for index in range(REPORT_LATCH_ROUNDS):
+        output = 1 + index % (env.nports - 1)
+        field = index // (REPORT_LATCH_ROUNDS // 2)
+        voq = 2 * output
+        monitor = LatchMonitor(env, (REPORT_LATCH_INPUT, output))
+
+        # Add the cells with the card's reports withheld, then name the VOQ in one field of slot s
+        slot = env.slot + REPORT_LATCH_LEAD_SLOTS + index % 4
+        for quiet in range(env.slot + 1, slot):
+            card.report_override[quiet] = (crc.Report(), crc.Report())
+        card.add_cells(output, 0, REPORT_LATCH_CELLS, env.slot + 1)
+        report = crc.Report(1, output, 0, REPORT_LATCH_CELLS, card.grant_count[voq])
+        card.report_override[slot] = (report, crc.Report()) if field == 0 else (crc.Report(), report)
+        await env.wait_slot(slot + 4)
+        monitor._task.cancel()
+
+        # Compare every latch around the report with the cycle its weight is due
+        due = 4 * slot + 7 + field
+        for latch, context, weight in monitor.latches:
+            if not due - REPORT_LATCH_WINDOW <= latch <= due + REPORT_LATCH_WINDOW // 2:
+                continue
+            offsets[(field, latch - due)] = offsets.get((field, latch - due), 0) + 1
+            if bool(weight) != (latch >= due):
+                problems.append(
+                    f"report {'AB'[field]} of VOQ ({REPORT_LATCH_INPUT}, {output}) in slot {slot}: context {context} "
+                    f"latched {weight} in cycle {latch}, weight due in cycle {due}"
+                )
+        env.log.info(f"report {'AB'[field]} of VOQ ({REPORT_LATCH_INPUT}, {output}) in slot {slot}, weight due in cycle {due}")
+        await env.drain()
+    env.log.info(f"latches checked per (report, offset from the due cycle): {dict(sorted(offsets.items()))}")
+    missing = [(field, offset) for field in (0, 1) for offset in (-1, 0) if (field, offset) not in offsets]
+    if missing:
+        problems.append(f"no latch at (report, offset) {missing}")
     await env.check_accounting()
     if problems:
         env.fail("; ".join(problems[:8]))
@@ -2038,6 +2094,7 @@ TESTCASES = (
     "credit_limit_at_boundary",
     "credit_limit_lowered_at_boundary",
     "credit_exhausted_against_latch",
+    "report_against_latch",
     "voq_limit_between_reports",
     "age_threshold_between_reports",
     "freed_count_moves_back_held",
