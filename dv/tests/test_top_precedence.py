@@ -114,6 +114,13 @@ REPORT_LATCH_ROUNDS = 8
 REPORT_LATCH_CELLS = 5
 REPORT_LATCH_LEAD_SLOTS = 6
 REPORT_LATCH_WINDOW = 16
+MASK_PORT = 5
+MASK_OUTPUT = 6
+MASK_CELLS = 2000
+MASK_ROUNDS = 8
+MASK_DOWN_SLOTS = 12
+MASK_UP_SLOTS = 8
+MASK_WINDOW = 12
 CONTEXTS = 4
 
 # A port leaving and joining the scheduled set at a slot boundary
@@ -874,15 +881,18 @@ async def credit_limit_lowered_at_boundary(dut):
 
 
 class LatchMonitor:
-    """Cycle and snapshot weight of one pair at every auction context start."""
+    """Cycle and snapshot weight of one pair at every auction context start, and the latched scheduled masks
+    in ``masks``."""
 
     def __init__(self, env, pair):
         self.env = env
         self.pair = pair
         self.latches = []
+        self.masks = []
         auction = env.dut.u_top.u_sched.u_auction
         self.start = auction.ctx_start_q
         self.snapshot = auction.ctx_snapshot_q
+        self.scheduled = auction.ctx_scheduled_q
         self._task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
@@ -896,10 +906,12 @@ class LatchMonitor:
             if not start or self.env.cycle is None:
                 continue
             snapshots = int(self.snapshot.value)
+            masks = int(self.scheduled.value)
             for context in range(CONTEXTS):
                 if start >> context & 1:
                     weight = snapshots >> (width * ((context * n + i) * n + o)) & ((1 << width) - 1)
                     self.latches.append((self.env.cycle - 1, context, weight))
+                    self.masks.append((self.env.cycle - 1, context, masks >> (n * context) & ((1 << n) - 1)))
 
 
 @cocotb.test()
@@ -1005,6 +1017,65 @@ async def report_against_latch(dut):
     if missing:
         problems.append(f"no latch at (report, offset) {missing}")
     await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def scheduled_mask_against_latch(dut):
+    """Port 5 holds cells for output 6 and is taken DOWN and readmitted eight times with no other traffic.
+    A port that enters UP at the start of slot u is shown UP from cycle 4u + 1. A context latches the
+    scheduled mask of the cycle before its start, so its mask has port 5 exactly when it latches in cycle
+    4u + 1 or later, and the weight matrix of cycle x uses the scheduled mask of cycle x - 1, so pair (5, 6)
+    weighs nonzero exactly from a latch in cycle 4u + 2. The same holds in reverse when the port leaves at
+    the start of slot d: out of the mask from a latch in 4d + 1, and weighing zero from 4d + 2. The cells
+    in flight when the port leaves are dropped and counted as fenced."""
+    env = await start_env(dut, 6000)
+    apply_monitor = ApplyMonitor(env)
+    port = MASK_PORT
+    card = env.cards[port]
+    monitor = LatchMonitor(env, (port, MASK_OUTPUT))
+    problems = []
+    offsets = {}
+    everyone = all_ports(env)
+    await env.bring_up()
+    card.add_cells(MASK_OUTPUT, 0, MASK_CELLS, env.slot)
+    await env.wait_slots(LATENCY_WARMUP_SLOTS)
+    for index in range(MASK_ROUNDS):
+        # Leave at a chosen boundary, then come back at the boundary the fence picks
+        await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+        down = env.slot + APPLY_LEAD_SLOTS + index % 4
+        await apply_live_from(env, apply_monitor, down, {})
+        await env.wait_slots(MASK_DOWN_SLOTS)
+        readmit = env.slot
+        await env.configure(admin_enable=everyone)
+        while first_state_after(card.fence_history, crc.FENCE_UP, readmit) is None:
+            await env.wait_slots(1)
+        up = first_state_after(card.fence_history, crc.FENCE_UP, readmit)
+        await env.wait_slots(MASK_UP_SLOTS)
+
+        # Compare every latch around both boundaries
+        for boundary, joining in ((down, False), (up, True)):
+            edge = 4 * boundary + 1
+            for (latch, context, weight), (_, _, mask) in zip(monitor.latches, monitor.masks):
+                if not edge - MASK_WINDOW <= latch <= edge + MASK_WINDOW:
+                    continue
+                after = latch >= edge
+                in_mask = bool(mask >> port & 1)
+                weighed = bool(weight)
+                offsets[latch - edge] = offsets.get(latch - edge, 0) + 1
+                if in_mask != (after == joining) or weighed != ((latch >= edge + 1) == joining):
+                    problems.append(
+                        f"port {port} {'UP' if joining else 'DOWN'} from cycle {edge}: context {context} latched in "
+                        f"cycle {latch} mask {mask:#x} and pair weight {weight}"
+                    )
+        env.log.info(f"round {index}: port {port} DOWN from slot {down}, UP from slot {up}")
+    env.log.info(f"latches checked per offset from the first cycle of the new state: {dict(sorted(offsets.items()))}")
+    missing = [offset for offset in (-1, 0, 1) if offset not in offsets]
+    if missing:
+        problems.append(f"no latch at offsets {missing}")
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
     if problems:
         env.fail("; ".join(problems[:8]))
 
@@ -2095,6 +2166,7 @@ TESTCASES = (
     "credit_limit_lowered_at_boundary",
     "credit_exhausted_against_latch",
     "report_against_latch",
+    "scheduled_mask_against_latch",
     "voq_limit_between_reports",
     "age_threshold_between_reports",
     "freed_count_moves_back_held",
