@@ -110,10 +110,14 @@ EXHAUST_SETTLE_SLOTS = 40
 EXHAUST_WINDOW_CYCLES = 16
 WEIGHT_BITS = 13
 REPORT_LATCH_INPUT = 1
-REPORT_LATCH_ROUNDS = 8
+REPORT_LATCH_ROUNDS = 16
 REPORT_LATCH_CELLS = 5
 REPORT_LATCH_LEAD_SLOTS = 6
 REPORT_LATCH_WINDOW = 16
+# Fraction mode with eps_shift 0, so epsilon is max(1, Q*)
+REPORT_LATCH_EPSILON = 0x00010000
+# Cycles from a weight matrix to the epsilon computed from its Q*, per build
+EPSILON_Q_LAG = {8: 4, 32: 6}
 MASK_PORT = 5
 MASK_OUTPUT = 6
 MASK_CELLS = 2000
@@ -882,7 +886,7 @@ async def credit_limit_lowered_at_boundary(dut):
 
 class LatchMonitor:
     """Cycle and snapshot weight of one pair at every auction context start, and the latched scheduled masks
-    in ``masks``."""
+    and epsilons in ``masks`` and ``epsilons``."""
 
     def __init__(self, env, pair):
         self.env = env
@@ -893,6 +897,8 @@ class LatchMonitor:
         self.start = auction.ctx_start_q
         self.snapshot = auction.ctx_snapshot_q
         self.scheduled = auction.ctx_scheduled_q
+        self.epsilon = auction.ctx_epsilon_q
+        self.epsilons = []
         self._task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
@@ -907,11 +913,13 @@ class LatchMonitor:
                 continue
             snapshots = int(self.snapshot.value)
             masks = int(self.scheduled.value)
+            epsilons = int(self.epsilon.value)
             for context in range(CONTEXTS):
                 if start >> context & 1:
                     weight = snapshots >> (width * ((context * n + i) * n + o)) & ((1 << width) - 1)
                     self.latches.append((self.env.cycle - 1, context, weight))
                     self.masks.append((self.env.cycle - 1, context, masks >> (n * context) & ((1 << n) - 1)))
+                    self.epsilons.append((self.env.cycle - 1, context, epsilons >> (width * context) & ((1 << width) - 1)))
 
 
 @cocotb.test()
@@ -976,13 +984,17 @@ async def report_against_latch(dut):
     chosen slot s, its reports before that slot being withheld. Report A is applied in cycle 4s + 3 and
     report B in 4s + 4, each is live three cycles later and in the weight matrix one cycle after that, so
     the pair weighs zero in every snapshot latched up to cycle 4s + 6 (A) or 4s + 7 (B) and nonzero from
-    the next cycle until commit's first grant of the VOQ can reach the weights. Eight rounds, four with
-    each report, move s through the frame, so each context latches at every offset around it."""
+    the next cycle until commit's first grant of the VOQ can reach the weights. With eps_shift 0 and no
+    other cells, epsilon is max(1, Q*) with Q* of the weight matrix four cycles earlier (six on the 32-port
+    build), so every latched epsilon is 1 before that and 10 (5 cells << hi_shift 1) after.
+    Sixteen rounds, eight with each report, move s through the frame, so each context latches at every offset
+    around it."""
     env = await start_env(dut, 4000)
     card = env.cards[REPORT_LATCH_INPUT]
     problems = []
     offsets = {}
-    await env.bring_up()
+    epsilon_offsets = {}
+    await env.bring_up(registers={"EPSILON": REPORT_LATCH_EPSILON})
     for index in range(REPORT_LATCH_ROUNDS):
         output = 1 + index % (env.nports - 1)
         field = index // (REPORT_LATCH_ROUNDS // 2)
@@ -1010,10 +1022,24 @@ async def report_against_latch(dut):
                     f"report {'AB'[field]} of VOQ ({REPORT_LATCH_INPUT}, {output}) in slot {slot}: context {context} "
                     f"latched {weight} in cycle {latch}, weight due in cycle {due}"
                 )
+        # Compare every latched epsilon with Q* of the weight matrix it was computed from
+        epsilon_due = due + EPSILON_Q_LAG[env.nports]
+        for latch, context, epsilon in monitor.epsilons:
+            if not epsilon_due - REPORT_LATCH_WINDOW <= latch <= epsilon_due + REPORT_LATCH_WINDOW // 2:
+                continue
+            expected = REPORT_LATCH_CELLS << 1 if latch >= epsilon_due else 1
+            epsilon_offsets[latch - epsilon_due] = epsilon_offsets.get(latch - epsilon_due, 0) + 1
+            if epsilon != expected:
+                problems.append(
+                    f"report {'AB'[field]} in slot {slot}, weight in the matrix from cycle {due}: context {context} "
+                    f"latched epsilon {epsilon} in cycle {latch}, expected {expected}"
+                )
         env.log.info(f"report {'AB'[field]} of VOQ ({REPORT_LATCH_INPUT}, {output}) in slot {slot}, weight due in cycle {due}")
         await env.drain()
     env.log.info(f"latches checked per (report, offset from the due cycle): {dict(sorted(offsets.items()))}")
+    env.log.info(f"epsilons checked per offset from the cycle Q* moves: {dict(sorted(epsilon_offsets.items()))}")
     missing = [(field, offset) for field in (0, 1) for offset in (-1, 0) if (field, offset) not in offsets]
+    missing += [("epsilon", offset) for offset in (-1, 0) if offset not in epsilon_offsets]
     if missing:
         problems.append(f"no latch at (report, offset) {missing}")
     await env.check_accounting()
