@@ -118,6 +118,11 @@ REPORT_LATCH_WINDOW = 16
 REPORT_LATCH_EPSILON = 0x00010000
 # Cycles from a weight matrix to the epsilon computed from its Q*, per build
 EPSILON_Q_LAG = {8: 4, 32: 6}
+GRANT_LATCH_ROUNDS = 8
+GRANT_LATCH_CELLS = 6
+GRANT_LATCH_SLOTS = 20
+# A pair with this many cells is never discounted
+PAIR_CELLS_MIN_KEPT = 3
 MASK_PORT = 5
 MASK_OUTPUT = 6
 MASK_CELLS = 2000
@@ -1042,6 +1047,58 @@ async def report_against_latch(dut):
     missing += [("epsilon", offset) for offset in (-1, 0) if offset not in epsilon_offsets]
     if missing:
         problems.append(f"no latch at (report, offset) {missing}")
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def grant_against_latch(dut):
+    """Input 1 gets 6 cells for an empty VOQ, named in report A of slot s, and commit then grants the VOQ
+    in consecutive slots. The grant that commit issues in slot g (tx slot g + 1) is in the weight matrix
+    from cycle 4g + 9, so, while the VOQ holds at least three cells in the tracker's view (never
+    discounted), every snapshot latched in cycle y weighs the pair at (6 - n) << 1, n being the grants
+    issued in slots g with 4g + 9 <= y. Eight rounds move the grants through the frame."""
+    env = await start_env(dut, 4000)
+    card = env.cards[REPORT_LATCH_INPUT]
+    problems = []
+    offsets = {}
+    await env.bring_up()
+    for index in range(GRANT_LATCH_ROUNDS):
+        output = 1 + index % (env.nports - 1)
+        voq = 2 * output
+        monitor = LatchMonitor(env, (REPORT_LATCH_INPUT, output))
+        slot = env.slot + REPORT_LATCH_LEAD_SLOTS + index % 4
+        for quiet in range(env.slot + 1, slot):
+            card.report_override[quiet] = (crc.Report(), crc.Report())
+        card.add_cells(output, 0, GRANT_LATCH_CELLS, env.slot + 1)
+        card.report_override[slot] = (crc.Report(1, output, 0, GRANT_LATCH_CELLS, card.grant_count[voq]), crc.Report())
+        await env.wait_slot(slot + GRANT_LATCH_SLOTS)
+        monitor._task.cancel()
+
+        # Date each grant's arrival in the weights and compare the latches while three cells remain
+        issued = sorted(t - 1 for t, grants in env.grants_by_slot.items() if t > slot and grants.get(REPORT_LATCH_INPUT) == (output, 0))
+        arrivals = [4 * g + 9 for g in issued]
+        first = 4 * slot + 7 + REPORT_LATCH_WINDOW // 4
+        for latch, context, weight in monitor.latches:
+            taken = sum(1 for arrival in arrivals if arrival <= latch)
+            if latch < first or GRANT_LATCH_CELLS - taken < PAIR_CELLS_MIN_KEPT:
+                continue
+            for arrival in arrivals:
+                if abs(latch - arrival) <= 1:
+                    offsets[latch - arrival] = offsets.get(latch - arrival, 0) + 1
+            expected = GRANT_LATCH_CELLS - taken << 1
+            if weight != expected:
+                problems.append(
+                    f"VOQ ({REPORT_LATCH_INPUT}, {output}) granted in slots {issued[:4]}: context {context} latched "
+                    f"{weight} in cycle {latch}, expected {expected} with {taken} grants in the weights"
+                )
+        env.log.info(f"VOQ ({REPORT_LATCH_INPUT}, {output}) reported in slot {slot}, grants issued in slots {issued}")
+        await env.drain()
+    env.log.info(f"latches within a cycle of a grant's arrival, per offset: {dict(sorted(offsets.items()))}")
+    missing = [offset for offset in (-1, 0) if offset not in offsets]
+    if missing:
+        problems.append(f"no latch at offsets {missing} from a grant's arrival in the weights")
     await env.check_accounting()
     if problems:
         env.fail("; ".join(problems[:8]))
@@ -2192,6 +2249,7 @@ TESTCASES = (
     "credit_limit_lowered_at_boundary",
     "credit_exhausted_against_latch",
     "report_against_latch",
+    "grant_against_latch",
     "scheduled_mask_against_latch",
     "voq_limit_between_reports",
     "age_threshold_between_reports",
