@@ -1214,7 +1214,7 @@ class ShiftSweepCheck:
                 self.counts["new" if shift == self.shifts[-1][1] and sweep - 1 >= self.shifts[-1][0] else "old"] += 1
                 if seen != expected:
                     self.counts["mismatches"] += 1
-                    if len(self.mismatches) < 100:
+                    if len(self.mismatches) < EXAMPLES_KEPT:
                         self.mismatches.append(
                             f"latch cycle {latch} context {started.context} pair ({i}, {o}): snapshot {seen}, expected "
                             f"{high} << {shift} = {expected} (last sweep in cycle {sweep}, shifts {self.shifts[-2:]})"
