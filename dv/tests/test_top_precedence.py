@@ -118,9 +118,9 @@ REPORT_LATCH_WINDOW = 16
 REPORT_LATCH_EPSILON = 0x00010000
 # Cycles from a weight matrix to the epsilon computed from its Q*, per build
 EPSILON_Q_LAG = {8: 4, 32: 6}
-GRANT_LATCH_ROUNDS = 8
-GRANT_LATCH_CELLS = 6
-GRANT_LATCH_SLOTS = 20
+GRANT_LATCH_ROUNDS = 16
+GRANT_LATCH_CELLS = 16
+GRANT_LATCH_SLOTS = 24
 # A pair with this many cells is never discounted
 PAIR_CELLS_MIN_KEPT = 3
 MASK_PORT = 5
@@ -1052,13 +1052,37 @@ async def report_against_latch(dut):
         env.fail("; ".join(problems[:8]))
 
 
+def answer_first_grant_idle(card, output):
+    """Make `card` answer its next grant of VOQ (output, class 0) with an idle cell, so the fabric writes it
+    off. Returns the list that receives that grant's answer slot."""
+    build = card.build_cell
+    idled = []
+
+    def build_cell(slot):
+        grant = card.grants.get(slot)
+        if idled or grant is None or (grant.port, grant.cls) != (output, 0):
+            return build(slot)
+        idled.append(slot)
+        card.answering = False
+        try:
+            return build(slot)
+        finally:
+            card.answering = True
+            card.build_cell = build
+
+    card.build_cell = build_cell
+    return idled
+
+
 @cocotb.test()
 async def grant_against_latch(dut):
-    """Input 1 gets 6 cells for an empty VOQ, named in report A of slot s, and commit then grants the VOQ
+    """Input 1 gets 16 cells for an empty VOQ, named in report A of slot s, and commit then grants the VOQ
     in consecutive slots. The grant that commit issues in slot g (tx slot g + 1) is in the weight matrix
-    from cycle 4g + 9, so, while the VOQ holds at least three cells in the tracker's view (never
-    discounted), every snapshot latched in cycle y weighs the pair at (6 - n) << 1, n being the grants
-    issued in slots g with 4g + 9 <= y. Eight rounds move the grants through the frame."""
+    from cycle 4g + 9, and in half of the rounds the card answers the first grant idle, so its write-off at
+    answer slot a, applied in cycle 4a + 2, raises the estimate again in the weight matrix from cycle
+    4a + 6. While the VOQ holds at least three cells in the tracker's view (never discounted), every
+    snapshot latched in cycle y weighs the pair at (16 - n + w) << 1, n being the grants in the weights by
+    cycle y and w the write-offs. Sixteen rounds move the events through the frame."""
     env = await start_env(dut, 4000)
     card = env.cards[REPORT_LATCH_INPUT]
     problems = []
@@ -1073,32 +1097,32 @@ async def grant_against_latch(dut):
             card.report_override[quiet] = (crc.Report(), crc.Report())
         card.add_cells(output, 0, GRANT_LATCH_CELLS, env.slot + 1)
         card.report_override[slot] = (crc.Report(1, output, 0, GRANT_LATCH_CELLS, card.grant_count[voq]), crc.Report())
+        idled = answer_first_grant_idle(card, output) if index // 4 % 2 else []
         await env.wait_slot(slot + GRANT_LATCH_SLOTS)
         monitor._task.cancel()
 
-        # Date each grant's arrival in the weights and compare the latches while three cells remain
+        # Date each grant's and write-off's arrival in the weights and compare the latches while three cells remain
         issued = sorted(t - 1 for t, grants in env.grants_by_slot.items() if t > slot and grants.get(REPORT_LATCH_INPUT) == (output, 0))
-        arrivals = [4 * g + 9 for g in issued]
+        arrivals = [(4 * g + 9, -1) for g in issued] + [(4 * answer + 6, 1) for answer in idled]
         first = 4 * slot + 7 + REPORT_LATCH_WINDOW // 4
         for latch, context, weight in monitor.latches:
-            taken = sum(1 for arrival in arrivals if arrival <= latch)
-            if latch < first or GRANT_LATCH_CELLS - taken < PAIR_CELLS_MIN_KEPT:
+            cells = GRANT_LATCH_CELLS + sum(step for arrival, step in arrivals if arrival <= latch)
+            if latch < first or cells < PAIR_CELLS_MIN_KEPT or latch > 4 * (slot + GRANT_LATCH_SLOTS) - REPORT_LATCH_WINDOW:
                 continue
-            for arrival in arrivals:
+            for arrival, step in arrivals:
                 if abs(latch - arrival) <= 1:
-                    offsets[latch - arrival] = offsets.get(latch - arrival, 0) + 1
-            expected = GRANT_LATCH_CELLS - taken << 1
-            if weight != expected:
+                    offsets[(step, latch - arrival)] = offsets.get((step, latch - arrival), 0) + 1
+            if weight != cells << 1:
                 problems.append(
-                    f"VOQ ({REPORT_LATCH_INPUT}, {output}) granted in slots {issued[:4]}: context {context} latched "
-                    f"{weight} in cycle {latch}, expected {expected} with {taken} grants in the weights"
+                    f"VOQ ({REPORT_LATCH_INPUT}, {output}) granted in slots {issued[:4]}, answered idle in slots "
+                    f"{idled}: context {context} latched {weight} in cycle {latch}, expected {cells << 1}"
                 )
-        env.log.info(f"VOQ ({REPORT_LATCH_INPUT}, {output}) reported in slot {slot}, grants issued in slots {issued}")
+        env.log.info(f"VOQ ({REPORT_LATCH_INPUT}, {output}) reported in slot {slot}, grants issued in slots {issued}, answered idle in {idled}")
         await env.drain()
-    env.log.info(f"latches within a cycle of a grant's arrival, per offset: {dict(sorted(offsets.items()))}")
-    missing = [offset for offset in (-1, 0) if offset not in offsets]
+    env.log.info(f"latches within a cycle of an arrival in the weights, per (step, offset): {dict(sorted(offsets.items()))}")
+    missing = [(step, offset) for step in (-1, 1) for offset in (-1, 0) if (step, offset) not in offsets]
     if missing:
-        problems.append(f"no latch at offsets {missing} from a grant's arrival in the weights")
+        problems.append(f"no latch at (step, offset) {missing} from an arrival in the weights")
     await env.check_accounting()
     if problems:
         env.fail("; ".join(problems[:8]))
