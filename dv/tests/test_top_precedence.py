@@ -164,6 +164,7 @@ WINDOW_APPLY_LEAD_SLOTS = 10
 # Interrupt status against a port state change
 IRQ_PORT = 3
 IRQ_STATE_CHANGE = 1 << 0
+IRQ_DEGRADED = 1 << 1
 IRQ_PROTOCOL_ERROR = 1 << 2
 
 # Protocol error counting cycles
@@ -1895,7 +1896,10 @@ async def window_end_meets_apply(dut):
     slot E - 1 or from boundary E. A window is judged with the thresholds live when it ends, so lowering
     the threshold from 64 to 2 in slot E - 1 makes the port DEGRADED at E and lowering it at E does not,
     and raising it from 2 to 64 in slot E - 1 keeps the port UP and raising it at E does not. A DEGRADED
-    port goes back UP at the next clean window end with clear threshold 0."""
+    port goes back UP at the next clean window end with clear threshold 0. The state_change and degraded
+    causes are set at the end of cycle 4E + 1, the first in which PORT_STATE shows DEGRADED, so a read of
+    IRQ_STATUS with setup cycle 4E + 1 shows neither and one with setup cycle 4E + 2 both, and a port that
+    stays UP sets neither."""
     env = await start_env(dut, 9 * WINDOW_CELLS)
     monitor = ApplyMonitor(env)
     port = WINDOW_APPLY_PORT
@@ -1914,6 +1918,7 @@ async def window_end_meets_apply(dut):
     env.log.info(f"slot {env.slot}: port {port} DEGRADED from tx slot {end}, so its windows end at slots {end} + 1,024k")
 
     # Meet each window end with an apply in its last slot or at the boundary after it
+    degraded_reads = 0
     cases = (
         ("lowered in the slot the window ends", WINDOW_APPLY_HIGH, WINDOW_APPLY_LOW, -1, crc.FENCE_DEGRADED),
         ("lowered at the transition boundary", WINDOW_APPLY_HIGH, WINDOW_APPLY_LOW, 0, crc.FENCE_UP),
@@ -1928,11 +1933,23 @@ async def window_end_meets_apply(dut):
         end += ((env.slot - end) // WINDOW_CELLS + 1) * WINDOW_CELLS
         for index in range(WINDOW_APPLY_ERRORS):
             env.pcs[port].schedule(end - WINDOW_APPLY_ERROR_SPACING * (index + 2), HEADER_BIT)
+        await env.apb.write_reg("IRQ_STATUS", 0xF)
         await env.wait_slot(end - APPLY_LEAD_SLOTS - 3)
         await apply_live_from(env, monitor, end + delay, {"WINDOW": after})
+
+        # Read the interrupt causes with setup cycle 4E + 1 or 4E + 2, the cycle PORT_STATE first shows the state
+        setup = 4 * end + 1 + degraded_reads % 2 if expected == crc.FENCE_DEGRADED else 4 * end + 2
+        status, _ = await transfer_at(env, setup + 1, env.regs.addr("IRQ_STATUS"), False)
+        causes = IRQ_STATE_CHANGE | IRQ_DEGRADED if expected == crc.FENCE_DEGRADED and setup > 4 * end + 1 else 0
+        degraded_reads += expected == crc.FENCE_DEGRADED
+        if status & (IRQ_STATE_CHANGE | IRQ_DEGRADED) != causes:
+            problems.append(f"port {port}: degrade threshold {what}: IRQ_STATUS {status:#x} with setup cycle {setup}, expected causes {causes:#x}")
         await env.wait_slot(end + 2)
         seen = state_at_slot(card, end)
-        env.log.info(f"port {port}: degrade threshold {what} (slot {end + delay}), state from tx slot {end}: {crc.FENCE_NAMES[seen]}")
+        env.log.info(
+            f"port {port}: degrade threshold {what} (slot {end + delay}), state from tx slot {end}: "
+            f"{crc.FENCE_NAMES[seen]}, IRQ_STATUS {status:#x} with setup cycle {setup}"
+        )
         if seen != expected or state_at_slot(card, end - 1) != crc.FENCE_UP:
             problems.append(
                 f"port {port}: degrade threshold {what}, window end at slot {end}: fence history "
