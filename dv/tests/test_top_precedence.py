@@ -2307,17 +2307,8 @@ TESTCASES = (
     "protocol_error_counting_cycles",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
-KNOWN_ISSUES = {
-    "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
-    "credit, so the grant that the new limit allows comes one tx slot late",
-    "latency_change_waits_three_cycles": "csr accepts a latency change in the first cycles in which every port "
-    "reads DOWN, before the three cycles that the register map asks for",
-    "credit_limit_lowered_at_boundary": "commit's edge check in the first cycle of a lowered credit limit still "
-    "finds the old limit's credit, so output 2 is granted once more in the tx slot after the boundary and its "
-    "outstanding count passes the new limit",
-}
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES, KNOWN_ISSUES))
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES))
 def test_top_precedence(nports, testcase):
     run_top(__file__, nports, testcase)

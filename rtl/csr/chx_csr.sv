@@ -33,6 +33,7 @@ module chx_csr
     output logic                                         cfg_apply,
     output logic          [    NPORTS-1:0]               cfg_admin_enable,
     output credit_t       [    NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
+    output credit_t       [    NPORTS-1:0][NCLASSES-1:0] cfg_staged_credit_limit,
     output logic                                         cfg_latency_apply,
     input  logic                                         slot_none_in_flight,
     input  fence_state_e  [    NPORTS-1:0]               fence_state,
@@ -214,7 +215,18 @@ module chx_csr
   logic                               request_latency_change;
   logic                               apply_latency_in_range;
   logic                               apply_ports_down;
+  logic                               apply_ports_settled;
   logic                               apply_refused;
+
+  // Commit decides a grant set on the scheduled set of a slot's first cycle and strobes it in the slot's
+  // last cycle, and slot_ctl counts it in flight from the next. A latency change therefore also waits
+  // until every port has read DOWN for the three cycles before its access.
+  localparam int unsigned DOWN_SETTLE_CYCLES = 3;
+  typedef logic [$clog2(DOWN_SETTLE_CYCLES + 1)-1:0] down_run_t;
+
+  localparam down_run_t DOWN_RUN_SETTLED = down_run_t'(DOWN_SETTLE_CYCLES);
+
+  down_run_t ports_down_run_q;
 
   // An APPLY pending in the slot of its access holds the same shadows as a second APPLY in that slot,
   // because no write fits between the two, so the second one changes no latency of its own.
@@ -231,8 +243,21 @@ module chx_csr
         apply_ports_down = 1'b0;
       end
     end
+    apply_ports_settled = apply_ports_down && ports_down_run_q == DOWN_RUN_SETTLED;
     apply_refused = !apply_latency_in_range ||
-        (request_latency_change && !(apply_ports_down && slot_none_in_flight));
+        (request_latency_change && !(apply_ports_settled && slot_none_in_flight));
+  end
+
+  // Count the cycles in which every port has read DOWN, up to the settle count. Reset starts it
+  // settled, because every port is DOWN in reset and no grant is in flight.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_down_run_q <= DOWN_RUN_SETTLED;
+    end else if (!apply_ports_down) begin
+      ports_down_run_q <= '0;
+    end else if (ports_down_run_q != DOWN_RUN_SETTLED) begin
+      ports_down_run_q <= ports_down_run_q + 1'b1;
+    end
   end
 
   // Every register select but apply names a mapped, writable register, so a
@@ -372,6 +397,8 @@ module chx_csr
   logic staged_latency_change_q;
   logic [NPORTS-1:0] staged_admin_enable_q;
   credit_t [NPORTS-1:0][NCLASSES-1:0] staged_credit_limit_q;
+
+  assign cfg_staged_credit_limit = staged_credit_limit_q;
 
   always_comb begin
     apply_accepted = apply_request && !apply_refused;
