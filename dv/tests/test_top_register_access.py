@@ -4,7 +4,7 @@ import os
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from tb import crc
 from tb.apb import COUNTER_NAMES, GLOBAL_COUNTERS, apply_live_cycle
@@ -40,6 +40,8 @@ VERSION_MAJOR = 1
 VERSION_MINOR = 0
 PATTERNS = (0xFFFFFFFF, 0x00000000, 0xA5C35A3C, 0x5A3CA5C3)
 IRQ_STATE_CHANGE = 1 << 0
+IRQ_COUNTER_SATURATION = 1 << 3
+COUNTER_MAX = 0xFFFFFFFF
 ACCESS_CYCLES = 2
 APPLY_WAIT_SLOTS = 60
 PPROT_ALL = 0b111
@@ -54,12 +56,13 @@ UNSOLICITED_SPACING_SLOTS = 13
 # Counters that the traffic and faults below must have moved before the clear, so the clear is seen
 MOVED_BEFORE_CLEAR = ("CELLS_RX", "FORWARDED", "HEADER_ERRORS", "PCS_ERRORS", "FRAMING_ERRORS", "UNEXPECTED")
 
-# The counters are compared with trace records that lie inside the read window by this margin on each
-# side, because the register description does not give the cycle at which a matching is counted
-COUNT_MARGIN_CYCLES = 12
+COUNT_WARMUP_SLOTS = 40
+# Phases of the clearing write's and the read's first access cycles, one pair a round; trace_valid is at phase 3
+COUNT_ROUNDS = ((3, 0), (0, 1), (1, 2), (2, 3))
 TRACE_LOAD = 0.95
 DROP_LOAD = 0.5
 TRACE_SLOTS = {8: 600, 32: 200}
+DROP_ROUND_SLOTS = {8: 100, 32: 30}
 
 
 async def start_env(dut, watchdog_slots, **kwargs):
@@ -290,50 +293,94 @@ async def counters_clear_each(dut):
         env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
 
 
+async def wait_cycle(env, cycle):
+    """Return at the falling edge of `cycle`, where a transfer with `aligned` starts its setup phase."""
+    while env.cycle < cycle:
+        await ClockCycles(env.dut.clk, cycle - env.cycle, rising=False)
+    if env.cycle != cycle:
+        env.fail(f"cycle {env.cycle}: too late for an APB setup phase in cycle {cycle}")
+
+
+async def access_at(env, first_access, name, write=False, port=None):
+    """Clear (`write`) or read register `name`, of `port` if given, with the first access cycle at `first_access`."""
+    await wait_cycle(env, first_access - 1)
+    value = None
+    if write:
+        await env.apb.write_reg(name, 0, port=port, aligned=True)
+    else:
+        value = await env.apb.read_reg(name, port=port, aligned=True)
+    if env.apb.last_access_cycle != first_access:
+        env.fail(f"{name}: APB first access cycle {env.apb.last_access_cycle}, planned {first_access}")
+    return value
+
+
+def counted_records(env, cleared, read, converged_only):
+    """Trace records a counter holds when its clearing write's first access cycle is `cleared` and a read's
+    is `read`: a matching counts at the end of its trace_valid cycle, an event in the clearing cycle counts
+    after the clear, and a read returns the value of its setup cycle, read - 1."""
+    return [
+        record for record in env.trace
+        if cleared <= record.cycle <= read - 2 and (record.converged or not converged_only)
+    ]
+
+
 @cocotb.test()
 async def matching_counters_follow_trace(dut):
-    """MATCHINGS and CONVERGED, cleared and read back around a run of the diagonal pattern at load 0.95,
-    count the matchings on the trace ports and those of them with trace_converged set. The register
-    description does not give the cycle at which a matching is counted, so each count must lie between
-    the trace records well inside the window and those of a window widened by the same margin."""
+    """MATCHINGS and CONVERGED, cleared and read back in rounds under the diagonal pattern at load 0.95,
+    hold exactly the matchings on the trace ports, and those with trace_converged set, from the first
+    access cycle of the clearing write through the cycle before the read's setup cycle. Across the rounds
+    the clear falls at each phase, a matching on trace_valid in the clearing cycle itself, and in the cycle
+    before it, and the read's setup cycle on a trace_valid cycle and on the cycle after one."""
     env = await start_env(dut, 8000, latency=3)
     await env.bring_up()
     slots = TRACE_SLOTS[env.nports]
     first = env.slot + 2
     env.set_load(diagonal_rates(env.nports, TRACE_LOAD), first, first + slots)
-    await env.wait_slot(first + slots // 4)
+    await env.wait_slot(first + COUNT_WARMUP_SLOTS)
+    round_slots = (slots - 2 * COUNT_WARMUP_SLOTS) // len(COUNT_ROUNDS)
+    wrong = []
+    boundaries = {"in the clearing cycle": 0, "before the clearing cycle": 0, "in the setup cycle": 0, "before the setup cycle": 0}
+    unconverged = 0
+    for clear_phase, read_phase in COUNT_ROUNDS:
+        base = 4 * (env.slot + 2)
 
-    # Clear both counters, run, read both
-    await env.apb.write_reg("MATCHINGS", 0)
-    matchings_from = env.cycle
-    await env.apb.write_reg("CONVERGED", 0)
-    converged_from = env.cycle
-    await env.wait_slot(first + slots)
-    matchings_to = env.cycle
-    matchings = await env.apb.read_reg("MATCHINGS")
-    converged_to = env.cycle
-    converged = await env.apb.read_reg("CONVERGED")
+        # Clear both counters a slot apart at the clear phase
+        cleared = {"MATCHINGS": base + clear_phase, "CONVERGED": base + 4 + clear_phase}
+        for name, cycle in cleared.items():
+            await access_at(env, cycle, name, write=True)
 
-    def count(low, high, converged_only):
-        return sum(
-            1 for record in env.trace
-            if low < record.cycle <= high and (record.converged or not converged_only)
+        # Read both after the round at the read phase
+        end = 4 * (env.slot + round_slots)
+        reads = {"MATCHINGS": end + read_phase, "CONVERGED": end + 4 + read_phase}
+        values = {name: await access_at(env, cycle, name) for name, cycle in reads.items()}
+
+        # Compare each count with the trace
+        traced = {record.cycle for record in env.trace}
+        for name, converged_only in (("MATCHINGS", False), ("CONVERGED", True)):
+            expected = len(counted_records(env, cleared[name], reads[name], converged_only))
+            env.log.info(
+                f"slot {env.slot}: {name} cleared in cycle {cleared[name]}, read in {reads[name]}: "
+                f"{values[name]}, trace {expected}"
+            )
+            if values[name] != expected:
+                wrong.append(
+                    f"{name} cleared with first access cycle {cleared[name]} and read with first access cycle "
+                    f"{reads[name]}: {values[name]}, trace shows {expected}"
+                )
+            boundaries["in the clearing cycle"] += cleared[name] in traced
+            boundaries["before the clearing cycle"] += cleared[name] - 1 in traced
+            boundaries["in the setup cycle"] += reads[name] - 1 in traced
+            boundaries["before the setup cycle"] += reads[name] - 2 in traced
+        unconverged += len(counted_records(env, cleared["MATCHINGS"], reads["MATCHINGS"], False)) - len(
+            counted_records(env, cleared["MATCHINGS"], reads["MATCHINGS"], True)
         )
 
-    margin = COUNT_MARGIN_CYCLES
-    wrong = []
-    for name, value, low, high, converged_only in (
-        ("MATCHINGS", matchings, matchings_from, matchings_to, False),
-        ("CONVERGED", converged, converged_from, converged_to, True),
-    ):
-        least = count(low + margin, high - margin, converged_only)
-        most = count(low - margin, high + margin, converged_only)
-        env.log.info(f"slot {env.slot}: {name} {value}, trace records {least} to {most}")
-        if not least <= value <= most:
-            wrong.append(f"{name} {value}, trace shows {least} to {most} between cycles {low} and {high}")
-    unconverged = count(converged_from, converged_to, False) - count(converged_from, converged_to, True)
+    env.log.info(f"slot {env.slot}: trace records at the window edges {boundaries}, {unconverged} unconverged")
+    missing = [where for where, count in boundaries.items() if not count]
+    if missing:
+        wrong.append(f"no trace record fell {', '.join(missing)}, so those edges of the window were not checked")
     if not unconverged:
-        wrong.append("no unconverged matching in the window, so CONVERGED was not told apart from MATCHINGS")
+        wrong.append("no unconverged matching in the windows, so CONVERGED was not told apart from MATCHINGS")
     env.stop_load(env.slot)
     await env.drain()
     await env.check_accounting()
@@ -341,49 +388,142 @@ async def matching_counters_follow_trace(dut):
         env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
 
 
+def deposit_global_counter(env, name, value):
+    """Load global counter `name` through the csr counter flops, packed 32 bits a counter in register map order."""
+    handle = env.dut.u_top.u_csr.u_counters.global_counter_q
+    offset = 32 * GLOBAL_COUNTERS.index(name)
+    handle.value = int(handle.value) & ~(COUNTER_MAX << offset) | value << offset
+
+
+@cocotb.test()
+async def counter_saturation_at_top(dut):
+    """MATCHINGS is loaded with 0xFFFFFFFE in the first cycle of a slot k, so the matching on trace_valid in
+    cycle c = 4k + 3 takes it to 0xFFFFFFFF, and counter_saturation is set at the end of cycle c + 1. In
+    separate rounds: a read of IRQ_STATUS with setup cycle c + 1 returns the bit clear and one with setup
+    cycle c + 2 returns it set; a read of MATCHINGS with setup cycle c + 1 returns 0xFFFFFFFF; a write of 1
+    to the bit in cycle c + 1 leaves it set and one in cycle c + 2 clears it; irq, with the bit enabled,
+    rises in cycle c + 2. MATCHINGS then holds 0xFFFFFFFF over later matchings until a write clears it."""
+    env = await start_env(dut, 4000)
+    problems = []
+    levels = {}
+    cocotb.start_soon(sample_irq(env, levels))
+    await env.bring_up()
+    await env.apb.write_reg("IRQ_ENABLE", IRQ_COUNTER_SATURATION)
+    irq_addr = env.regs.addr("IRQ_STATUS")
+    rounds = (
+        ("IRQ_STATUS read with setup cycle c + 1", "IRQ_STATUS", False, 2, 0),
+        ("IRQ_STATUS read with setup cycle c + 2", "IRQ_STATUS", False, 3, IRQ_COUNTER_SATURATION),
+        ("MATCHINGS read with setup cycle c + 1", "MATCHINGS", False, 2, COUNTER_MAX),
+        ("IRQ_STATUS cleared in cycle c + 1", "IRQ_STATUS", True, 1, IRQ_COUNTER_SATURATION),
+        ("IRQ_STATUS cleared in cycle c + 2", "IRQ_STATUS", True, 2, 0),
+    )
+    for what, register, write, after, expected in rounds:
+        await env.apb.write_reg("IRQ_STATUS", 0xF)
+        slot = env.slot + 4
+        counted = 4 * slot + 3
+        await wait_cycle(env, 4 * slot)
+        deposit_global_counter(env, "MATCHINGS", COUNTER_MAX - 1)
+        if write:
+            await wait_cycle(env, counted + after - 1)
+            await env.apb.write_reg(register, IRQ_COUNTER_SATURATION, aligned=True)
+            value = await env.apb.read_reg(register) & IRQ_COUNTER_SATURATION
+        else:
+            value = await access_at(env, counted + after, register)
+            if register == "IRQ_STATUS":
+                value &= IRQ_COUNTER_SATURATION
+        traced = any(record.cycle == counted for record in env.trace)
+        rose = [cycle for cycle in range(counted - 2, counted + 4) if levels.get(cycle)][:1]
+        env.log.info(f"MATCHINGS saturated at the end of cycle {counted}: {what}: {value:#x}, expected {expected:#x}, irq from {rose}")
+        if value != expected or not traced:
+            problems.append(f"MATCHINGS saturated at the end of cycle {counted} (traced {traced}): {what}: {value:#x}, expected {expected:#x}")
+        if not write and rose != [counted + 2]:
+            problems.append(f"MATCHINGS saturated at the end of cycle {counted}: irq high from cycle {rose}, expected {counted + 2}")
+
+    # Hold at the top of the range, then clear and count again
+    await env.wait_slots(4)
+    held = await env.apb.read_reg("MATCHINGS")
+    await env.apb.write_reg("MATCHINGS", 0)
+    cleared = env.apb.last_access_cycle
+    await env.wait_slots(4)
+    value = await env.apb.read_reg("MATCHINGS")
+    expected = len(counted_records(env, cleared, env.apb.last_access_cycle, False))
+    env.log.info(f"MATCHINGS {held:#x} after more matchings, {value} after a clear, trace {expected}")
+    if held != COUNTER_MAX or value != expected:
+        problems.append(f"MATCHINGS {held:#x} after more matchings, expected {COUNTER_MAX:#x}; {value} after a clear, expected {expected}")
+    if problems:
+        env.fail(f"slot {env.slot}: {'; '.join(problems)}")
+
+
+async def sample_irq(env, levels):
+    """Keep the irq pin of every cycle in `levels`."""
+    while True:
+        await FallingEdge(env.dut.clk)
+        await ReadOnly()
+        if env.cycle is not None:
+            levels[env.cycle] = int(env.dut.irq.value)
+
+
+def dropped_edge(record, port):
+    """True when `port` held an output in the traced pre-fill matching and was not granted that output."""
+    return port in record.match and record.grants.get(port, (None, None))[0] != record.match[port]
+
+
 @cocotb.test()
 async def dropped_edges_follow_trace(dut):
-    """DROPPED_EDGES of each input, cleared and read back around a run of uniform load 0.5, counts the
-    traced matchings in which the input held an output in the pre-fill matching and was not granted that
-    output. Commit drops an edge only when no class of it is eligible, and the fill cannot grant that pair
-    either, so the trace shows every dropped edge. The window margin is that of the matching counters."""
+    """DROPPED_EDGES of each input, cleared and read back in rounds under uniform load 0.5, counts exactly
+    the traced matchings in which the input held an output in the pre-fill matching and was not granted
+    that output, from the first access cycle of the clearing write through the cycle before the read's
+    setup cycle. Commit drops an edge only when no class of it is eligible, and the fill cannot grant that
+    pair either, so the trace shows every dropped edge. The clears and reads take the phases of the
+    matching counter rounds."""
     env = await start_env(dut, 8000, latency=3)
     await env.bring_up()
-    slots = TRACE_SLOTS[env.nports]
+    round_slots = DROP_ROUND_SLOTS[env.nports]
+    slots = 2 * COUNT_WARMUP_SLOTS + len(COUNT_ROUNDS) * (round_slots + 2 * env.nports + 4)
     first = env.slot + 2
     env.set_load(uniform_rates(env.nports, DROP_LOAD), first, first + slots)
-    await env.wait_slot(first + slots // 4)
-
-    # Clear every input's count, run, read every count
-    cleared = {}
-    for port in range(env.nports):
-        await env.apb.write_reg("DROPPED_EDGES", 0, port=port)
-        cleared[port] = env.cycle
-    await env.wait_slot(first + slots)
-    counts = {}
-    for port in range(env.nports):
-        read_cycle = env.cycle
-        counts[port] = (await env.apb.read_reg("DROPPED_EDGES", port=port), read_cycle)
-
-    def dropped(port, low, high):
-        return sum(
-            1 for record in env.trace
-            if low < record.cycle <= high and port in record.match
-            and record.grants.get(port, (None, None))[0] != record.match[port]
-        )
-
-    margin = COUNT_MARGIN_CYCLES
+    await env.wait_slot(first + COUNT_WARMUP_SLOTS)
     wrong = []
     total = 0
-    for port, (value, read_cycle) in counts.items():
-        least = dropped(port, cleared[port] + margin, read_cycle - margin)
-        most = dropped(port, cleared[port] - margin, read_cycle + margin)
-        total += value
-        if not least <= value <= most:
-            wrong.append(f"input {port}: DROPPED_EDGES {value}, trace shows {least} to {most}")
-    env.log.info(f"slot {env.slot}: {total} dropped edges over {env.nports} inputs")
-    if not total:
-        wrong.append("no edge was dropped, so the counter was not exercised")
+    boundaries = {"in the clearing cycle": 0, "before the clearing cycle": 0, "in the setup cycle": 0, "before the setup cycle": 0}
+    for clear_phase, read_phase in COUNT_ROUNDS:
+        base = 4 * (env.slot + 2)
+
+        # Clear every input's count, one port a slot, at the clear phase
+        cleared = {port: base + 4 * port + clear_phase for port in range(env.nports)}
+        for port, cycle in cleared.items():
+            await access_at(env, cycle, "DROPPED_EDGES", write=True, port=port)
+
+        # Read every count after the round at the read phase
+        end = 4 * (env.slot + round_slots)
+        reads = {port: end + 4 * port + read_phase for port in range(env.nports)}
+        values = {port: await access_at(env, cycle, "DROPPED_EDGES", port=port) for port, cycle in reads.items()}
+
+        # Compare each count with the trace
+        by_cycle = {record.cycle: record for record in env.trace}
+        for port in range(env.nports):
+            expected = sum(
+                1 for record in env.trace if cleared[port] <= record.cycle <= reads[port] - 2 and dropped_edge(record, port)
+            )
+            total += values[port]
+            if values[port] != expected:
+                wrong.append(
+                    f"input {port}: DROPPED_EDGES cleared with first access cycle {cleared[port]} and read with first "
+                    f"access cycle {reads[port]}: {values[port]}, trace shows {expected}"
+                )
+            for where, cycle in (
+                ("in the clearing cycle", cleared[port]),
+                ("before the clearing cycle", cleared[port] - 1),
+                ("in the setup cycle", reads[port] - 1),
+                ("before the setup cycle", reads[port] - 2),
+            ):
+                boundaries[where] += cycle in by_cycle and dropped_edge(by_cycle[cycle], port)
+        env.log.info(f"slot {env.slot}: round with clear phase {clear_phase} and read phase {read_phase}: counts {values}")
+
+    env.log.info(f"slot {env.slot}: {total} dropped edges over {env.nports} inputs, at the window edges {boundaries}")
+    missing = [where for where, count in boundaries.items() if not count]
+    if missing:
+        wrong.append(f"no dropped edge fell {', '.join(missing)}, so those edges of the window were not checked")
     env.stop_load(env.slot)
     await env.drain()
     await env.check_accounting()
@@ -393,7 +533,16 @@ async def dropped_edges_follow_trace(dut):
 
 @pytest.mark.parametrize(
     ("nports", "testcase"),
-    cases(["register_fields", "counters_clear_each", "matching_counters_follow_trace", "dropped_edges_follow_trace"], ()),
+    cases(
+        [
+            "register_fields",
+            "counters_clear_each",
+            "matching_counters_follow_trace",
+            "dropped_edges_follow_trace",
+            "counter_saturation_at_top",
+        ],
+        {(32, "counter_saturation_at_top")},
+    ),
 )
 def test_top_register_access(nports, testcase):
     run_top(__file__, nports, testcase)
