@@ -199,8 +199,8 @@ Closure review
    * - CR-13
      - credit's outstanding and available registers loaded their adder outputs in every cycle, without an explicit enable.
      - Low
-     - ``outstanding`` loads on a grant, a return or an accepted freed count, and ``available`` on those or when its flag disagrees with ``outstanding < limit`` while the count holds, which is how a limit change shows in the unit.
-     - ``dv/unit/credit``, the credit proof and its two planted faults; pass. ``make timing-credit32``: +446.7 ps
+     - ``outstanding`` loads on a grant, a return or an accepted freed count, and ``available`` on those or on ``cfg_apply``. In the apply cycle every compare takes the staged limit, which csr loads into the live set at the same edge, so commit's edge check in the first cycle of a new limit reads its credit.
+     - ``dv/unit/credit`` (``limit_applies``, and staged limits that differ from the live ones outside the apply cycle), the credit proof with limits applied at any slot end and its three planted faults, ``test_top_precedence[8-credit_limit_at_boundary]``; pass. ``make timing-credit32``: +440.5 ps (+446.7 ps before the apply load)
    * - CR-14
      - Configuration staged and applied on one strobe: report A of a slot is issued in the strobe cycle and computed in the next, so it read the group copy after the load and took the new VOQ limit and age threshold, where the register map gives it the old ones.
      - Medium

@@ -62,10 +62,10 @@ Unit timing
      - see `commit`_
    * - credit
      - 32 ports
-     - +446.7 ps
-     - 48,172
+     - +440.5 ps
+     - 52,377
      - ``timing-credit32``
-     - registers load on an event only
+     - registers load on an event or the apply strobe, and the apply cycle compares against the staged limit
    * - csr
      - 32 ports
      - +420.9 ps
