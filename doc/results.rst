@@ -147,7 +147,27 @@ At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 reg
 commit
 ~~~~~~
 
-commit misses by 612.7 ps at 32 ports. The matching's valid bit is now folded into the captured pair flags, which removed ``match_present_q`` from the worst path, but the slack did not move (-612.2 ps before). The worst path now runs from ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``, and the next endpoints are ``second_grant_q`` (-239.9 ps) and ``fill_request_q`` (-147.0 ps). Two further attempts moved the fence and credit masks out of the first pick, per pair and then per output, and gave -949.6 and -1,320.2 ps, because they turned input-pin fanout into long internal nets. At 16 ports the second attempt looked better than the fold, so a smaller size does not predict the 32-port result. The remaining step is a pipeline cycle in the fill, which moves grant timing at the top level and the scoreboard depth (``GRANT_EST_MAX``), and it is not built.
+commit misses by 612.7 ps at 32 ports. The matching's valid bit is now folded into the captured pair flags, which removed ``match_present_q`` from the worst path, but the slack did not move (-612.2 ps before). The worst path now runs from ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``, and the next endpoints are ``second_grant_q`` (-239.9 ps) and ``fill_request_q`` (-147.0 ps). Two further attempts moved the fence and credit masks out of the first pick, per pair and then per output, and gave -949.6 and -1,320.2 ps, because they turned input-pin fanout into long internal nets. At 16 ports the second attempt looked better than the fold, so a smaller size does not predict the 32-port result.
+
+Two more restructures of the edge check and fill were timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) and left out of the RTL, because both placed worse than the committed design. Neither changes a grant. Both read the scheduled mask in the capture cycle, where it equals the mask of the edge-check cycle because the fence changes state only from the second cycle of a slot. Both passed the 8-port commit unit tests, the commit proof with its planted faults, and the 8-port top-level tests that exercise commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Slack
+     - Cells
+     - Worst path
+   * - Kept flag formed at each output from its edge's open classes and the output's credit, scheduled mask folded into the captured flags, estimate compared with the scoreboard count below the count width only, a copy of the edge select for every eight outputs and a copy of the scoreboard live flags for every input
+     - -1,096.1 ps
+     - 96,422
+     - ``first_offer_q`` through the offer reduction and the second-iteration pick into ``second_grant_q``, 24 gates and 46 wire buffers (1.5 ns). ``first_offer_q`` -769.3 ps
+   * - The same without the copies of the edge select, with the kept and offer reductions held in kept partial ORs of eight ports
+     - -867.9 ps
+     - 88,134
+     - ``credit_available`` through the kept flag and the first-iteration pick into ``first_offer_q``, 15 gates and 50 wire buffers (1.9 ns). ``second_grant_q`` -391.5 ps
+
+The second-iteration logic was the same in the first form as in the committed design, yet its endpoint moved from -239.9 to -1,096.1 ps, so the 8,800 cells that the first form added cost more in wire than they saved. At 16 ports the first form met with +580.5 ps against +408.9 ps for the committed design (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target), which again did not carry to 32 ports. In both forms about two thirds of the worst path is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. The remaining steps are a pick whose request bits are registered next to it, or a pipeline cycle in the fill, which moves grant timing at the top level and the scoreboard depth (``GRANT_EST_MAX``). Neither is built.
 
 auction
 ~~~~~~~
