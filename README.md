@@ -123,14 +123,14 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data, all run on this release: 49 caught and row 48 waived. Two rows whose lines this release removed left the table, and two were drawn from the changed lines. Row 48 survives its test and is waived: eqy proves the mutated stage-2 module equal to the RTL at 8 ports, because the bit it sets is masked | `make mutants` |
 | Line and branch coverage, cover points | 90% per unit, every point hit | on this release: 99.8% of source lines, 99.9% of line points and 99.2% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40); 26 of 26 cover properties and 35 of 35 functional bins hit; 231 s with 8 jobs | `make coverage` |
 
-Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 13 planted faults of `dv/formal/faults.txt` give a counterexample.
+Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 14 planted faults of `dv/formal/faults.txt` give a counterexample.
 
 | proof | property | size | method |
 |---|---|---|---|
 | commit | every grant set is a partial permutation, no grant goes to or from an unscheduled port, and a VOQ holding one cell is granted once | NPORTS = 4 | k-induction, depth 24 |
 | slot_ctl | each slot's answer carries exactly the grant strobed L + 1 slots before it, valid or not | NPORTS = 2, every L from 2 to 64, fixed from reset | k-induction, depth 8 |
 | slot_ctl_count | the in-flight counters equal the grants in flight, never underflow, and are zero 4L + 3 cycles after the last grant | NPORTS = 2, L = 2 to 8, fixed from reset | k-induction, depth 52 |
-| credit | outstanding cells stay below the limit at every grant while no card moves its freed count back, and a refused freed count never moves freed | NPORTS = 2, constant limits | k-induction, depth 16 |
+| credit | outstanding cells stay below the limit at every grant while no card moves its freed count back, and a refused freed count never moves freed | NPORTS = 2, any limit applied at the end of any slot | k-induction, depth 16 |
 | fence | only the fence table's transitions, scheduled exactly in UP and DEGRADED, and out of the scheduled set one slot after link_up falls | NPORTS = 2 | k-induction, depth 8 |
 | auction | in every context no output is held by two inputs and an assigned input holds exactly one port of the build, and every delivered matching is a partial permutation | NPORTS = 8 (the small build), free weights, pair counts, epsilon and fence mask | k-induction, depth 20 |
 
@@ -159,32 +159,25 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 
 Each line is a failing test, a missed target, a check not yet run or a weakness found by review, with its reason. Release 1.0 is not marked, because commit and auction stages 1 and 2 miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports, and only link_rx, credit and fence have clean layouts.
 
-- commit misses 2,083 ps at 32 ports by 612.7 ps (`make timing-commit32`), because its fill picks are limited by wire length across the 1,024 pairs. A pipeline cycle in the fill is not built.
-- Auction stage 1 misses at 32 ports by 32.1 ps (`make timing-auction-stages`, +81.8 ps before), because the group ranking that stages 1 and 2 now share is slower than stage 1's own was.
-- Auction stage 2 misses at 32 ports by 607.5 ps (`make timing-auction-stages`; best figure -450.6 ps before the shared rank module), because about 1 ns of wire inside each row lies on its select paths after two redesigns.
+- commit misses 2,083 ps at 32 ports by 612.7 ps (`make timing-commit32`), because its fill picks are limited by wire length across the 1,024 pairs. Four other restructures that keep the grant timing were worse (-867.9 to -1,320.2 ps), and a pipeline cycle in the fill is not built.
+- Auction stage 3 misses at 32 ports by 388.7 ps (`make timing-auction-stages`), because the bidder-pair compares that stage 2 no longer needs now take 39 operand bits from each bidder to 31 far compares. Stages 1 and 2 meet since that change (they missed by 32.1 and 607.5 ps). Forming the increment in stage 2 without a subtractor per group is not built.
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because a run takes more than 95 minutes and 4 GB.
 - `make synth` has not completed at 32 ports, because its units need more time and memory than the shared machine had beside the other builds.
 - link_tx, csr, slot_ctl, xbar, weight, commit, req_track and the auction have no layout, because slot_ctl's router held 11 GB and was stopped, and the others changed in this release or miss timing.
 - Occupancy misses 1.5 times the max-weight reference at every load (3.21, 2.92 and 5.54 times, `make test-sched-long`), because the loop's delay alone costs more than that at loads 0.90 and 0.95. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 carries 99.27%, close to the 99% floor, with the highest occupancy of the three loads (950.7 cells), so a small change in scheduling could take it under the floor.
-- A raised credit limit allows its first grant one tx slot later than the register map says, because commit's edge check in the first cycle of the new limit still sees no credit (`test_top_precedence[8-credit_limit_at_boundary]`, known failure).
 - The 32-port auction case `dominant_row` (`make test-full`) converges in none of its 60 slots, because a matching from carried prices needs more than four iterations there, and the model agrees (doc/results.rst, Scheduler findings).
 - The staggered tie order converges on equal weights only when a context's prices are equal, because prices left apart by earlier unequal weights stay apart. `all_weights_equal` loads its cells before the ports come up.
 - Tracker events still wait for their phase, because moving every event one cycle earlier needs commit's scoreboard depth (`GRANT_EST_MAX`) cut from 6 to 4 in the same change.
 - A data cell lost after the card served it is granted again once a loop until its VOQ's next report, because only a report repairs the estimate. One late cell at L = 3 cost five empty slots at 32 ports (`test_top_loop[32-late_answer_reconciled_once]`).
-- The specification does not say what a VOQ shows before its first event after RESYNC, or which cycle's scheduled mask commit's edge check uses at readmission. The fabric keeps the old estimate and boost, and the tracker model follows it.
-- A latency change accessed one or two cycles after every port reads DOWN passes the check before commit's last grant is counted in flight, because the in-flight count starts a cycle after the grant. That grant's answer can then be judged under the new latency.
 - The 32-port long cases ran on the RTL before this release's csr, req_track, weight, auction and commit changes, because they were run early in this round, before those changes were merged. There `test_top_precedence[32-fence_priority]` and `[32-voq_limit_between_reports]` failed on the apply timing that was fixed after, and `test_top_sched_readmission[32]` has not run.
 - The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it, because the monitor cannot date every update inside that window.
-- PRICE_SATURATIONS is never nonzero at the top level, because a price saturates only when the scheduled set changes between two matchings of a context, and no top-level test moves the fence that fast. The model saturates at 32 ports in `test_auction_saturates_when_scheduled_set_moves`.
+- PRICE_SATURATIONS stays zero at the top level of the 8-port build, because the auction model cannot drive a price past 245,730 there (15 bid steps of 16,382). It is checked against the model at 32 ports only (`test_top_sched_price_saturation[32]`, `make test-full`).
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs.
-- The test of MATCHINGS, CONVERGED and DROPPED_EDGES against the trace allows 12 cycles at each end of its read window, so a count off by a few cycles at either end would pass.
 - The credit proof assumes that no card moves its freed count back, so a lower count is checked in simulation only (`freed_moves_back`, `test_top_precedence[8-freed_count_moves_back]`). Such a count is taken, and a grant chosen from the earlier credit can then leave outstanding above the limit until the count moves on.
-- credit finds a limit change by comparing its held count with the new limit, because it has no apply strobe, so the enable of its available flag saves no logic.
 - The slot_ctl in-flight counter proof covers L = 2 to 8 only and maps the history to flops, because an L-independent invariant and the register files as SMT arrays left the induction undecided.
 - The auction ownership proof covers the 8-port build only, so the 32-port build is checked for the same property in simulation only, by `chx_auction_formal_checker`.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4, the smallest sizes at which their events collide. They leave out credit, fences, the auction and commit.
-- The counter-saturation interrupt is tested at the unit level only, because the top-level tests cannot reach 2^32 events.
 - The saturating returns of the weight, commit and csr helper functions read as uncovered, because Verilator 5.052 line coverage gives no count to a `return` inside an `if`. They are counted as missed, not excluded.
 - `make test` takes about 21 minutes, past the half hour that CI aims at for all six targets together, because the 32-port simulator build alone takes 19 minutes (one of its C++ output groups compiles alone for most of that time).
 - At 8 ports the slot_ctl history is built from 7,168 bits of flops in `make pnr`, because each of its row groups (16 rows) is below the register-file macro depth.
