@@ -31,7 +31,7 @@ from tb import crc
 from tb.apb import COUNTER_NAMES, ApbMaster, RegisterMap
 from tb.funcov import FunctionalCoverage
 from tb.linecard import LineCard
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, PCS_HEADER, PcsPort
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER, PcsPort
 
 CLOCK_PS = 2084
 RESET_CYCLES = 8
@@ -283,12 +283,14 @@ class Env:
             if not self._rst_n:
                 if tx_valid:
                     self.fail(f"reset: pcs_tx_valid {tx_valid:#x} while rst_n is low, expected 0")
+                self._check_tx_data_zero("while rst_n is low")
                 self._enter_reset()
                 self._drive_rx(None)
                 continue
             if self.cycle is None:
                 self._edges_since_release += 1
                 if tx_valid == 0:
+                    self._check_tx_data_zero(f"{self._edges_since_release} rising edges after rst_n rose")
                     self._drive_rx(None)
                     continue
                 if tx_valid != all_ports:
@@ -325,6 +327,13 @@ class Env:
         occupancy = sum(card.occupancy_total() for card in self.cards)
         self.log.info(f"slot {slot}: sent {sent} delivered {received} occupancy {occupancy}")
 
+    def _check_tx_data_zero(self, where):
+        """pcs_tx_data is zero in reset and in cycles 0 to 2, so no word of a cell that the reset cut is sent."""
+        data = int(self.dut.pcs_tx_data.value)
+        if data:
+            ports = [port for port in range(self.nports) if (data >> (8 * crc.WORD_BYTES * port)) & ((1 << 8 * crc.WORD_BYTES) - 1)]
+            self.fail(f"{where}: pcs_tx_data nonzero on ports {ports}, expected zero")
+
     def _monitor_tx(self, cycle, all_ports):
         dut = self.dut
         tx_sop = int(dut.pcs_tx_sop.value)
@@ -334,6 +343,7 @@ class Env:
         if tx_sop != expected_sop:
             self.fail(f"cycle {cycle} slot {cycle // 4}: pcs_tx_sop {tx_sop:#x}, expected {expected_sop:#x}")
         if cycle < crc.CELL_WORDS - 1:
+            self._check_tx_data_zero(f"cycle {cycle}")
             return
         tx_slot = (cycle - crc.CELL_WORDS + 1) // crc.CELL_WORDS
         bus = int(dut.pcs_tx_data.value).to_bytes(crc.WORD_BYTES * self.nports, "little")
@@ -470,8 +480,8 @@ class Env:
                         pcs.schedule(slot, kind)
                     pcs.load_cell(slot, cell, cell_type)
                 else:
-                    card.build_cell(slot)
-                    pcs.stop()
+                    _, cell_type = card.build_cell(slot)
+                    pcs.silence(slot, cell_type)
             word = pcs.uplink_word(word_index)
             if word_index == 0 and word.valid and word.sop:
                 self.coverage.uplink_word0(port, slot, word.data, word.error)
@@ -642,13 +652,14 @@ class Env:
         """Data cells the environment destroyed on the uplink: {(source, seq): reason}.
 
         Uplink header bit errors and PCS errors on word 0 make a header error, framing faults a framing
-        error, and a cell sent while link_up is low never reaches the fabric."""
+        error, and a cell sent while link_up is low or the link is silent never reaches the fabric."""
         reasons = {
             HEADER_BIT: "header error",
             PCS_HEADER: "header error",
             FRAMING_GAP: "framing",
             FRAMING_SOP: "framing",
             LINK_DOWN: "link down",
+            LINK_SILENT: "link silent",
         }
         by_slot = {}
         for card in self.cards:

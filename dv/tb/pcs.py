@@ -21,7 +21,8 @@ PCS_PAYLOAD = "pcs_payload"  # PCS error flag on word 1, 2 or 3: payload error o
 FRAMING_GAP = "framing_gap"  # valid low on word 1: words not back to back, cell discarded
 FRAMING_SOP = "framing_sop"  # start-of-cell also on word 2: start-of-cell inside a cell
 LINK_DOWN = "link_down"  # cell sent while link_up is low: the PCS presents no valid word, the cell is lost
-UPLINK_KINDS = (HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, LINK_DOWN)
+LINK_SILENT = "link_silent"  # cell built while sending is off: link_up stays high, no word reaches the pins
+UPLINK_KINDS = (HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, LINK_DOWN, LINK_SILENT)
 
 # Injection kind on the downlink, applied before the card reads the cell
 DOWN_HEADER_BIT = "down_header_bit"
@@ -65,7 +66,7 @@ class PcsPort:
       link_up: level driven on pcs_rx_link_up; while it is low the PCS presents no valid word and
         cells the card sends are lost on the link (logged as LINK_DOWN).
       sending: False stops the uplink (valid low) from the next cell boundary on, which the fabric sees
-        as framing loss.
+        as framing loss; every cell the card builds meanwhile is lost (logged as LINK_SILENT).
       header_error_rate, payload_error_rate, pcs_header_rate, pcs_payload_rate: per-cell probability
         of that uplink fault; down_header_error_rate likewise on downlink headers.
       errors_enabled: random faults are drawn only while this is True.
@@ -169,6 +170,11 @@ class PcsPort:
 
     def stop(self):
         """Drop the loaded cell, as a link that went quiet."""
+        self._words = None
+
+    def silence(self, slot, cell_type):
+        """Lose the cell entering in `slot` on a link that sends nothing while link_up stays high."""
+        self.injections.append(Injection(slot, self.port, LINK_SILENT, cell_type, 0))
         self._words = None
 
     def downlink_header(self, tx_slot, header):

@@ -9,7 +9,7 @@ import pytest
 
 from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, PCS_HEADER
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER
 from tb.top_run import cases, run_top
 
 LOAD = 0.8
@@ -18,7 +18,7 @@ FAILED_SLOTS = {8: 1500, 32: 400}
 READMIT_SLOTS = {8: 600, 32: 250}
 LEAVE_MATCHING_SLOTS = 8
 # Detection takes two slots (three header errors take three), the mask one more, forwarding one more
-DETECT_SLOTS = {"link": 2, "headers": 3, "admin": 2}
+DETECT_SLOTS = {"link": 2, "headers": 3, "silent": 2, "admin": 2}
 MASK_AND_FORWARD_SLOTS = 2
 OTHER_PORTS_LOSS = 0.01
 RESYNC_SLACK_SLOTS = 8
@@ -35,7 +35,7 @@ STAY_UP_SLOTS = 200
 
 
 # Uplink faults that keep a cell's header from the fabric
-HEADER_DESTROYING = (HEADER_BIT, PCS_HEADER, FRAMING_GAP, FRAMING_SOP, LINK_DOWN)
+HEADER_DESTROYING = (HEADER_BIT, PCS_HEADER, FRAMING_GAP, FRAMING_SOP, LINK_DOWN, LINK_SILENT)
 
 
 def report_round(nports):
@@ -130,7 +130,7 @@ def check_readmission(env, port, readmit_slot):
 
 
 async def failure_run(dut, fail_port, method):
-    """Run load 0.8 diagonal, fail `fail_port` by `method` (None, "link", "headers"), keep it failed, restore
+    """Run load 0.8 diagonal, fail `fail_port` by `method` (None, "link", "headers", "silent"), keep it failed, restore
     it and wait for readmission. Returns the env and the failure and restore slots."""
     env = await start_env(dut, 20000)
     await env.bring_up()
@@ -147,8 +147,11 @@ async def failure_run(dut, fail_port, method):
     elif method == "headers":
         pcs.header_error_rate = 1.0
         pcs.errors_enabled = True
+    elif method == "silent":
+        pcs.sending = False
     await env.wait_slot(restore_slot)
     pcs.link_up = 1
+    pcs.sending = True
     pcs.header_error_rate = 0.0
     pcs.errors_enabled = False
     await env.wait_slot(last)
@@ -161,8 +164,8 @@ async def port_failure(dut, method):
     clean_carried = carried_between_others(clean_env, fail_port, fail_slot, restore_slot)
     clean_env.stop()
     env, fail_slot, restore_slot, last = await failure_run(dut, fail_port, method)
-    if method == "headers":
-        # The first corrupted cell enters after the cell already on the link
+    if method in ("headers", "silent"):
+        # The first corrupted or missing cell enters after the cell already on the link
         fail_slot = env.pcs[fail_port].injections[0].slot
     check_port_isolated(env, fail_port, fail_slot, method, restore_slot)
     carried = carried_between_others(env, fail_port, fail_slot, restore_slot)
@@ -194,6 +197,15 @@ async def port_failure_bad_headers(dut):
     start-of-cell stay correct. Three header errors in a row fence it; the same checks as for a link
     failure follow, and HEADER_ERRORS counts every corrupted header."""
     await port_failure(dut, "headers")
+
+
+@cocotb.test()
+async def port_failure_silent_link(dut):
+    """Use case 3 by a silent link: port 3's PCS stops presenting words (valid and start-of-cell low) while
+    link_up stays high. No start-of-cell where one is due for two slots fences it, and the same checks as
+    for a link failure follow: it leaves every matching within 8 slots, nothing moves to or from it, the
+    other ports lose under 1%, and it is readmitted through RESYNC with no grant answered idle."""
+    await port_failure(dut, "silent")
 
 
 def context_hooks(dut):
@@ -385,6 +397,6 @@ async def degrade_fence_and_resync_loss(dut):
         env.fail("; ".join(problems))
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(["port_failure_link_down", "port_failure_bad_headers", "fence_with_all_contexts", "readmission_waits_for_grants", "degrade_fence_and_resync_loss"], ((8, "port_failure_link_down"), (8, "port_failure_bad_headers"), (32, "port_failure_link_down"), (32, "port_failure_bad_headers"), (32, "fence_with_all_contexts"), (32, "readmission_waits_for_grants"), (32, "degrade_fence_and_resync_loss"))))
+@pytest.mark.parametrize(("nports", "testcase"), cases(["port_failure_link_down", "port_failure_bad_headers", "port_failure_silent_link", "fence_with_all_contexts", "readmission_waits_for_grants", "degrade_fence_and_resync_loss"], ((8, "port_failure_link_down"), (8, "port_failure_bad_headers"), (32, "port_failure_link_down"), (32, "port_failure_bad_headers"), (32, "port_failure_silent_link"), (32, "fence_with_all_contexts"), (32, "readmission_waits_for_grants"), (32, "degrade_fence_and_resync_loss"))))
 def test_top_fence(nports, testcase):
     run_top(__file__, nports, testcase)
