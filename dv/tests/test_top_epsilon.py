@@ -94,6 +94,84 @@ async def epsilon_modes(dut):
         env.fail(f"slot {env.slot}: {'; '.join(wrong[:12])}")
 
 
+# Weights equal to the estimates (hi_shift 0, boost_add 0) and epsilon equal to Q* (eps_shift 0)
+ESTIMATE_WEIGHT = 0
+QSTAR_EPSILON = 0
+LARGEST_CELLS = 320
+OTHER_CELLS = 100
+OTHER_STEP = 8
+LARGEST_TRACE_SLOTS = 120
+
+
+def largest_positions(nports):
+    """One (input, output) a round for the largest VOQ, so every row and every column holds it once."""
+    return [(round_index, (3 * round_index + 5) % nports) for round_index in range(nports)]
+
+
+@cocotb.test()
+async def epsilon_follows_largest_voq(dut):
+    """Q* is the maximum of the whole weight matrix. With weights equal to the estimates and eps_shift 0,
+    epsilon is the largest estimate. In each round the largest VOQ (320 cells) sits at a new pair, so over
+    the rounds it takes every row and every column once, while every other input holds between 100 and 156
+    cells for an output that no other VOQ of the round uses. Every VOQ is then granted in every slot. Each
+    traced epsilon must lie between the largest card occupancy less the grants in flight and the largest
+    occupancy of the last 24 slots, and a round that saw no matching fails."""
+    env = await start_env(dut, 1200 * len(dut.pcs_rx_valid))
+    n = env.nports
+    largest = {}
+    env.slot_hooks.append(
+        lambda slot: largest.__setitem__(slot, max(len(queue) for card in env.cards for queue in card.voq))
+    )
+    await env.bring_up(
+        registers={"WEIGHT": ESTIMATE_WEIGHT, "EPSILON": QSTAR_EPSILON << EPS_SHIFT_SHIFT, "AGE_THRESHOLD": 4095}
+    )
+    wrong = []
+
+    for round_index, (heavy_input, heavy_output) in enumerate(largest_positions(n)):
+        # Load the largest VOQ and a permutation of smaller ones around it
+        start = env.slot
+        env.cards[heavy_input].add_cells(heavy_output, 0, LARGEST_CELLS, start)
+        outputs = [output for output in range(n) if output != heavy_output]
+        for offset, port in enumerate(port for port in range(n) if port != heavy_input):
+            cells = OTHER_CELLS + OTHER_STEP * ((offset + round_index) % (n - 1))
+            env.cards[port].add_cells(outputs[(offset + round_index) % len(outputs)], 0, cells, start)
+
+        # Check every traced epsilon against the occupancy band
+        await env.wait_slots(LARGEST_TRACE_SLOTS)
+        records = [
+            record
+            for record in env.trace
+            if 4 * (start + ESTIMATE_LAG_SLOTS) <= record.cycle < 4 * (start + LARGEST_TRACE_SLOTS)
+        ]
+        for record in records:
+            slot = record.cycle // 4
+            least = max(1, largest[slot] - env.latency - 2)
+            most = max(1, max(largest[earlier] for earlier in range(slot - ESTIMATE_LAG_SLOTS, slot + 1)))
+            if not least <= record.epsilon <= most:
+                wrong.append(
+                    f"round {round_index} largest VOQ ({heavy_input}, {heavy_output}) tx slot {record.slot}: "
+                    f"epsilon {record.epsilon}, expected {least} to {most}"
+                )
+        env.log.info(
+            f"slot {env.slot}: round {round_index}, largest VOQ ({heavy_input}, {heavy_output}), "
+            f"{len(records)} matchings checked"
+        )
+        if not records:
+            wrong.append(f"round {round_index}: no matching traced")
+
+        # Empty every VOQ before the next round
+        await env.drain()
+    await env.check_accounting()
+    if wrong:
+        env.fail(f"slot {env.slot}: {len(wrong)} epsilons out of band: {'; '.join(wrong[:12])}")
+
+
 @pytest.mark.parametrize("nports", BUILDS)
 def test_top_epsilon(nports):
     run_top(__file__, nports, "epsilon_modes")
+
+
+@pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
+def test_top_epsilon_largest(nports):
+    """Q* taken over the whole weight matrix, with the largest VOQ moved through every row and column."""
+    run_top(__file__, nports, "epsilon_follows_largest_voq")
