@@ -5,7 +5,7 @@ import os
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from tb import crc
 from tb.env import CLOCK_PS, Env, diagonal_rates
@@ -261,6 +261,72 @@ async def write_in_first_cycle_after_traffic_reset(dut):
     await env.check_accounting()
 
 
+async def hold_write_through_release(env, name, value, problems):
+    """Drive a write of `name` from the first falling edge with rst_n low and hold its access phase through
+    rst_n rising and the synchronizer's first two rising edges, noting in `problems` every edge after which
+    apb_pready is high. The transfer is dropped before the edge of cycle 0, so the logic never sees it out
+    of reset."""
+    dut = env.dut
+    while int(dut.rst_n.value):
+        await FallingEdge(dut.clk)
+    dut.apb_paddr.value = env.regs.addr(name)
+    dut.apb_pwrite.value = 1
+    dut.apb_pwdata.value = value
+    dut.apb_pstrb.value = 0xF
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    edges_after_release = 0
+    while edges_after_release < CYCLE0_EDGE - 1:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.rst_n.value):
+            edges_after_release += 1
+        if int(dut.apb_pready.value):
+            where = f"rising edge {edges_after_release} after rst_n rose" if edges_after_release else "rst_n low"
+            problems.append(f"apb_pready high after a {where} with the logic in reset")
+        await FallingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    return edges_after_release
+
+
+@cocotb.test()
+async def write_held_through_release(dut):
+    """A reset in mid-traffic while an APB write of AGE_THRESHOLD is held in its access phase from the first
+    cycle with rst_n low through the two rising edges after rst_n rises at which the logic is still in
+    reset. apb_pready stays low at every edge of the transfer, so it is never accepted: AGE_THRESHOLD and
+    every other register read their reset values from a read whose setup phase is in cycle 0, and nothing
+    is granted until the ports are brought up again."""
+    env = await start_env(dut, 6000)
+    await start_traffic(env)
+    problems = []
+    holder = cocotb.start_soon(hold_write_through_release(env, "AGE_THRESHOLD", AGE_THRESHOLD_WRITTEN, problems))
+    await env.reset(offset_ps=300)
+    check_cycle0(env)
+    edges = await holder
+    if edges != CYCLE0_EDGE - 1:
+        problems.append(f"the held write saw {edges} rising edges after rst_n rose, expected {CYCLE0_EDGE - 1}")
+    first = await env.apb.read(env.regs.addr("AGE_THRESHOLD"), aligned=True)
+    env.new_epoch()
+    if first != GLOBAL_RESET["AGE_THRESHOLD"]:
+        problems.append(f"AGE_THRESHOLD {first:#010x} from a read in cycle 0, expected {GLOBAL_RESET['AGE_THRESHOLD']:#010x}")
+    for name, expected in GLOBAL_RESET.items():
+        seen = await env.apb.read_reg(name)
+        if seen != expected:
+            problems.append(f"{name} {seen:#010x} after the reset, expected {expected:#010x}")
+    if problems:
+        env.fail(f"slot {env.slot}: {'; '.join(problems)}")
+    env.log.info(f"slot {env.slot}: the write held through the release was refused")
+    await env.wait_slots(QUIET_SLOTS)
+    check_quiet(env)
+    await env.bring_up()
+    await env.drain()
+    await env.check_accounting()
+
+
 @cocotb.test()
 async def reset_while_apply_pending(dut):
     """An accepted APPLY of ADMIN_ENABLE for every port, with every port DOWN and sending good headers, is
@@ -300,6 +366,7 @@ async def reset_while_apply_pending(dut):
             "reset_pulse_between_clock_edges",
             "receive_ignored_in_reset",
             "write_in_first_cycle_after_traffic_reset",
+            "write_held_through_release",
             "reset_while_apply_pending",
         ],
         (),
