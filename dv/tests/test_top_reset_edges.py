@@ -126,10 +126,12 @@ async def pulse_reset(env):
     await env.out_of_reset.wait()
 
 
-async def drive_noise(env, rng):
+async def drive_noise(env, rng, after_release=0):
     """Drive every receive pin with noise while rst_n is low, up to the falling edge after which it rises,
     then silence the pins for the last reset cycle. The noise holds well-formed data cells with good CRC-16 and CRC-32
-    and large reports, words with the PCS error flag, stray start-of-cell and gaps."""
+    and large reports, words with the PCS error flag, stray start-of-cell and gaps. With `after_release`
+    the noise goes on for that many more falling edges after rst_n rises and the driver of cycle 0 takes
+    over the pins from it."""
     dut = env.dut
     nports = env.nports
     cells = []
@@ -142,7 +144,12 @@ async def drive_noise(env, rng):
         cells.append(crc.cell_words(crc.build_cell(header.pack(), payload)))
     cycle = 0
     driven = 0
-    while not env._rst_n:
+    released = 0
+    while True:
+        if env._rst_n:
+            if released >= after_release:
+                break
+            released += 1
         valid = sop = error = 0
         words = []
         for port in range(nports):
@@ -165,8 +172,9 @@ async def drive_noise(env, rng):
         await FallingEdge(dut.clk)
         await Timer(1, unit="ps")
         cycle += 1
-    env._drive_rx_silent()
-    env.log.info(f"reset: drove {driven} cycles of receive noise while rst_n was low")
+    if not after_release:
+        env._drive_rx_silent()
+    env.log.info(f"reset: drove {driven} cycles of receive noise, {released} of them after rst_n rose")
     return driven
 
 
@@ -190,20 +198,14 @@ async def reset_pulse_between_clock_edges(dut):
     await env.check_accounting()
 
 
-@cocotb.test()
-async def receive_ignored_in_reset(dut):
-    """A reset in mid-traffic during which every receive port carries noise (well-formed data cells with
-    large reports, PCS error flags, stray start-of-cell and gaps) up to the edge at which rst_n rises.
-    Every card is at phase 2, so the first cell after reset starts in cycle 0. Nothing received in reset
-    may count: CELLS_RX equals the cells sent from cycle 0 on, and no header, PCS, framing, payload,
-    protocol or unexpected-cell error is counted. The ports then come up and the queued cells drain, each
-    delivered once."""
+async def receive_noise_reset(dut, after_release):
+    """Reset in mid-traffic with receive noise, then check that nothing received in reset counted."""
     env = await start_env(dut, 6000, phases=[ALIGNED_PHASE] * 64)
     await start_traffic(env)
     rng = np.random.Generator(np.random.PCG64(NOISE_SEED))
 
     async def noise_then_release():
-        cocotb.start_soon(drive_noise(env, rng))
+        cocotb.start_soon(drive_noise(env, rng, after_release))
         await ClockCycles(dut.clk, NOISE_CYCLES, rising=False)
 
     await env.reset(cycles=1, offset_ps=700, during_reset=noise_then_release())
@@ -229,6 +231,25 @@ async def receive_ignored_in_reset(dut):
     await env.bring_up()
     await env.drain()
     await env.check_accounting()
+
+
+@cocotb.test()
+async def receive_ignored_through_release(dut):
+    """As receive_ignored_in_reset, with the noise going on after rst_n rises until the pins that the edge
+    of cycle 0 samples, so the synchronizer's three edges all see noise while the logic is still in reset.
+    The first cell after reset starts in cycle 0, and nothing received before it may count."""
+    await receive_noise_reset(dut, CYCLE0_EDGE - 1)
+
+
+@cocotb.test()
+async def receive_ignored_in_reset(dut):
+    """A reset in mid-traffic during which every receive port carries noise (well-formed data cells with
+    large reports, PCS error flags, stray start-of-cell and gaps) up to the edge at which rst_n rises.
+    Every card is at phase 2, so the first cell after reset starts in cycle 0. Nothing received in reset
+    may count: CELLS_RX equals the cells sent from cycle 0 on, and no header, PCS, framing, payload,
+    protocol or unexpected-cell error is counted. The ports then come up and the queued cells drain, each
+    delivered once."""
+    await receive_noise_reset(dut, 0)
 
 
 @cocotb.test()
@@ -367,6 +388,7 @@ async def reset_while_apply_pending(dut):
             "receive_ignored_in_reset",
             "write_in_first_cycle_after_traffic_reset",
             "write_held_through_release",
+            "receive_ignored_through_release",
             "reset_while_apply_pending",
         ],
         (),
