@@ -18,6 +18,10 @@ RESYNC_SLACK_SLOTS = 8
 CREDIT_LIMITS = (5, 3)
 CREDIT_CELLS = {8: 2, 32: 1}
 CREDIT_HOLD_SLOTS = 200
+LATENCY_MIN = 2
+LATENCY_MAX = 64
+LATENCY_LOAD = 0.6
+LATENCY_LOAD_SLOTS = {8: 800, 32: 300}
 
 
 def report_round(nports):
@@ -131,6 +135,49 @@ async def forwarding_and_accounting(dut):
     await env.check_accounting()
 
 
+async def loop_latency_run(dut, latency, phases):
+    """Uniform load at loop latency `latency` with the card phases given: every offered cell is delivered
+    once, unmarked and with a good CRC-32, the trace grants equal the downlink grants, and no slot is
+    counted empty, mismatched or unexpected, because no fault is injected."""
+    env = await start_env(dut, 6000, latency=latency, phases=phases)
+    await env.bring_up()
+    first = env.slot + 2
+    last = first + LATENCY_LOAD_SLOTS[env.nports]
+    env.set_load(uniform_rates(env.nports, LATENCY_LOAD), first, last)
+    await env.wait_slot(last)
+    await env.drain()
+    offered = env.offered(first, last)
+    received = env.received_cells()
+    env.log.info(f"slot {env.slot}: L = {latency}, {len(received)} cells delivered of {offered} offered")
+    if len(received) != offered:
+        env.fail(f"slot {env.slot}: L = {latency}: {len(received)} cells delivered, {offered} offered")
+    for key, (port, cell) in received.items():
+        if any(cell.marks) or not cell.crc_ok:
+            env.fail(f"tx slot {cell.tx_slot} port {port}: cell {key} marks {cell.marks} crc_ok {cell.crc_ok}")
+    checked = env.check_trace(first, env.slot - 2)
+    if checked < (env.slot - 2 - first) // 2:
+        env.fail(f"slot {env.slot}: only {checked} trace records matched the downlink grants")
+    counters = await env.check_accounting()
+    for port, counts in counters.items():
+        lost = {name: counts[name] for name in ("EMPTY_SLOTS", "MISMATCHES", "UNEXPECTED", "FENCED") if counts[name]}
+        if lost:
+            env.fail(f"slot {env.slot} port {port}: L = {latency}: {lost} with no fault injected")
+
+
+@cocotb.test()
+async def shortest_loop_latency(dut):
+    """Traffic at L = 2, the shortest loop latency, with every card at phase 0, 1 or 2, because a card at
+    phase 3 has no cycle to react at L = 2."""
+    await loop_latency_run(dut, LATENCY_MIN, [port % 3 for port in range(64)])
+
+
+@cocotb.test()
+async def longest_loop_latency(dut):
+    """Traffic at L = 64, the longest loop latency, with cards at every phase, so up to 65 grants of a port
+    are in flight and answer stamps run over a quarter of their range."""
+    await loop_latency_run(dut, LATENCY_MAX, [port % 4 for port in range(64)])
+
+
 @cocotb.test()
 async def credit_with_egress_held(dut):
     """Every output has credit limits of 5 (class 0) and 3 (class 1), and every egress holds the cells it
@@ -229,6 +276,6 @@ def test_linecard_answers_model():
     assert failures == [], failures
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(["ports_come_up", "no_data_without_admin_enable", "forwarding_and_accounting", "credit_with_egress_held"], ((32, "credit_with_egress_held"),)))
+@pytest.mark.parametrize(("nports", "testcase"), cases(["ports_come_up", "no_data_without_admin_enable", "forwarding_and_accounting", "shortest_loop_latency", "longest_loop_latency", "credit_with_egress_held"], ((32, "credit_with_egress_held"), (32, "shortest_loop_latency"), (32, "longest_loop_latency"))))
 def test_top_datapath(nports, testcase):
     run_top(__file__, nports, testcase)
