@@ -34,6 +34,8 @@ from tb.linecard import LineCard
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER, PcsPort
 
 CLOCK_PS = 2084
+# A start-of-cell on word 2 at this phase cuts the cell after its slot has begun
+LATE_CUT_PHASE = 2
 RESET_CYCLES = 8
 UP_TIMEOUT_SLOTS = 200
 PORT_FIELD_W = 5
@@ -669,6 +671,9 @@ class Env:
         for pcs in self.pcs:
             for injection in pcs.injections:
                 if injection.cell_type != crc.CELL_DATA or injection.kind not in reasons:
+                    continue
+                # Skip a cut that comes after the cell's slot has begun, as that cell is forwarded marked
+                if injection.kind == FRAMING_SOP and pcs.phase == LATE_CUT_PHASE:
                     continue
                 key = by_slot.get((injection.port, injection.slot))
                 if key is not None:

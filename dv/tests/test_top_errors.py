@@ -24,6 +24,10 @@ FRAMING_PLAN = (FRAMING_GAP,)
 FAULT_ROUNDS = {8: 6, 32: 2}
 WINDOW_SLOTS = 1100
 UNSOLICITED_PER_PORT = 3
+# A cut on word 2 comes after the slot has begun at phase 2 (interface specification, Receive and alignment)
+LATE_CUT_PHASE = 2
+LATE_CUT_BACKLOG = 60
+LATE_CUT_DELAY_SLOTS = 40
 BAD_LINKS_LOAD = 0.8
 BAD_LINKS_SLOTS = {8: 4000, 32: 800}
 BAD_LINKS_WARMUP = {8: 500, 32: 150}
@@ -164,6 +168,45 @@ async def start_of_cell_inside_cell(dut):
         card = env.cards[port]
         if card.fence_state != crc.FENCE_UP:
             env.fail(f"slot {env.slot} port {port}: fence state {card.fence_state} after one framing fault, expected UP")
+
+
+@cocotb.test()
+async def late_cut_forwarded_marked(dut):
+    """A start-of-cell on word 2 of a granted data cell from a card at phase 2 comes after the cell's slot
+    has begun, so the cell cannot be stopped. Inputs 2 and 6 (phase 2) each hold a backlog for the next
+    output, and one of their data cells takes the fault. That cell is forwarded to its own output with the
+    CRC and PCS marks and no degraded mark, and with its card data in word 0 still naming it. Its port
+    counts two framing errors (the cut and the fragment that the stray start-of-cell opens), one payload
+    error and no header error, no slot counts empty or mismatched, and every other cell is delivered once."""
+    env = await start_env(dut, 3000)
+    await env.bring_up()
+    ports = [port for port in range(env.nports) if env.pcs[port].phase == LATE_CUT_PHASE]
+    for port in ports:
+        env.cards[port].add_cells((port + 1) % env.nports, 0, LATE_CUT_BACKLOG, env.slot)
+    fault_slot = env.slot + LATE_CUT_DELAY_SLOTS
+    for port in ports:
+        env.pcs[port].schedule(fault_slot, FRAMING_SOP)
+    await env.wait_slot(fault_slot + 4)
+    await env.drain()
+    wrong = []
+    for port in ports:
+        hits = env.pcs[port].injected(FRAMING_SOP)
+        if [hit.cell_type for hit in hits] != [crc.CELL_DATA]:
+            wrong.append(f"port {port}: the fault hit {hits}, expected one data cell")
+    counters = await env.read_counters()
+    for port in ports:
+        output = (port + 1) % env.nports
+        corrupt = [cell for key, cell in env.cards[output].received.items() if key[0] == "corrupt"]
+        seen = [(cell.source, cell.seq is not None, cell.marks) for cell in corrupt]
+        if seen != [(port, True, (0, 1, 1))]:
+            wrong.append(f"output {output}: cells with a bad CRC-32 (source, named, marks) {seen}, expected [({port}, True, (0, 1, 1))]")
+        expected = {"FRAMING_ERRORS": 2, "PAYLOAD_ERRORS": 1, "HEADER_ERRORS": 0, "EMPTY_SLOTS": 0, "MISMATCHES": 0}
+        counts = {name: counters[port][name] for name in expected}
+        if counts != expected:
+            wrong.append(f"port {port}: {counts}, expected {expected}")
+    if wrong:
+        env.fail(f"slot {env.slot}: {'; '.join(wrong)}")
+    await env.check_accounting(counters)
 
 
 @cocotb.test()
@@ -459,13 +502,19 @@ def test_report_coverage_model():
             "injected_faults_counted",
             "framing_gap_discarded",
             "start_of_cell_inside_cell",
+            "late_cut_forwarded_marked",
             "unexpected_data_cell",
             "idle_cells_after_reset",
             "late_answer_bad_header",
             "served_cell_header_lost",
             "bad_links",
         ],
-        ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset")),
+        ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset"), (32, "late_cut_forwarded_marked")),
+        {
+            "late_cut_forwarded_marked": "a data cell cut by a start-of-cell on word 2 at phase 2 is discarded, "
+            "counted only as two framing errors and given no fate, where it must be forwarded with the CRC and "
+            "PCS marks and counted as a payload error"
+        },
     ),
 )
 def test_top_errors(nports, testcase):
