@@ -5,7 +5,7 @@ import os
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from tb import crc
 from tb.env import CLOCK_PS, Env, diagonal_rates
@@ -126,10 +126,12 @@ async def pulse_reset(env):
     await env.out_of_reset.wait()
 
 
-async def drive_noise(env, rng):
+async def drive_noise(env, rng, after_release=0):
     """Drive every receive pin with noise while rst_n is low, up to the falling edge after which it rises,
     then silence the pins for the last reset cycle. The noise holds well-formed data cells with good CRC-16 and CRC-32
-    and large reports, words with the PCS error flag, stray start-of-cell and gaps."""
+    and large reports, words with the PCS error flag, stray start-of-cell and gaps. With `after_release`
+    the noise goes on for that many more falling edges after rst_n rises and the driver of cycle 0 takes
+    over the pins from it."""
     dut = env.dut
     nports = env.nports
     cells = []
@@ -142,7 +144,12 @@ async def drive_noise(env, rng):
         cells.append(crc.cell_words(crc.build_cell(header.pack(), payload)))
     cycle = 0
     driven = 0
-    while not env._rst_n:
+    released = 0
+    while True:
+        if env._rst_n:
+            if released >= after_release:
+                break
+            released += 1
         valid = sop = error = 0
         words = []
         for port in range(nports):
@@ -165,8 +172,9 @@ async def drive_noise(env, rng):
         await FallingEdge(dut.clk)
         await Timer(1, unit="ps")
         cycle += 1
-    env._drive_rx_silent()
-    env.log.info(f"reset: drove {driven} cycles of receive noise while rst_n was low")
+    if not after_release:
+        env._drive_rx_silent()
+    env.log.info(f"reset: drove {driven} cycles of receive noise, {released} of them after rst_n rose")
     return driven
 
 
@@ -190,20 +198,14 @@ async def reset_pulse_between_clock_edges(dut):
     await env.check_accounting()
 
 
-@cocotb.test()
-async def receive_ignored_in_reset(dut):
-    """A reset in mid-traffic during which every receive port carries noise (well-formed data cells with
-    large reports, PCS error flags, stray start-of-cell and gaps) up to the edge at which rst_n rises.
-    Every card is at phase 2, so the first cell after reset starts in cycle 0. Nothing received in reset
-    may count: CELLS_RX equals the cells sent from cycle 0 on, and no header, PCS, framing, payload,
-    protocol or unexpected-cell error is counted. The ports then come up and the queued cells drain, each
-    delivered once."""
+async def receive_noise_reset(dut, after_release):
+    """Reset in mid-traffic with receive noise, then check that nothing received in reset counted."""
     env = await start_env(dut, 6000, phases=[ALIGNED_PHASE] * 64)
     await start_traffic(env)
     rng = np.random.Generator(np.random.PCG64(NOISE_SEED))
 
     async def noise_then_release():
-        cocotb.start_soon(drive_noise(env, rng))
+        cocotb.start_soon(drive_noise(env, rng, after_release))
         await ClockCycles(dut.clk, NOISE_CYCLES, rising=False)
 
     await env.reset(cycles=1, offset_ps=700, during_reset=noise_then_release())
@@ -232,6 +234,25 @@ async def receive_ignored_in_reset(dut):
 
 
 @cocotb.test()
+async def receive_ignored_through_release(dut):
+    """As receive_ignored_in_reset, with the noise going on after rst_n rises until the pins that the edge
+    of cycle 0 samples, so the synchronizer's three edges all see noise while the logic is still in reset.
+    The first cell after reset starts in cycle 0, and nothing received before it may count."""
+    await receive_noise_reset(dut, CYCLE0_EDGE - 1)
+
+
+@cocotb.test()
+async def receive_ignored_in_reset(dut):
+    """A reset in mid-traffic during which every receive port carries noise (well-formed data cells with
+    large reports, PCS error flags, stray start-of-cell and gaps) up to the edge at which rst_n rises.
+    Every card is at phase 2, so the first cell after reset starts in cycle 0. Nothing received in reset
+    may count: CELLS_RX equals the cells sent from cycle 0 on, and no header, PCS, framing, payload,
+    protocol or unexpected-cell error is counted. The ports then come up and the queued cells drain, each
+    delivered once."""
+    await receive_noise_reset(dut, 0)
+
+
+@cocotb.test()
 async def write_in_first_cycle_after_traffic_reset(dut):
     """A reset in mid-traffic, then an APB write whose setup phase is in cycle 0 (IRQ_ENABLE) and a
     shadow write right after it (AGE_THRESHOLD). Both complete with one wait state and read back, every
@@ -254,6 +275,72 @@ async def write_in_first_cycle_after_traffic_reset(dut):
             env.fail(f"slot {env.slot}: {name} {seen:#010x} after reset and two writes, expected {value:#010x}")
     if int(dut.irq.value):
         env.fail(f"slot {env.slot}: irq high with no cause since reset")
+    await env.wait_slots(QUIET_SLOTS)
+    check_quiet(env)
+    await env.bring_up()
+    await env.drain()
+    await env.check_accounting()
+
+
+async def hold_write_through_release(env, name, value, problems):
+    """Drive a write of `name` from the first falling edge with rst_n low and hold its access phase through
+    rst_n rising and the synchronizer's first two rising edges, noting in `problems` every edge after which
+    apb_pready is high. The transfer is dropped before the edge of cycle 0, so the logic never sees it out
+    of reset."""
+    dut = env.dut
+    while int(dut.rst_n.value):
+        await FallingEdge(dut.clk)
+    dut.apb_paddr.value = env.regs.addr(name)
+    dut.apb_pwrite.value = 1
+    dut.apb_pwdata.value = value
+    dut.apb_pstrb.value = 0xF
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    edges_after_release = 0
+    while edges_after_release < CYCLE0_EDGE - 1:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.rst_n.value):
+            edges_after_release += 1
+        if int(dut.apb_pready.value):
+            where = f"rising edge {edges_after_release} after rst_n rose" if edges_after_release else "rst_n low"
+            problems.append(f"apb_pready high after a {where} with the logic in reset")
+        await FallingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    return edges_after_release
+
+
+@cocotb.test()
+async def write_held_through_release(dut):
+    """A reset in mid-traffic while an APB write of AGE_THRESHOLD is held in its access phase from the first
+    cycle with rst_n low through the two rising edges after rst_n rises at which the logic is still in
+    reset. apb_pready stays low at every edge of the transfer, so it is never accepted: AGE_THRESHOLD and
+    every other register read their reset values from a read whose setup phase is in cycle 0, and nothing
+    is granted until the ports are brought up again."""
+    env = await start_env(dut, 6000)
+    await start_traffic(env)
+    problems = []
+    holder = cocotb.start_soon(hold_write_through_release(env, "AGE_THRESHOLD", AGE_THRESHOLD_WRITTEN, problems))
+    await env.reset(offset_ps=300)
+    check_cycle0(env)
+    edges = await holder
+    if edges != CYCLE0_EDGE - 1:
+        problems.append(f"the held write saw {edges} rising edges after rst_n rose, expected {CYCLE0_EDGE - 1}")
+    first = await env.apb.read(env.regs.addr("AGE_THRESHOLD"), aligned=True)
+    env.new_epoch()
+    if first != GLOBAL_RESET["AGE_THRESHOLD"]:
+        problems.append(f"AGE_THRESHOLD {first:#010x} from a read in cycle 0, expected {GLOBAL_RESET['AGE_THRESHOLD']:#010x}")
+    for name, expected in GLOBAL_RESET.items():
+        seen = await env.apb.read_reg(name)
+        if seen != expected:
+            problems.append(f"{name} {seen:#010x} after the reset, expected {expected:#010x}")
+    if problems:
+        env.fail(f"slot {env.slot}: {'; '.join(problems)}")
+    env.log.info(f"slot {env.slot}: the write held through the release was refused")
     await env.wait_slots(QUIET_SLOTS)
     check_quiet(env)
     await env.bring_up()
@@ -300,6 +387,8 @@ async def reset_while_apply_pending(dut):
             "reset_pulse_between_clock_edges",
             "receive_ignored_in_reset",
             "write_in_first_cycle_after_traffic_reset",
+            "write_held_through_release",
+            "receive_ignored_through_release",
             "reset_while_apply_pending",
         ],
         (),
