@@ -5,20 +5,26 @@ module chx_csr_checker
 #(
     parameter int unsigned NPORTS = 8
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   apb_psel,
-    input logic                                   apb_penable,
-    input logic    [APB_DATA_W-1:0]               apb_prdata,
-    input logic                                   apb_pready,
-    input logic                                   apb_pslverr,
-    input phase_t                                 slot_phase,
-    input cfg_t                                   cfg,
-    input cfg_t                                   cfg_staged,
-    input logic                                   cfg_apply,
-    input logic    [    NPORTS-1:0]               cfg_admin_enable,
-    input credit_t [    NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
-    input logic                                   cfg_latency_apply
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        apb_psel,
+    input logic                                        apb_penable,
+    input logic         [APB_DATA_W-1:0]               apb_prdata,
+    input logic                                        apb_pready,
+    input logic                                        apb_pslverr,
+    input phase_t                                      slot_phase,
+    input cfg_t                                        cfg,
+    input cfg_t                                        cfg_staged,
+    input logic                                        cfg_apply,
+    input logic         [    NPORTS-1:0]               cfg_admin_enable,
+    input credit_t      [    NPORTS-1:0][NCLASSES-1:0] cfg_credit_limit,
+    input logic                                        cfg_latency_apply,
+    input fence_state_e [    NPORTS-1:0]               fence_state,
+    input logic                                        slot_none_in_flight,
+    input logic                                        apply_request,
+    input logic                                        request_latency_change,
+    input logic                                        apply_latency_in_range,
+    input logic                                        apply_refused
 );
 
   localparam phase_t PHASE_FIRST = '0;
@@ -99,23 +105,65 @@ module chx_csr_checker
   ))
   else $error("csr: latency apply without a latency change");
 
+  // Every port DOWN in each of the three cycles before an access, a reset counting as DOWN
+  localparam int unsigned DOWN_WINDOW = 3;
+
+  logic ports_down;
+  logic [DOWN_WINDOW-1:0] ports_down_history_q;
+
+  always_comb begin
+    ports_down = 1'b1;
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      if (fence_state[port] != FENCE_DOWN) begin
+        ports_down = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_down_history_q <= '1;
+    end else begin
+      ports_down_history_q <= {ports_down_history_q[DOWN_WINDOW-2:0], ports_down};
+    end
+  end
+
+  // A latency change in range is refused exactly when a port was up in the window or a grant is in flight
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      apply_request && request_latency_change && apply_latency_in_range
+      |-> apply_refused == !(ports_down && &ports_down_history_q && slot_none_in_flight))
+  else
+    $error(
+        "csr: latency change refused %0b with ports down %0b, history %b, none in flight %0b",
+        apply_refused,
+        ports_down,
+        ports_down_history_q,
+        slot_none_in_flight
+    );
+
 endmodule
 
 bind chx_csr chx_csr_checker #(
     .NPORTS(NPORTS)
 ) u_csr_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .apb_psel         (apb_psel),
-    .apb_penable      (apb_penable),
-    .apb_prdata       (apb_prdata),
-    .apb_pready       (apb_pready),
-    .apb_pslverr      (apb_pslverr),
-    .slot_phase       (slot_phase),
-    .cfg              (cfg),
-    .cfg_staged       (cfg_staged),
-    .cfg_apply        (cfg_apply),
-    .cfg_admin_enable (cfg_admin_enable),
-    .cfg_credit_limit (cfg_credit_limit),
-    .cfg_latency_apply(cfg_latency_apply)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .apb_psel              (apb_psel),
+    .apb_penable           (apb_penable),
+    .apb_prdata            (apb_prdata),
+    .apb_pready            (apb_pready),
+    .apb_pslverr           (apb_pslverr),
+    .slot_phase            (slot_phase),
+    .cfg                   (cfg),
+    .cfg_staged            (cfg_staged),
+    .cfg_apply             (cfg_apply),
+    .cfg_admin_enable      (cfg_admin_enable),
+    .cfg_credit_limit      (cfg_credit_limit),
+    .cfg_latency_apply     (cfg_latency_apply),
+    .fence_state           (fence_state),
+    .slot_none_in_flight   (slot_none_in_flight),
+    .apply_request         (apply_request),
+    .request_latency_change(request_latency_change),
+    .apply_latency_in_range(apply_latency_in_range),
+    .apply_refused         (apply_refused)
 );
