@@ -22,7 +22,7 @@ module chx_auction_increment_checker
 
   typedef logic signed [RANK_W-1:0] rank_t;
 
-  rank_t [NPORTS-1:0] rank_key;
+  rank_t rank_key[NPORTS];
 
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
