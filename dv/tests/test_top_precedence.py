@@ -944,11 +944,23 @@ async def freed_count_moves_back(dut):
 # Age threshold between reports A and B
 
 
+async def wait_first_reports(env, card, voqs):
+    """Wait until the card has reported every VOQ of `voqs` in an uplink cell built after this call and
+    return the slots of those reports."""
+    start = env.slot + 2
+    while any(card.last_reported[voq] is None or card.last_reported[voq] < start for voq in voqs):
+        await env.wait_slots(1)
+    reported = [card.last_reported[voq] for voq in voqs]
+    env.log.info(f"slot {env.slot}: VOQs {voqs} of input {card.port} first reported from slot {start} in slots {reported}")
+    return reported
+
+
 @cocotb.test()
 async def age_threshold_between_reports(dut):
-    """Input 1 holds 80 high-class cells for each of outputs 3 and 4 and 3 low-class cells in each of VOQs
-    (3, 1) and (4, 1), with AGE_THRESHOLD 4095, so commit keeps granting the high class and the low-class
-    VOQs age unboosted. 40 slots later the card reports (3, 1) in report A and (4, 1) in report B of one slot
+    """Input 1 holds 80 high-class cells for each of outputs 3 and 4, and once both are reported 3 low-class
+    cells in each of VOQs (3, 1) and (4, 1), with AGE_THRESHOLD 4095, so commit keeps granting the high
+    class and the low-class VOQs age unboosted. 40 slots after the first reports of the low-class VOQs,
+    which set their age stamps, the card reports (3, 1) in report A and (4, 1) in report B of one slot
     s and nothing else for 28 slots, and AGE_THRESHOLD 10 is live from the boundary between the two events
     (cycle 4s + 4). A is judged against 4095 and stays unboosted, B against 10 and is boosted, so commit,
     which takes a boosted class first, grants (4, 1) in the quiet slots and (3, 1) never. Commit sees the
@@ -957,11 +969,19 @@ async def age_threshold_between_reports(dut):
     monitor = ApplyMonitor(env)
     card = env.cards[AGE_INPUT]
     await env.bring_up(registers={"AGE_THRESHOLD": AGE_OLD_THRESHOLD})
+    # Add the low-class cells only once the high-class VOQs have been reported, because on the 32-port
+    # build report A reaches a VOQ once every 32 slots and commit grants a lone low-class estimate
     for output in AGE_OUTPUTS:
         card.add_cells(output, 0, AGE_HIGH_CELLS, env.slot)
+    await wait_first_reports(env, card, [2 * output for output in AGE_OUTPUTS])
+    first_grant = len(card.grant_log)
+    for output in AGE_OUTPUTS:
         card.add_cells(output, 1, AGE_LOW_CELLS, env.slot)
-    slot = env.slot + AGE_LOW_WAIT_SLOTS
     voqs = [2 * output + 1 for output in AGE_OUTPUTS]
+
+    # Count the wait from the reports that set the low-class age stamps
+    slot = max(await wait_first_reports(env, card, voqs)) + AGE_LOW_WAIT_SLOTS
+    env.log.info(f"slot {env.slot}: reports A and B of the low-class VOQs in slot {slot}")
 
     # Name the two low-class VOQs in the chosen slot only
     build = card.build_cell
@@ -976,7 +996,6 @@ async def age_threshold_between_reports(dut):
         return build(cell_slot)
 
     card.build_cell = build_cell
-    first_grant = len(card.grant_log)
     await apply_live_from(env, monitor, slot + 1, {"AGE_THRESHOLD": AGE_NEW_THRESHOLD})
     await env.wait_slot(slot + LIMIT_QUIET_SLOTS + 2)
     card.build_cell = build
@@ -986,7 +1005,7 @@ async def age_threshold_between_reports(dut):
     low_slots = {output: [grant.tx_slot for grant in grants if (grant.port, grant.cls) == (output, 1)] for output in AGE_OUTPUTS}
     low = {output: len(slots) for output, slots in low_slots.items()}
     high = {output: sum(1 for grant in grants if (grant.port, grant.cls) == (output, 0)) for output in AGE_OUTPUTS}
-    early = [grant.tx_slot for grant in card.grant_log[:first_grant] if grant.cls == 1]
+    early = [grant.tx_slot for grant in card.grant_log if grant.cls == 1 and grant.tx_slot <= slot]
     expected = {AGE_OUTPUTS[0]: "0", AGE_OUTPUTS[1]: f"1 to {AGE_LOW_CELLS}"}
     env.log.info(f"slot {slot}: AGE_THRESHOLD {AGE_OLD_THRESHOLD} to {AGE_NEW_THRESHOLD} between report A and report B: low-class grants {low} in tx slots {low_slots}, expected {expected}; high-class grants {high}")
     problems = []
