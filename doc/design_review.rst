@@ -199,8 +199,8 @@ Closure review
    * - CR-13
      - credit's outstanding and available registers loaded their adder outputs in every cycle, without an explicit enable.
      - Low
-     - ``outstanding`` loads on a grant, a return or an accepted freed count, and ``available`` on those or when its flag disagrees with ``outstanding < limit`` while the count holds, which is how a limit change shows in the unit.
-     - ``dv/unit/credit``, the credit proof and its two planted faults; pass. ``make timing-credit32``: +446.7 ps
+     - ``outstanding`` loads on a grant, a return or an accepted freed count, and ``available`` on those or on ``cfg_apply``. In the apply cycle every compare takes the staged limit, which csr loads into the live set at the same edge, so commit's edge check in the first cycle of a new limit reads its credit.
+     - ``dv/unit/credit`` (``limit_applies``, and staged limits that differ from the live ones outside the apply cycle), the credit proof with limits applied at any slot end and its three planted faults, ``test_top_precedence[8-credit_limit_at_boundary]``; pass. ``make timing-credit32``: +440.5 ps (+446.7 ps before the apply load)
    * - CR-14
      - Configuration staged and applied on one strobe: report A of a slot is issued in the strobe cycle and computed in the next, so it read the group copy after the load and took the new VOQ limit and age threshold, where the register map gives it the old ones.
      - Medium
@@ -211,6 +211,16 @@ Closure review
      - Low
      - The latency-change check compares against the last accepted APPLY.
      - ``dv/unit/csr`` (two APPLYs in consecutive slots and in one slot, refusal rule); passes on both builds
+   * - CR-16
+     - Every port goes DOWN at one slot boundary under load and a loop-latency change is applied one or two cycles after every port reads DOWN. The review held that the check could pass before commit's last grant is counted in flight, since slot_ctl counts a grant only from the cycle after its strobe, so that grant's answer would be judged under the new latency.
+     - Low
+     - Not a fault of this design: commit masks each grant set with the scheduled set of its issue cycle, so the last grant naming a port is strobed two cycles before that port reads DOWN and is already counted in flight. The check no longer relies on that mask. A latency change now also needs every port DOWN in the three cycles before its first access cycle, which covers a grant decided at commit's edge check.
+     - ``dv/unit/csr`` (``test_latency_change_after_ports_down``: access 0 to 5 cycles after every port reads DOWN, and 0 to 4 cycles after one port's single cycle in RESYNC), ``dv/tests/test_top_csr.py``, ``test_top_register_access``, ``test_top_reset_edges``; pass at 8 ports. A monitor on a copy of the 8-port top saw the last grant set two cycles before every port read DOWN in each of six admin clears at load 0.95
+   * - CR-17
+     - The specification did not say what a VOQ shows between its port's entry into RESYNC and its first event after it, or which cycle's scheduled set commit's edge check reads when a port is readmitted, so the tracker model could not be checked against the text there.
+     - Low
+     - The interface specification now gives both (VOQ tracking and Commit): a VOQ keeps its live estimate and boost flag until its first event, and the edge check and fill use the scheduled set of cycles ``4m + 3`` and ``4m + 4`` (the same set) and the grant set is masked with that of cycle ``4m + 6``.
+     - ``test_top_sched_readmission[8]``; passes
 
 Protocol models
 ---------------

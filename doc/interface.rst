@@ -354,6 +354,8 @@ Reports are applied whatever the fence state of the port, so the tracker is curr
 
 When a port enters RESYNC at the start of slot ``s``, every VOQ of that input counts as unreported from cycle ``4s + 1``. Until the VOQ's next accepted report (report A of slot ``s`` at the earliest), every event on it takes the estimate as zero, and the record itself is kept. The first such report that leaves a nonzero estimate therefore sets ``T``.
 
+Entering RESYNC does not change what a VOQ shows. Its live estimate and boost flag keep the values that its last event left until its first event from cycle ``4s + 1`` on. An answer or a grant then leaves an estimate of zero and a clear boost flag, and a report leaves the values computed from the report. While the port is not scheduled its row weighs zero and commit grants it nothing, so the kept values have no effect. They can still be used for one cycle at readmission. When report A of slot ``u - 1`` (applied in cycle ``4u - 1``) completes the port's round, the port is UP from cycle ``4u + 1`` but the report is live only from cycle ``4u + 2``, so the weight matrix of cycle ``4u + 2`` is computed from the values that VOQ kept.
+
 An event uses the age threshold and the VOQ limit that are live in the cycle in which it is applied. If the new configuration is live from cycle ``4s``, report A of slot ``s - 1`` (applied in ``4s - 1``) is clamped to the old limit and judged against the old threshold, and report B and the grant of slot ``s - 1`` take the new ones. A ``Q`` held above the new limit is kept until the VOQ's next report.
 
 The estimate and boost flag that an event leaves are the live values from three cycles after the cycle in which the event is applied. For example, report A of slot ``s`` is live from cycle ``4s + 6`` and the grant that commit issues in slot ``s`` from cycle ``4s + 8``. The boost flag changes only at events on the VOQ.
@@ -363,9 +365,9 @@ Weights and epsilon
 
 A class counts toward a pair's weight only while the output has credit for it. The weight of pair ``(i, o)`` is ``min(8191, (q_hi << hi_shift) + q_lo)`` over the counted classes, plus ``boost_add`` (saturating at 8191) if a counted class is boosted and has a nonzero estimate. Rows and columns of ports that are not scheduled weigh zero.
 
-The weight matrix shown in cycle ``x`` is computed from the live estimates and boost flags of cycle ``x - 1``, the credit and the scheduled mask of cycle ``x - 1``, and ``boost_add`` of cycle ``x - 2``. The capped pair cell counts shown in cycle ``x`` use the same live estimates and the same credit. An event therefore reaches the weight matrix four cycles after it is applied, one cycle after it reaches the live estimate. For example, the grant that commit issues in slot ``s`` is in the weight matrix from cycle ``4s + 9``.
+The weight matrix shown in cycle ``x`` is computed from the live estimates and boost flags of cycle ``x - 1``, the credit and the scheduled mask of cycle ``x - 1``, and ``boost_add`` of cycle ``x - 1``. The capped pair cell counts shown in cycle ``x`` use the same live estimates and the same credit. An event therefore reaches the weight matrix four cycles after it is applied, one cycle after it reaches the live estimate. For example, the grant that commit issues in slot ``s`` is in the weight matrix from cycle ``4s + 9``.
 
-The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. It is recomputed in the cycle before a new high-class estimate of the pair becomes live, and in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c - 1`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 2`` cycles, and every weight uses the new shift after that.
+The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. It is recomputed in the cycle before a new high-class estimate of the pair becomes live, and in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 1`` cycles, and every weight uses the new shift after that.
 
 ``Q*`` is the maximum of the weight matrix. In fraction mode epsilon is ``max(1, Q* >> eps_shift)``; in constant mode it is ``max(1, eps_const)``.
 
@@ -401,6 +403,8 @@ Commit turns the matching it receives at phase 3 of slot ``m`` into the grants o
 1. Edge check. For each matched input ``i`` with output ``o``, a class is eligible when its live estimate, less the grants commit issued for that VOQ that the estimate does not yet include, is nonzero, the output has credit for the class, and both ports are scheduled. Commit picks a boosted eligible class first, then high, then low. An edge with no eligible class is dropped and counted.
 2. Fill. Inputs and outputs left idle are matched by two iterations of round-robin request, grant and accept over eligible pairs. Outputs grant the first requesting input at or after their grant pointer, inputs accept the first granting output at or after their accept pointer, and both pointers move one past the partner only on first-iteration accepts. The class is chosen as in the edge check.
 
+The edge check and the fill of the matching delivered in slot ``m`` use the scheduled set that the fence shows in cycles ``4m + 3`` and ``4m + 4``, which is the same in both, and the grant set is masked again with the scheduled set of cycle ``4m + 6`` before it is issued in cycle ``4m + 7``. The fence shows a new state from the second cycle of a slot. A port that enters the scheduled set at the start of slot ``u``, as at readmission, is therefore first granted in tx slot ``u + 2``. A port that leaves it at the start of slot ``u`` is granted for the last time in tx slot ``u``. In tx slot ``u + 1`` its matching edges are dropped and counted, and its fill grants are removed with no second fill.
+
 Every grant set is a partial permutation: at most one grant per input and per output. Commit issues a grant set in every slot, empty when no matching arrived.
 
 Credit
@@ -410,7 +414,7 @@ Per output and class the fabric keeps 16-bit wrapping counts ``granted``, ``deli
 
 For slot ``s`` the answers are counted at the end of cycle ``4s + 1``, the freed counts of the uplink cells that entered in slot ``s`` are checked in cycle ``4s + 2``, and the grants that commit issues in slot ``s`` are counted at the end of cycle ``4s + 3``. A freed count is ahead of ``granted`` when ``(freed - granted) mod 65536`` is between 1 and 32767, so a count equal to ``granted`` is taken, and a count is never refused for being lower than the last freed count. The two classes are checked separately, so a class that is ahead is refused while the other class is taken. A header with one or both classes refused counts one protocol error. Freed counts are taken whatever the fence state of the egress port.
 
-Commit reads the credit in the edge-check cycle (``4m + 4`` for the matching delivered in slot ``m``), and its grants are counted three cycles later. A freed count taken between the two can be lower than the last freed count, and the outstanding count ``(granted - freed) mod 65536`` can then pass the limit when the grants are counted. The grants are issued and counted all the same, and the class has no credit until the outstanding count is below the limit again. Every grant is therefore within the credit that commit read, and the outstanding count at a grant is below the limit whenever the limit has not changed and no freed count has raised the outstanding count since commit read it.
+Commit reads the credit in the edge-check cycle (``4m + 4`` for the matching delivered in slot ``m``), and its grants are counted three cycles later. A freed count taken between the two can be lower than the last freed count, and the outstanding count ``(granted - freed) mod 65536`` can then pass the limit when the grants are counted. The grants are issued and counted all the same, and the class has no credit until the outstanding count is below the limit again. Every grant is therefore within the credit that commit read, and the outstanding count at a grant is below the limit whenever no freed count has raised the outstanding count since commit read it. A new limit is live from the first cycle of a slot, so commit's edge check in that cycle already reads the credit of the new limit, and the limit cannot change between the edge check and the count of its grants.
 
 Path of a cell
 ~~~~~~~~~~~~~~
@@ -501,7 +505,7 @@ The fence decides in the first cycle of every slot and shows the new state from 
 
 An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. This holds even when the same window also ends with at most ``clear_threshold`` errored cells, which can happen only when ``clear_threshold`` is at least ``degrade_threshold``. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
-An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
+An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A window is judged with the degrade and clear thresholds live in the slot in which it ends. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
 
 Registers
 ---------

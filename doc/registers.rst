@@ -362,22 +362,22 @@ You can apply again before an earlier apply has taken effect. An apply accepted 
 The apply is refused, with ``apb_pslverr`` and no effect, when:
 
 * the ``LOOP_LATENCY`` shadow is outside 2 to 64, or
-* the ``LOOP_LATENCY`` shadow differs from the latency of the last accepted apply (the live latency if none is waiting) while any port is not DOWN or any grant is in flight.
+* the ``LOOP_LATENCY`` shadow differs from the latency of the last accepted apply (the live latency if none is waiting) while any grant is in flight, or while any port is not DOWN in the first access cycle or in any of the three cycles before it.
 
-A refused apply leaves the shadows as they are, so you can correct them and apply again. To change the loop latency, clear ``ADMIN_ENABLE`` and apply, wait until every port reads DOWN in ``PORT_STATE_0`` and ``PORT_STATE_1`` and the grants already issued have reached their answer slots (``L`` slots after the last grant), then write ``LOOP_LATENCY`` and apply. An apply that changes the loop latency also clears the grant history of the slot controller when it takes effect. Other fields can be applied at any time, with traffic running.
+The three cycles cover a grant that the scheduler decided before its ports left the scheduled set, because such a grant is counted in flight only from the cycle after it is issued. If you read every port DOWN in ``PORT_STATE_0`` and ``PORT_STATE_1`` and then write ``LOOP_LATENCY`` before the apply, the wait has always passed. After a reset no wait is needed. A refused apply leaves the shadows as they are, so you can correct them and apply again. To change the loop latency, clear ``ADMIN_ENABLE`` and apply, wait until every port reads DOWN in ``PORT_STATE_0`` and ``PORT_STATE_1`` and the grants already issued have reached their answer slots (``L`` slots after the last grant), then write ``LOOP_LATENCY`` and apply. An apply that changes the loop latency also clears the grant history of the slot controller when it takes effect. Other fields can be applied at any time, with traffic running.
 
 Counters
 --------
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears it. An event in the same cycle as the clearing write is counted after the clear, so no event is lost. A counter that reaches 0xFFFFFFFF at the end of cycle ``c`` sets ``IRQ_STATUS.counter_saturation`` at the end of cycle ``c+1``. A read whose setup cycle is ``c+1`` returns the saturated count with the bit still clear.
 
-``PROTOCOL_ERRORS`` of port ``p`` counts three kinds of event, each once: a report in the uplink of port ``p`` that names a port at or above ``NPORTS``, a report in that uplink whose occupancy is above ``VOQ_LIMIT``, and a freed count from that uplink that is refused because it would put freed ahead of granted. Several can happen in one cycle, and each is counted.
+``PROTOCOL_ERRORS`` of port ``p`` counts three kinds of event, each once: a report in the uplink of port ``p`` that names a port at or above ``NPORTS``, a report in that uplink whose occupancy is above ``VOQ_LIMIT``, and a freed count from that uplink that is refused because it would put freed ahead of granted. Each is counted. For the uplink cell that enters the crossbar in slot ``s``, a refused freed count is counted at the end of cycle ``4s + 3``, an error in report A at the end of cycle ``4s + 5`` and an error in report B at the end of cycle ``4s + 6``, so a read whose setup cycle follows that cycle includes it.
 
-``MATCHINGS`` and ``CONVERGED`` count a matching at the end of the cycle in which it is on ``trace_valid``. For a matching delivered to commit in slot ``m`` that is cycle ``4m + 7``, so a read whose setup cycle is ``4m + 8`` or later includes it and a read whose setup cycle is ``4m + 7`` does not.
+``MATCHINGS`` and ``CONVERGED`` count a matching, and ``DROPPED_EDGES`` the edges commit dropped from it, at the end of the cycle in which it is on ``trace_valid``. For a matching delivered to commit in slot ``m`` that is cycle ``4m + 7``, so a read whose setup cycle is ``4m + 8`` or later includes it and a read whose setup cycle is ``4m + 7`` does not.
 
 ``HEADER_ERRORS`` counts every uplink cell with a header error, whether or not the slot was granted. A header error in a granted slot also writes the grant off, but it is counted once.
 
 Interrupts
 ----------
 
-A cause sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds. Write 1 to a bit of ``IRQ_STATUS`` to clear it. A cause in the same cycle as the clearing write keeps the bit set; for ``counter_saturation`` that cycle is the one after the counter reached 0xFFFFFFFF. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+A cause sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds. ``state_change`` and ``degraded`` are set at the end of the first cycle in which ``PORT_STATE_0`` or ``PORT_STATE_1`` shows the new state, so a read of ``IRQ_STATUS`` whose setup cycle is that cycle still returns the bit clear. ``protocol_error`` is set at the end of the cycle in which ``PROTOCOL_ERRORS`` counts the error. Write 1 to a bit of ``IRQ_STATUS`` to clear it. A cause in the same cycle as the clearing write keeps the bit set; for ``counter_saturation`` that cycle is the one after the counter reached 0xFFFFFFFF. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.

@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from tb import crc
 from tb.apb import APPLY_LIVE_SLOTS, apply_live_cycle
-from tb.env import Env
+from tb.env import Env, uniform_rates
 from tb.pcs import FRAMING_GAP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER
 from tb.top_run import cases, run_top
 from test_top_protocol_errors import record_freed
@@ -90,12 +90,98 @@ FREED_MOVES = 12
 FREED_SPACING_SLOTS = 13
 FREED_AFTER_SLOTS = 60
 FREED_HELD_BACKLOG = 60
+FREED_CLASS_CELLS = 12
+FREED_CLASS_BACK = 3
+FREED_CLASS_AHEAD = 6
+FREED_CLASS_LEAD_SLOTS = 6
+FREED_CLASS_AFTER_SLOTS = 8
 
 # Credit limit at a slot boundary
 CREDIT_STEP_LIMIT = 4
 CREDIT_STEP_BACKLOG = 30
 CREDIT_STEP_SETTLE_SLOTS = 60
 CREDIT_STEP_AFTER_SLOTS = 20
+CREDIT_LOWER_INPUT = 1
+CREDIT_LOWER_HOLD_SLOTS = 6
+CREDIT_LOWER_CLASS1 = 64
+EXHAUST_LIMITS = (20, 21, 22, 23, 24, 25, 26, 27)
+EXHAUST_CELLS = 80
+EXHAUST_SETTLE_SLOTS = 40
+EXHAUST_WINDOW_CYCLES = 16
+WEIGHT_BITS = 13
+REPORT_LATCH_INPUT = 1
+REPORT_LATCH_ROUNDS = 16
+REPORT_LATCH_CELLS = 5
+REPORT_LATCH_LEAD_SLOTS = 6
+REPORT_LATCH_WINDOW = 16
+# Fraction mode with eps_shift 0, so epsilon is max(1, Q*)
+REPORT_LATCH_EPSILON = 0x00010000
+# Cycles from a weight matrix to the epsilon computed from its Q*, per build
+EPSILON_Q_LAG = {8: 4, 32: 6}
+GRANT_LATCH_ROUNDS = 16
+GRANT_LATCH_CELLS = 16
+GRANT_LATCH_SLOTS = 24
+# A pair with this many cells is never discounted
+PAIR_CELLS_MIN_KEPT = 3
+MASK_PORT = 5
+MASK_OUTPUT = 6
+MASK_CELLS = 2000
+MASK_ROUNDS = 8
+MASK_DOWN_SLOTS = 12
+MASK_UP_SLOTS = 8
+MASK_WINDOW = 12
+CONTEXTS = 4
+
+# A port leaving and joining the scheduled set at a slot boundary
+BOUNDARY_LATENCY = 3
+BOUNDARY_PORTS = (1, 2, 5, 6)
+BOUNDARY_LOAD = 0.9
+BOUNDARY_LOAD_SLOTS = 1200
+BOUNDARY_BACKLOG = 6
+BOUNDARY_AFTER_SLOTS = 6
+
+# Freed count against the answers and grants of its slot
+ORDER_LATENCY = 3
+ORDER_INPUT = 1
+ORDER_OUTPUT = 2
+ORDER_BACKLOG = 400
+ORDER_SETTLE_SLOTS = 40
+ORDER_LEAD_SLOTS = 8
+ORDER_AFTER_SLOTS = 12
+# (freed count above the grants of tx slots up to s, grant of answer slot s written off)
+ORDER_CASES = ((1, False), (0, False), (0, True), (-1, True), (1, False), (0, True))
+
+# Window end against a WINDOW apply
+WINDOW_APPLY_PORT = 2
+# Degrade threshold 1, 2 or 64, clear threshold 0
+WINDOW_APPLY_FIND = 1
+WINDOW_APPLY_LOW = 2
+WINDOW_APPLY_HIGH = 64
+WINDOW_APPLY_ERRORS = 3
+WINDOW_APPLY_ERROR_SPACING = 20
+WINDOW_APPLY_LEAD_SLOTS = 10
+
+# Interrupt status against a port state change
+IRQ_PORT = 3
+IRQ_STATE_CHANGE = 1 << 0
+IRQ_DEGRADED = 1 << 1
+IRQ_PROTOCOL_ERROR = 1 << 2
+
+# Protocol error counting cycles
+PROTOCOL_VOQ_LIMIT = 2
+# (output, class) of the empty VOQ whose report is clamped
+PROTOCOL_REPORT_VOQ = (0, 1)
+PROTOCOL_LEAD_SLOTS = 6
+
+# Latency change as every port goes DOWN
+LATENCY_STEP = 4
+LATENCY_LOAD = 0.95
+LATENCY_LOAD_SLOTS = 900
+LATENCY_WARMUP_SLOTS = 40
+# Cycles before an APPLY's first access in which every port must already read DOWN for a latency change
+LATENCY_DOWN_CYCLES = 3
+LIGHT_LOAD = 0.3
+LIGHT_SLOTS = 200
 
 
 async def start_env(dut, watchdog_slots, **kwargs):
@@ -669,6 +755,47 @@ async def applies_back_to_back(dut):
 
 
 @cocotb.test()
+async def refused_apply_after_accepted(dut):
+    """Port 6 under no traffic. An APPLY of its cleared admin enable has its first access in slot s, a new
+    LOOP_LATENCY is written with every port up, and a second APPLY follows in slot s + 1, once in cycle
+    4s + 6 after a first APPLY in 4s and once in the last cycle of the slot, 4s + 7, after one in 4s + 1.
+    The second is refused with PSLVERR and has no effect, so the first still takes effect at cycle 4s + 8:
+    port 6 is DOWN from tx slot s + 2 and stays DOWN, and the other ports stay UP."""
+    env = await start_env(dut, 2000)
+    problems = []
+    port = ADMIN_ALONE_PORT
+    everyone = all_ports(env)
+    apply_addr = env.regs.addr("APPLY")
+    go = env.regs["APPLY_GO_MASK"]
+    await env.bring_up()
+    for phase in (0, 1):
+        history = env.cards[port].fence_history
+        await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+        slot = env.slot + APPLY_LEAD_SLOTS
+        _, first_error = await transfer_at(env, 4 * slot + phase, apply_addr, True, go)
+        await env.apb.write_reg("LOOP_LATENCY", env.latency + LATENCY_STEP, aligned=True)
+        second = 4 * slot + phase + 6
+        _, second_error = await transfer_at(env, second, apply_addr, True, go)
+        await env.wait_slot(slot + RESYNC_LIMIT_SLOTS)
+        seen = [(tx_slot, state) for tx_slot, state in history if tx_slot >= slot]
+        others = [card.port for card in env.cards if card.port != port and card.fence_state != crc.FENCE_UP]
+        what = f"APPLY in cycle {4 * slot + phase} and a latency APPLY in cycle {second}"
+        env.log.info(f"{what}: pslverr {first_error} and {second_error}, port {port} {state_names(seen)}")
+        if first_error or not second_error:
+            problems.append(f"{what}: pslverr {first_error} and {second_error}, expected 0 and 1")
+        if seen != [(slot + APPLY_LIVE_SLOTS, crc.FENCE_DOWN)] or others:
+            problems.append(
+                f"{what}: port {port} fence history {state_names(seen)}, other ports not UP {others}, expected "
+                f"DOWN from tx slot {slot + APPLY_LIVE_SLOTS} only"
+            )
+        await env.apb.write_reg("LOOP_LATENCY", env.latency)
+        await env.configure(admin_enable=everyone)
+        await env.wait_slots(RESYNC_LIMIT_SLOTS)
+    if problems:
+        env.fail("; ".join(problems))
+
+
+@cocotb.test()
 async def credit_limit_at_boundary(dut):
     """Inputs 1 and 3 hold backlogs for output 2, whose card holds every cell it receives, with a class-0
     credit limit of 4: output 2 takes 4 cells and no more. The limit is then raised to 5, live from slot v.
@@ -707,6 +834,358 @@ async def credit_limit_at_boundary(dut):
     await env.check_accounting()
     if problems:
         env.fail("; ".join(problems))
+
+
+@cocotb.test()
+async def credit_limit_lowered_at_boundary(dut):
+    """Input 1 holds a backlog for output 2, granted in every slot, and card 2 stops freeing cells, so the
+    outstanding count of output 2 class 0 rises by one a slot under a limit of 64. The limit is lowered,
+    live from slot v, to the outstanding count after the grants of tx slots up to v. Commit reads the
+    credit for the grants of tx slot v + 1 in the first cycle of slot v, so output 2 is granted in every
+    tx slot up to v and in none after it while card 2 holds its cells."""
+    env = await start_env(dut, 2000)
+    monitor = ApplyMonitor(env)
+    egress = env.cards[FREED_OUTPUT]
+    output = FREED_OUTPUT
+    await env.bring_up()
+    env.cards[CREDIT_LOWER_INPUT].add_cells(output, 0, CREDIT_STEP_BACKLOG * 4, env.slot)
+    await env.wait_slots(CREDIT_STEP_SETTLE_SLOTS // 2)
+
+    # Hold the egress, then lower the limit to the outstanding count the grants of tx slot v will leave
+    egress.drain_rate = 0.0
+    await env.wait_slots(CREDIT_LOWER_HOLD_SLOTS)
+    live = env.slot + APPLY_LEAD_SLOTS
+
+    def granted_to(tx_slot):
+        return sum(1 for o, c in env.grants_by_slot.get(tx_slot, {}).values() if (o, c) == (output, 0))
+
+    known = max(env.grants_by_slot)
+    freed = egress.freed()[0]
+    predicted = sum(granted_to(t) for t in range(known + 1)) + live - known
+    lowered = (predicted - freed) & crc.COUNT_MASK
+    await env.apb.write_reg("CREDIT_LIMIT", lowered | CREDIT_LOWER_CLASS1 << env.regs["CREDIT_LIMIT_CLASS1_SHIFT"], port=output)
+    await apply_live_from(env, monitor, live, {})
+    await env.wait_slot(live + CREDIT_STEP_AFTER_SLOTS)
+
+    # Check the grants around the boundary against the outstanding count they left
+    granted = [t for t in range(live - CREDIT_LOWER_HOLD_SLOTS, live + CREDIT_STEP_AFTER_SLOTS) if granted_to(t)]
+    outstanding = (sum(granted_to(t) for t in range(live + 1)) - freed) & crc.COUNT_MASK
+    env.log.info(
+        f"slot {env.slot}: class-0 limit of output {output} lowered to {lowered} live from slot {live}, outstanding "
+        f"{outstanding} after tx slot {live}, freed {freed}, grants in tx slots {granted}"
+    )
+    problems = []
+    if egress.freed()[0] != freed:
+        problems.append(f"card {output} freed cells while held: {freed} then {egress.freed()[0]}")
+    if outstanding != lowered:
+        problems.append(f"the grants up to tx slot {live} left {outstanding} outstanding, the limit was set to {lowered}, so the case missed its boundary")
+    expected = list(range(live - CREDIT_LOWER_HOLD_SLOTS, live + 1))
+    if granted != expected:
+        problems.append(f"output {output}: limit lowered to the outstanding count live from slot {live}, grants in tx slots {granted}, expected {expected}")
+    egress.drain_rate = float("inf")
+    await env.configure(credit_limits={output: (64, 64)})
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
+class LatchMonitor:
+    """Cycle and snapshot weight of one pair at every auction context start, and the latched scheduled masks
+    and epsilons in ``masks`` and ``epsilons``."""
+
+    def __init__(self, env, pair):
+        self.env = env
+        self.pair = pair
+        self.latches = []
+        self.masks = []
+        auction = env.dut.u_top.u_sched.u_auction
+        self.start = auction.ctx_start_q
+        self.snapshot = auction.ctx_snapshot_q
+        self.scheduled = auction.ctx_scheduled_q
+        self.epsilon = auction.ctx_epsilon_q
+        self.epsilons = []
+        self._task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        n = self.env.nports
+        i, o = self.pair
+        width = WEIGHT_BITS
+        while True:
+            await FallingEdge(self.env.dut.clk)
+            await ReadOnly()
+            start = int(self.start.value)
+            if not start or self.env.cycle is None:
+                continue
+            snapshots = int(self.snapshot.value)
+            masks = int(self.scheduled.value)
+            epsilons = int(self.epsilon.value)
+            for context in range(CONTEXTS):
+                if start >> context & 1:
+                    weight = snapshots >> (width * ((context * n + i) * n + o)) & ((1 << width) - 1)
+                    self.latches.append((self.env.cycle - 1, context, weight))
+                    self.masks.append((self.env.cycle - 1, context, masks >> (n * context) & ((1 << n) - 1)))
+                    self.epsilons.append((self.env.cycle - 1, context, epsilons >> (width * context) & ((1 << width) - 1)))
+
+
+@cocotb.test()
+async def credit_exhausted_against_latch(dut):
+    """Input 1 holds a backlog for output 2 class 0, and card 2 holds every cell it receives, so each grant
+    raises the outstanding count by one. With a class-0 limit of K, the grant that commit issues in slot s
+    and that takes the outstanding count to K is counted at the end of cycle 4s + 3, so output 2 has no
+    class-0 credit from cycle 4s + 4. The weight matrix of cycle x uses the credit of cycle x - 1, so pair
+    (1, 2) weighs nonzero in every snapshot latched up to cycle 4s + 4 and zero from 4s + 5 on. Eight rounds
+    with K from 20 to 27 move s through the frame, so each context latches at every offset around it."""
+    env = await start_env(dut, 4000)
+    monitor = LatchMonitor(env, (CREDIT_LOWER_INPUT, FREED_OUTPUT))
+    egress = env.cards[FREED_OUTPUT]
+    output = FREED_OUTPUT
+    problems = []
+    offsets = {}
+    await env.bring_up()
+    for limit in EXHAUST_LIMITS:
+        # Hold the egress under the round's limit and wait for the last grant the credit allows
+        env.cards[CREDIT_LOWER_INPUT].add_cells(output, 0, EXHAUST_CELLS, env.slot)
+        egress.drain_rate = float("inf")
+        await env.configure(credit_limits={output: (limit, 64)})
+        await env.wait_slots(EXHAUST_SETTLE_SLOTS)
+        egress.drain_rate = 0.0
+        held = env.slot
+        await env.wait_slots(EXHAUST_SETTLE_SLOTS)
+        granted = sorted(t for t, grants in env.grants_by_slot.items() if t > held and (output, 0) in grants.values())
+        if not granted or egress.held[0] != limit:
+            problems.append(f"limit {limit}: card {output} holds {egress.held[0]} cells, grants in tx slots {granted}")
+            continue
+        last = granted[-1] - 1
+        exhausted = 4 * last + 4
+
+        # Compare every latch around the slot with the credit of the cycle before it
+        for latch, context, weight in monitor.latches:
+            if not exhausted - EXHAUST_WINDOW_CYCLES <= latch <= exhausted + EXHAUST_WINDOW_CYCLES:
+                continue
+            expected_zero = latch - 1 >= exhausted
+            offsets[latch - exhausted] = offsets.get(latch - exhausted, 0) + 1
+            if bool(weight) == expected_zero:
+                problems.append(
+                    f"limit {limit}: last grant issued in slot {last}, no credit from cycle {exhausted}: context "
+                    f"{context} latched pair ({CREDIT_LOWER_INPUT}, {output}) at {weight} in cycle {latch}, expected "
+                    f"{'zero' if expected_zero else 'nonzero'}"
+                )
+        env.log.info(f"limit {limit}: last grant issued in slot {last}, output {output} without credit from cycle {exhausted}")
+    env.log.info(f"latches checked per offset from the first cycle without credit: {dict(sorted(offsets.items()))}")
+    missing = [offset for offset in (0, 1) if offset not in offsets]
+    if missing:
+        problems.append(f"no latch at offsets {missing} from the first cycle without credit")
+    egress.drain_rate = float("inf")
+    await env.configure(credit_limits={output: (64, 64)})
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def report_against_latch(dut):
+    """Input 1 gets 5 cells for an empty VOQ and names it, for the first time, in report A or report B of a
+    chosen slot s, its reports before that slot being withheld. Report A is applied in cycle 4s + 3 and
+    report B in 4s + 4, each is live three cycles later and in the weight matrix one cycle after that, so
+    the pair weighs zero in every snapshot latched up to cycle 4s + 6 (A) or 4s + 7 (B) and nonzero from
+    the next cycle until commit's first grant of the VOQ can reach the weights. With eps_shift 0 and no
+    other cells, epsilon is max(1, Q*) with Q* of the weight matrix four cycles earlier (six on the 32-port
+    build), so every latched epsilon is 1 before that and 10 (5 cells << hi_shift 1) after.
+    Sixteen rounds, eight with each report, move s through the frame, so each context latches at every offset
+    around it."""
+    env = await start_env(dut, 4000)
+    card = env.cards[REPORT_LATCH_INPUT]
+    problems = []
+    offsets = {}
+    epsilon_offsets = {}
+    await env.bring_up(registers={"EPSILON": REPORT_LATCH_EPSILON})
+    for index in range(REPORT_LATCH_ROUNDS):
+        output = 1 + index % (env.nports - 1)
+        field = index // (REPORT_LATCH_ROUNDS // 2)
+        voq = 2 * output
+        monitor = LatchMonitor(env, (REPORT_LATCH_INPUT, output))
+
+        # Add the cells with the card's reports withheld, then name the VOQ in one field of slot s
+        slot = env.slot + REPORT_LATCH_LEAD_SLOTS + index % 4
+        for quiet in range(env.slot + 1, slot):
+            card.report_override[quiet] = (crc.Report(), crc.Report())
+        card.add_cells(output, 0, REPORT_LATCH_CELLS, env.slot + 1)
+        report = crc.Report(1, output, 0, REPORT_LATCH_CELLS, card.grant_count[voq])
+        card.report_override[slot] = (report, crc.Report()) if field == 0 else (crc.Report(), report)
+        await env.wait_slot(slot + 4)
+        monitor._task.cancel()
+
+        # Compare every latch around the report with the cycle its weight is due
+        due = 4 * slot + 7 + field
+        for latch, context, weight in monitor.latches:
+            if not due - REPORT_LATCH_WINDOW <= latch <= due + REPORT_LATCH_WINDOW // 2:
+                continue
+            offsets[(field, latch - due)] = offsets.get((field, latch - due), 0) + 1
+            if bool(weight) != (latch >= due):
+                problems.append(
+                    f"report {'AB'[field]} of VOQ ({REPORT_LATCH_INPUT}, {output}) in slot {slot}: context {context} "
+                    f"latched {weight} in cycle {latch}, weight due in cycle {due}"
+                )
+        # Compare every latched epsilon with Q* of the weight matrix it was computed from
+        epsilon_due = due + EPSILON_Q_LAG[env.nports]
+        for latch, context, epsilon in monitor.epsilons:
+            if not epsilon_due - REPORT_LATCH_WINDOW <= latch <= epsilon_due + REPORT_LATCH_WINDOW // 2:
+                continue
+            expected = REPORT_LATCH_CELLS << 1 if latch >= epsilon_due else 1
+            epsilon_offsets[latch - epsilon_due] = epsilon_offsets.get(latch - epsilon_due, 0) + 1
+            if epsilon != expected:
+                problems.append(
+                    f"report {'AB'[field]} in slot {slot}, weight in the matrix from cycle {due}: context {context} "
+                    f"latched epsilon {epsilon} in cycle {latch}, expected {expected}"
+                )
+        env.log.info(f"report {'AB'[field]} of VOQ ({REPORT_LATCH_INPUT}, {output}) in slot {slot}, weight due in cycle {due}")
+        await env.drain()
+    env.log.info(f"latches checked per (report, offset from the due cycle): {dict(sorted(offsets.items()))}")
+    env.log.info(f"epsilons checked per offset from the cycle Q* moves: {dict(sorted(epsilon_offsets.items()))}")
+    missing = [(field, offset) for field in (0, 1) for offset in (-1, 0) if (field, offset) not in offsets]
+    missing += [("epsilon", offset) for offset in (-1, 0) if offset not in epsilon_offsets]
+    if missing:
+        problems.append(f"no latch at (report, offset) {missing}")
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems[:8]))
+
+
+def answer_first_grant_idle(card, output):
+    """Make `card` answer its next grant of VOQ (output, class 0) with an idle cell, so the fabric writes it
+    off. Returns the list that receives that grant's answer slot."""
+    build = card.build_cell
+    idled = []
+
+    def build_cell(slot):
+        grant = card.grants.get(slot)
+        if idled or grant is None or (grant.port, grant.cls) != (output, 0):
+            return build(slot)
+        idled.append(slot)
+        card.answering = False
+        try:
+            return build(slot)
+        finally:
+            card.answering = True
+            card.build_cell = build
+
+    card.build_cell = build_cell
+    return idled
+
+
+@cocotb.test()
+async def grant_against_latch(dut):
+    """Input 1 gets 16 cells for an empty VOQ, named in report A of slot s, and commit then grants the VOQ
+    in consecutive slots. The grant that commit issues in slot g (tx slot g + 1) is in the weight matrix
+    from cycle 4g + 9, and in half of the rounds the card answers the first grant idle, so its write-off at
+    answer slot a, applied in cycle 4a + 2, raises the estimate again in the weight matrix from cycle
+    4a + 6. While the VOQ holds at least three cells in the tracker's view (never discounted), every
+    snapshot latched in cycle y weighs the pair at (16 - n + w) << 1, n being the grants in the weights by
+    cycle y and w the write-offs. Sixteen rounds move the events through the frame."""
+    env = await start_env(dut, 4000)
+    card = env.cards[REPORT_LATCH_INPUT]
+    problems = []
+    offsets = {}
+    await env.bring_up()
+    for index in range(GRANT_LATCH_ROUNDS):
+        output = 1 + index % (env.nports - 1)
+        voq = 2 * output
+        monitor = LatchMonitor(env, (REPORT_LATCH_INPUT, output))
+        slot = env.slot + REPORT_LATCH_LEAD_SLOTS + index % 4
+        for quiet in range(env.slot + 1, slot):
+            card.report_override[quiet] = (crc.Report(), crc.Report())
+        card.add_cells(output, 0, GRANT_LATCH_CELLS, env.slot + 1)
+        card.report_override[slot] = (crc.Report(1, output, 0, GRANT_LATCH_CELLS, card.grant_count[voq]), crc.Report())
+        idled = answer_first_grant_idle(card, output) if index // 4 % 2 else []
+        await env.wait_slot(slot + GRANT_LATCH_SLOTS)
+        monitor._task.cancel()
+
+        # Date each grant's and write-off's arrival in the weights and compare the latches while three cells remain
+        issued = sorted(t - 1 for t, grants in env.grants_by_slot.items() if t > slot and grants.get(REPORT_LATCH_INPUT) == (output, 0))
+        arrivals = [(4 * g + 9, -1) for g in issued] + [(4 * answer + 6, 1) for answer in idled]
+        first = 4 * slot + 7 + REPORT_LATCH_WINDOW // 4
+        for latch, context, weight in monitor.latches:
+            cells = GRANT_LATCH_CELLS + sum(step for arrival, step in arrivals if arrival <= latch)
+            if latch < first or cells < PAIR_CELLS_MIN_KEPT or latch > 4 * (slot + GRANT_LATCH_SLOTS) - REPORT_LATCH_WINDOW:
+                continue
+            for arrival, step in arrivals:
+                if abs(latch - arrival) <= 1:
+                    offsets[(step, latch - arrival)] = offsets.get((step, latch - arrival), 0) + 1
+            if weight != cells << 1:
+                problems.append(
+                    f"VOQ ({REPORT_LATCH_INPUT}, {output}) granted in slots {issued[:4]}, answered idle in slots "
+                    f"{idled}: context {context} latched {weight} in cycle {latch}, expected {cells << 1}"
+                )
+        env.log.info(f"VOQ ({REPORT_LATCH_INPUT}, {output}) reported in slot {slot}, grants issued in slots {issued}, answered idle in {idled}")
+        await env.drain()
+    env.log.info(f"latches within a cycle of an arrival in the weights, per (step, offset): {dict(sorted(offsets.items()))}")
+    missing = [(step, offset) for step in (-1, 1) for offset in (-1, 0) if (step, offset) not in offsets]
+    if missing:
+        problems.append(f"no latch at (step, offset) {missing} from an arrival in the weights")
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems[:8]))
+
+
+@cocotb.test()
+async def scheduled_mask_against_latch(dut):
+    """Port 5 holds cells for output 6 and is taken DOWN and readmitted eight times with no other traffic.
+    A port that enters UP at the start of slot u is shown UP from cycle 4u + 1. A context latches the
+    scheduled mask of the cycle before its start, so its mask has port 5 exactly when it latches in cycle
+    4u + 1 or later, and the weight matrix of cycle x uses the scheduled mask of cycle x - 1, so pair (5, 6)
+    weighs nonzero exactly from a latch in cycle 4u + 2. The same holds in reverse when the port leaves at
+    the start of slot d: out of the mask from a latch in 4d + 1, and weighing zero from 4d + 2. The cells
+    in flight when the port leaves are dropped and counted as fenced."""
+    env = await start_env(dut, 6000)
+    apply_monitor = ApplyMonitor(env)
+    port = MASK_PORT
+    card = env.cards[port]
+    monitor = LatchMonitor(env, (port, MASK_OUTPUT))
+    problems = []
+    offsets = {}
+    everyone = all_ports(env)
+    await env.bring_up()
+    card.add_cells(MASK_OUTPUT, 0, MASK_CELLS, env.slot)
+    await env.wait_slots(LATENCY_WARMUP_SLOTS)
+    for index in range(MASK_ROUNDS):
+        # Leave at a chosen boundary, then come back at the boundary the fence picks
+        await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+        down = env.slot + APPLY_LEAD_SLOTS + index % 4
+        await apply_live_from(env, apply_monitor, down, {})
+        await env.wait_slots(MASK_DOWN_SLOTS)
+        readmit = env.slot
+        await env.configure(admin_enable=everyone)
+        while first_state_after(card.fence_history, crc.FENCE_UP, readmit) is None:
+            await env.wait_slots(1)
+        up = first_state_after(card.fence_history, crc.FENCE_UP, readmit)
+        await env.wait_slots(MASK_UP_SLOTS)
+
+        # Compare every latch around both boundaries
+        for boundary, joining in ((down, False), (up, True)):
+            edge = 4 * boundary + 1
+            for (latch, context, weight), (_, _, mask) in zip(monitor.latches, monitor.masks):
+                if not edge - MASK_WINDOW <= latch <= edge + MASK_WINDOW:
+                    continue
+                after = latch >= edge
+                in_mask = bool(mask >> port & 1)
+                weighed = bool(weight)
+                offsets[latch - edge] = offsets.get(latch - edge, 0) + 1
+                if in_mask != (after == joining) or weighed != ((latch >= edge + 1) == joining):
+                    problems.append(
+                        f"port {port} {'UP' if joining else 'DOWN'} from cycle {edge}: context {context} latched in "
+                        f"cycle {latch} mask {mask:#x} and pair weight {weight}"
+                    )
+        env.log.info(f"round {index}: port {port} DOWN from slot {down}, UP from slot {up}")
+    env.log.info(f"latches checked per offset from the first cycle of the new state: {dict(sorted(offsets.items()))}")
+    missing = [offset for offset in (-1, 0, 1) if offset not in offsets]
+    if missing:
+        problems.append(f"no latch at offsets {missing}")
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    if problems:
+        env.fail("; ".join(problems[:8]))
 
 
 # VOQ limit between reports A and B
@@ -1022,23 +1501,833 @@ async def age_threshold_between_reports(dut):
         env.fail("; ".join(problems))
 
 
+# A port leaving and joining the scheduled set at a slot boundary
+
+
+def names_port(grants, port):
+    """Inputs of a grant set {input: (output, class)} whose grant comes from or goes to `port`."""
+    return sorted(i for i, (o, _) in grants.items() if i == port or o == port)
+
+
+async def port_leaves_at_boundary(env, monitor, port, problems):
+    """Take `port` out of the scheduled set at the start of slot u under load and check the grants, the
+    trace and the fate of every answer around u. Returns the number of grants naming the port in tx slot
+    u and the number of the port's answers fenced."""
+    latency = env.latency
+    everyone = all_ports(env)
+    before = await env.read_counters(names=("FENCED",))
+    await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+    down = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, down, {})
+    await env.wait_slot(down + latency + BOUNDARY_AFTER_SLOTS)
+    after = await env.read_counters(names=("FENCED",))
+    where = f"port {port} DOWN from slot {down}"
+    if first_state_after(env.cards[port].fence_history, crc.FENCE_DOWN, down - 1) != down:
+        problems.append(f"{where}: fence history {state_names(env.cards[port].fence_history[-3:])}")
+
+    # Check that no grant names the port after tx slot u, nor any fill grant in tx slot u + 1
+    late = {slot: names_port(env.grants_by_slot.get(slot, {}), port) for slot in range(down + 1, down + latency + 2)}
+    late = {slot: inputs for slot, inputs in late.items() if inputs}
+    if late:
+        problems.append(f"{where}: grants naming it in tx slots {late}, the last allowed in tx slot {down}")
+    record = env.trace_by_slot.get((down + 1) & 0xFFFF)
+    if record is None:
+        problems.append(f"{where}: no trace record for tx slot {down + 1}")
+    else:
+        edges = {i: o for i, o in record.match.items() if i == port or o == port}
+        kept = {i: record.grants[i] for i in edges if i in record.grants}
+        env.log.info(f"{where}: tx slot {down + 1} pre-fill edges naming it {edges}, grants {record.grants}")
+        if kept:
+            problems.append(f"{where}: tx slot {down + 1} kept edges {kept} of the pre-fill matching {edges}")
+
+    # Count the grants whose answer slots fall after the boundary, which the fence reclaims
+    reclaimed = {i: 0 for i in range(env.nports)}
+    for slot in range(down - latency + 1, down + 1):
+        for i in names_port(env.grants_by_slot.get(slot, {}), port):
+            reclaimed[i] += 1
+    fenced = {i: after[i]["FENCED"] - before[i]["FENCED"] for i in range(env.nports)}
+    env.log.info(
+        f"{where}: grants naming it in tx slots {down - latency} to {down}: "
+        f"{[names_port(env.grants_by_slot.get(slot, {}), port) for slot in range(down - latency, down + 1)]}, "
+        f"FENCED changes {fenced}"
+    )
+    if fenced != reclaimed:
+        problems.append(
+            f"{where}: FENCED changed by {fenced}, expected the grants of tx slots {down - latency + 1} to {down} "
+            f"naming it, {reclaimed} (answer slot {down} uses the fence state before the boundary)"
+        )
+
+    # Check the cells answered in slot u and after it
+    received = env.received_cells()
+    for card in env.cards:
+        for seq, cell in card.sent.items():
+            if cell.grant_tx_slot is None or not (card.port == port or cell.dest == port):
+                continue
+            delivered = (card.port, seq) in received
+            if cell.slot == down and not delivered:
+                problems.append(f"{where}: cell {card.port} -> {cell.dest} answered in slot {down} was not forwarded")
+            if down < cell.slot <= down + latency and delivered:
+                problems.append(f"{where}: cell {card.port} -> {cell.dest} answered in slot {cell.slot} was forwarded")
+    at_boundary = sum(
+        1 for card in env.cards for cell in card.sent.values()
+        if cell.slot == down and cell.grant_tx_slot is not None and (card.port == port or cell.dest == port)
+    )
+    return len(names_port(env.grants_by_slot.get(down, {}), port)), sum(reclaimed.values()), at_boundary
+
+
+async def port_joins_at_boundary(env, port, problems):
+    """Enable `port` again and check that it is first granted two tx slots after the one whose header first
+    shows it UP. Returns True when it was granted in exactly that tx slot."""
+    readmit = env.slot
+    await env.configure(admin_enable=all_ports(env))
+    history = env.cards[port].fence_history
+    while first_state_after(history, crc.FENCE_UP, readmit) is None:
+        if env.slot > readmit + READMIT_SLOTS:
+            env.fail(f"slot {env.slot}: port {port} not UP {READMIT_SLOTS} slots after its admin enable")
+        await env.wait_slots(1)
+    up = first_state_after(history, crc.FENCE_UP, readmit)
+    await env.wait_slot(up + BOUNDARY_AFTER_SLOTS)
+    granted = [slot for slot in range(readmit, up + BOUNDARY_AFTER_SLOTS) if names_port(env.grants_by_slot.get(slot, {}), port)]
+    env.log.info(f"port {port} UP from tx slot {up}: granted in tx slots {granted[:4]}")
+    if granted and granted[0] < up + 2:
+        problems.append(f"port {port} UP from tx slot {up}: granted in tx slot {granted[0]}, before tx slot {up + 2}")
+    return bool(granted) and granted[0] == up + 2
+
+
+@cocotb.test()
+async def scheduled_set_at_boundary(dut):
+    """Uniform load 0.9 with L = 3, every port holding a backlog for every output. Ports 1, 2, 5 and 6 in turn
+    leave the scheduled set at the start of a slot u by an admin clear. No grant names the port after tx
+    slot u, and in tx slot u + 1 every edge of the pre-fill matching that names it is dropped. An answer in
+    slot u takes the fence state of cycle 4u, before the transition, so a cell answered in slot u is
+    forwarded, every cell answered in slots u + 1 to u + L is dropped, and FENCED of each input rises by
+    exactly its grants of tx slots u - L + 1 to u that name the port. The port is then enabled again, and
+    it is first granted two tx slots after the tx slot whose header first shows it UP."""
+    env = await start_env(dut, 8000, latency=BOUNDARY_LATENCY)
+    monitor = ApplyMonitor(env)
+    problems = []
+    await env.bring_up()
+    for card in env.cards:
+        for output in range(env.nports):
+            card.add_cells(output, 0, BOUNDARY_BACKLOG, env.slot)
+    first = env.slot + 1
+    env.set_load(uniform_rates(env.nports, BOUNDARY_LOAD), first, first + BOUNDARY_LOAD_SLOTS)
+    await env.wait_slots(LATENCY_WARMUP_SLOTS)
+
+    # Take each port out, then back in
+    totals = dict(last_grants=0, reclaimed=0, answered_at_boundary=0, granted_at_up=0)
+    for port in BOUNDARY_PORTS:
+        last_grants, reclaimed, answered = await port_leaves_at_boundary(env, monitor, port, problems)
+        totals["last_grants"] += last_grants
+        totals["reclaimed"] += reclaimed
+        totals["answered_at_boundary"] += answered
+        totals["granted_at_up"] += await port_joins_at_boundary(env, port, problems)
+    env.log.info(f"slot {env.slot}: over ports {BOUNDARY_PORTS}: {totals}")
+    missing = [name for name, count in totals.items() if not count]
+    if missing:
+        problems.append(f"no case of {missing} arose, so those edges of the boundary were not checked: {totals}")
+    env.stop_load(env.slot)
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    if problems:
+        env.fail("; ".join(problems))
+
+
+# Freed count against the answers and grants of its slot
+
+
+class FreedForger:
+    """Makes the egress card send, in the uplink cell of a chosen slot s, a class-0 freed count of
+    (grants to the egress of tx slots up to s) + `delta`, predicting the grants it cannot see yet as one a
+    slot, and makes the ingress card answer the grant of answer slot s idle where asked, so the fabric
+    writes it off. The counts are recorded as sent."""
+
+    def __init__(self, env, ingress, egress):
+        self.env = env
+        self.ingress = env.cards[ingress]
+        self.egress = env.cards[egress]
+        self.output = egress
+        self.plans = {}
+        self.sent = {}
+        honest = self.egress.freed
+        build_egress = self.egress.build_cell
+        build_ingress = self.ingress.build_cell
+        self.building = None
+
+        def egress_cell(slot):
+            self.building = slot
+            try:
+                return build_egress(slot)
+            finally:
+                self.building = None
+
+        def freed():
+            counts = honest()
+            plan = self.plans.get(self.building)
+            if plan is None:
+                return counts
+            forged = (self.predicted(self.building) + plan[0]) & crc.COUNT_MASK
+            self.sent[self.building] = forged
+            return (forged, counts[1])
+
+        def ingress_cell(slot):
+            plan = self.plans.get(slot)
+            if plan is None or not plan[1]:
+                return build_ingress(slot)
+            self.ingress.answering = False
+            try:
+                return build_ingress(slot)
+            finally:
+                self.ingress.answering = True
+
+        self.egress.build_cell = egress_cell
+        self.egress.freed = freed
+        self.ingress.build_cell = ingress_cell
+
+    def granted_to(self, tx_slot):
+        return sum(1 for o, c in self.env.grants_by_slot.get(tx_slot, {}).values() if (o, c) == (self.output, 0))
+
+    def predicted(self, slot):
+        """Granted after the answers of `slot` as far as the card can tell: the grants to the egress's class
+        0 of tx slots up to `slot`, one a slot for those not yet read, less the idle answers before `slot`."""
+        known = max(self.env.grants_by_slot)
+        grants = sum(self.granted_to(t) for t in range(known + 1)) + max(0, slot - known)
+        return grants - self.written_off(0, slot - 1)
+
+    def written_off(self, first, last):
+        """Grants to the egress's class 0 with answer slots `first` to `last` that the ingress answered idle."""
+        return sum(
+            1 for answer in self.ingress.answers
+            if answer.empty and answer.grant.tx_slot is not None and first <= answer.grant.answer_slot <= last
+            and (answer.grant.port, answer.grant.cls) == (self.output, 0)
+        )
+
+    def granted_after_answers(self, slot):
+        """The fabric's class-0 granted count of the egress after the answers of `slot`: every grant of tx
+        slots up to `slot`, less every grant with an answer slot up to `slot` that the ingress answered idle."""
+        grants = sum(self.granted_to(t) for t in range(slot + 1))
+        return (grants - self.written_off(0, slot)) & crc.COUNT_MASK
+
+
+@cocotb.test()
+async def freed_count_meets_answers_and_grants(dut):
+    """Input 1 holds a backlog for output 2 class 0, granted in every slot, and card 2 frees every cell at
+    once. In chosen slots s card 2 sends a class-0 freed count near the fabric's granted count. In a slot
+    the answers are applied first, the freed count is checked next and the slot's grants are counted last,
+    so the count is compared with granted as the answers of slot s left it. A count one above it is
+    refused with a protocol error even though the grant that commit issues in slot s would make it equal,
+    and a count equal to it is taken. Where card 1 answers the grant of answer slot s idle, the write-off
+    lowers granted before the check, so a count equal to granted before the write-off is refused and one
+    below it is taken. Every cell is delivered once."""
+    env = await start_env(dut, 4000, latency=ORDER_LATENCY)
+    forger = FreedForger(env, ORDER_INPUT, ORDER_OUTPUT)
+    await env.bring_up()
+    env.cards[ORDER_INPUT].add_cells(ORDER_OUTPUT, 0, ORDER_BACKLOG, env.slot)
+    await env.wait_slots(ORDER_SETTLE_SLOTS)
+    problems = []
+    boundary_cases = 0
+    for delta, write_off in ORDER_CASES:
+        before = (await env.read_counters(ports=[ORDER_OUTPUT], names=("PROTOCOL_ERRORS",)))[ORDER_OUTPUT]["PROTOCOL_ERRORS"]
+        slot = env.slot + ORDER_LEAD_SLOTS
+        forger.plans[slot] = (delta, write_off)
+        await env.wait_slot(slot + ORDER_AFTER_SLOTS)
+        after = (await env.read_counters(ports=[ORDER_OUTPUT], names=("PROTOCOL_ERRORS",)))[ORDER_OUTPUT]["PROTOCOL_ERRORS"]
+
+        # Judge the count against granted after the slot's answers, before its grants
+        granted = forger.granted_after_answers(slot)
+        forged = forger.sent.get(slot)
+        if forged is None:
+            env.fail(f"slot {slot}: card {ORDER_OUTPUT} built no uplink cell with the forged count")
+        refused = 0 < (forged - granted) % (crc.COUNT_MASK + 1) < (crc.COUNT_MASK + 1) // 2
+        granted_next = forger.granted_to(slot + 1)
+        written_off = forger.written_off(slot, slot)
+        what = (
+            f"slot {slot}: freed {forged} against granted {granted} after the answers"
+            f"{' (one written off)' if written_off else ''}, {granted_next} grant counted after the check"
+        )
+        env.log.info(f"{what}: PROTOCOL_ERRORS {before} to {after}, expected {'refused' if refused else 'taken'}")
+        if after - before != int(refused):
+            problems.append(f"{what}: PROTOCOL_ERRORS rose by {after - before}, expected {int(refused)}")
+        if bool(written_off) != write_off:
+            problems.append(f"{what}: the planned write-off {'did not' if write_off else 'did'} happen")
+        if forged == (granted + 1) & crc.COUNT_MASK and (granted_next or written_off):
+            boundary_cases += 1
+    if boundary_cases < 2:
+        problems.append(f"only {boundary_cases} counts one above granted met a grant or write-off in their slot")
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
+async def forged_freed(env, card, slot, forge):
+    """Make `card` send, in the uplink cell of `slot` only, the freed counts forge(honest counts)."""
+    honest = card.freed
+    build = card.build_cell
+    state = {}
+
+    def build_cell(cell_slot):
+        state["now"] = cell_slot
+        try:
+            return build(cell_slot)
+        finally:
+            state.pop("now")
+
+    def freed():
+        counts = honest()
+        if state.get("now") == slot:
+            counts = tuple(count & crc.COUNT_MASK for count in forge(counts))
+            state["sent"] = counts
+        return counts
+
+    card.freed = freed
+    card.build_cell = build_cell
+    await env.wait_slot(slot + 1)
+    card.freed = honest
+    card.build_cell = build
+    return state.get("sent")
+
+
+@cocotb.test()
+async def freed_classes_judged_apart(dut):
+    """Card 2, with every cell it received already freed, sends in three slots s a good header whose freed
+    counts are (class 0 ahead of granted, class 1 three below its own), (both ahead) and (class 0 three
+    below, class 1 ahead). Each header counts exactly one protocol error on port 2. A class that is ahead
+    is refused and the other class, lower than the last freed count, is taken, so the downlink header of
+    port 2 in tx slot s + 1 carries the old count of the refused class and the new count of the taken one,
+    and the next header carries the card's own counts again."""
+    env = await start_env(dut, 3000)
+    card = env.cards[FREED_OUTPUT]
+    freed_seen = record_freed(card)
+    problems = []
+    await env.bring_up()
+    for port in FREED_INPUTS:
+        env.cards[port].add_cells(FREED_OUTPUT, 0, FREED_CLASS_CELLS, env.slot)
+        env.cards[port].add_cells(FREED_OUTPUT, 1, FREED_CLASS_CELLS, env.slot)
+    await env.drain()
+    cases = (
+        ("class 0 ahead, class 1 lower", lambda c: (c[0] + FREED_CLASS_AHEAD, c[1] - FREED_CLASS_BACK), (False, True)),
+        ("both ahead", lambda c: (c[0] + FREED_CLASS_AHEAD, c[1] + FREED_CLASS_AHEAD), (False, False)),
+        ("class 0 lower, class 1 ahead", lambda c: (c[0] - FREED_CLASS_BACK, c[1] + FREED_CLASS_AHEAD), (True, False)),
+    )
+    for what, forge, taken in cases:
+        before = (await env.read_counters(ports=[FREED_OUTPUT], names=("PROTOCOL_ERRORS",)))[FREED_OUTPUT]["PROTOCOL_ERRORS"]
+        honest = card.freed()
+        slot = env.slot + FREED_CLASS_LEAD_SLOTS
+        sent = await forged_freed(env, card, slot, forge)
+        await env.wait_slot(slot + FREED_CLASS_AFTER_SLOTS)
+        after = (await env.read_counters(ports=[FREED_OUTPUT], names=("PROTOCOL_ERRORS",)))[FREED_OUTPUT]["PROTOCOL_ERRORS"]
+        shown = dict(freed_seen)
+        expected = tuple(sent[c] if taken[c] else honest[c] for c in range(2))
+        env.log.info(
+            f"slot {slot}: {what}: sent {sent} with own counts {honest}; downlink freed in tx slots {slot + 1} and "
+            f"{slot + 2}: {shown.get(slot + 1)}, {shown.get(slot + 2)}; PROTOCOL_ERRORS {before} to {after}"
+        )
+        if after - before != 1:
+            problems.append(f"{what}: PROTOCOL_ERRORS rose by {after - before}, expected 1")
+        if shown.get(slot + 1) != expected or shown.get(slot + 2) != honest:
+            problems.append(
+                f"{what}: downlink freed {shown.get(slot + 1)} in tx slot {slot + 1} and {shown.get(slot + 2)} in "
+                f"{slot + 2}, expected {expected} then {honest}"
+            )
+    if problems:
+        env.fail("; ".join(problems))
+
+
+# Interrupt status against a port state change
+
+
+@dataclass
+class StateChangeAccess:
+    """One access placed around a port's transition to DOWN at the start of slot u: register, write or read,
+    first access cycle as an offset from 4u, and the register bits expected (read at once for a read, after
+    the transition for a write)."""
+
+    name: str
+    register: str
+    write: bool
+    offset: int
+    expected: int
+
+
+STATE_CHANGE_ACCESSES = (
+    StateChangeAccess("PORT_STATE read with setup cycle 4u", "PORT_STATE_0", False, 1, crc.FENCE_UP),
+    StateChangeAccess("PORT_STATE read with setup cycle 4u + 1", "PORT_STATE_0", False, 2, crc.FENCE_DOWN),
+    StateChangeAccess("IRQ_STATUS read with setup cycle 4u + 1", "IRQ_STATUS", False, 2, 0),
+    StateChangeAccess("IRQ_STATUS read with setup cycle 4u + 2", "IRQ_STATUS", False, 3, IRQ_STATE_CHANGE),
+    StateChangeAccess("IRQ_STATUS cleared with first access cycle 4u + 1", "IRQ_STATUS", True, 1, IRQ_STATE_CHANGE),
+    StateChangeAccess("IRQ_STATUS cleared with first access cycle 4u + 2", "IRQ_STATUS", True, 2, 0),
+)
+
+
+async def transfer_at(env, first_access, addr, write, data=0):
+    """One APB transfer with its first access cycle at `first_access`; returns (read data, pslverr)."""
+    await wait_cycle(env, first_access - 1)
+    result = await env.apb.transfer(addr, write, data, aligned=True)
+    if env.apb.last_access_cycle != first_access:
+        env.fail(f"APB access to {addr:#06x}: first access cycle {env.apb.last_access_cycle}, planned {first_access}")
+    return result
+
+
+@cocotb.test()
+async def irq_clear_meets_state_change(dut):
+    """Port 3 is admin-cleared, with no traffic, so that it goes DOWN at the start of slot u and PORT_STATE_0
+    first shows DOWN in cycle 4u + 1. The state_change cause is set at the end of that cycle. A read of
+    PORT_STATE_0 returns UP with setup cycle 4u and DOWN with setup cycle 4u + 1; a read of IRQ_STATUS returns
+    state_change clear with setup cycle 4u + 1 and set with 4u + 2. A write of 1 to state_change in the
+    cause's cycle (first access cycle 4u + 1) leaves the bit set, and one in the next cycle clears it. Each
+    access takes its own transition, with the port brought back UP and IRQ_STATUS cleared in between."""
+    env = await start_env(dut, 4000)
+    monitor = ApplyMonitor(env)
+    problems = []
+    port = IRQ_PORT
+    everyone = all_ports(env)
+    await env.bring_up()
+    for access in STATE_CHANGE_ACCESSES:
+        await env.apb.write_reg("IRQ_STATUS", 0xF)
+        await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+        down = env.slot + APPLY_LEAD_SLOTS
+        await apply_live_from(env, monitor, down, {})
+        addr = env.regs.addr(access.register)
+        data, _ = await transfer_at(env, 4 * down + access.offset, addr, access.write, IRQ_STATE_CHANGE)
+        if access.write:
+            data = await env.apb.read_reg(access.register)
+        seen = data >> env.regs.port_state_shift(port) & 3 if access.register == "PORT_STATE_0" else data & IRQ_STATE_CHANGE
+        env.log.info(f"port {port} DOWN from slot {down}: {access.name}: {seen:#x}, expected {access.expected:#x}")
+        if seen != access.expected:
+            problems.append(f"port {port} DOWN from slot {down}: {access.name}: {seen:#x}, expected {access.expected:#x}")
+        if first_state_after(env.cards[port].fence_history, crc.FENCE_DOWN, down - 1) != down:
+            problems.append(f"port {port}: not DOWN from tx slot {down}: {state_names(env.cards[port].fence_history[-3:])}")
+        await env.bring_up()
+    if problems:
+        env.fail("; ".join(problems))
+
+
+# Window end against a WINDOW apply
+
+
+@cocotb.test()
+async def window_end_meets_apply(dut):
+    """Port 2 with no traffic. Its transitions on window ends are found from a first window with one header
+    error under degrade threshold 1, then come every 1,024 slots at boundaries E. A window ends in slot
+    E - 1 and its transition is taken at the boundary after it, E. In four later windows port 2 takes
+    three header errors, and the degrade threshold is changed by an APPLY live either from the start of
+    slot E - 1 or from boundary E. A window is judged with the thresholds live when it ends, so lowering
+    the threshold from 64 to 2 in slot E - 1 makes the port DEGRADED at E and lowering it at E does not,
+    and raising it from 2 to 64 in slot E - 1 keeps the port UP and raising it at E does not. A DEGRADED
+    port goes back UP at the next clean window end with clear threshold 0. The state_change and degraded
+    causes are set at the end of cycle 4E + 1, the first in which PORT_STATE shows DEGRADED, so a read of
+    IRQ_STATUS with setup cycle 4E + 1 shows neither and one with setup cycle 4E + 2 both, and a port that
+    stays UP sets neither."""
+    env = await start_env(dut, 9 * WINDOW_CELLS)
+    monitor = ApplyMonitor(env)
+    port = WINDOW_APPLY_PORT
+    card = env.cards[port]
+    problems = []
+    await env.bring_up(registers={"WINDOW": WINDOW_APPLY_FIND})
+
+    # Find the port's window ends
+    env.pcs[port].schedule(env.slot + WINDOW_APPLY_LEAD_SLOTS, HEADER_BIT)
+    start = env.slot
+    while first_state_after(card.fence_history, crc.FENCE_DEGRADED, start) is None:
+        if env.slot > start + WINDOW_CELLS + RESYNC_LIMIT_SLOTS:
+            env.fail(f"slot {env.slot}: port {port} not DEGRADED a window after one header error")
+        await env.wait_slots(1)
+    end = first_state_after(card.fence_history, crc.FENCE_DEGRADED, start)
+    env.log.info(f"slot {env.slot}: port {port} DEGRADED from tx slot {end}, so its windows end at slots {end} + 1,024k")
+
+    # Meet each window end with an apply in its last slot or at the boundary after it
+    degraded_reads = 0
+    cases = (
+        ("lowered in the slot the window ends", WINDOW_APPLY_HIGH, WINDOW_APPLY_LOW, -1, crc.FENCE_DEGRADED),
+        ("lowered at the transition boundary", WINDOW_APPLY_HIGH, WINDOW_APPLY_LOW, 0, crc.FENCE_UP),
+        ("raised in the slot the window ends", WINDOW_APPLY_LOW, WINDOW_APPLY_HIGH, -1, crc.FENCE_UP),
+        ("raised at the transition boundary", WINDOW_APPLY_LOW, WINDOW_APPLY_HIGH, 0, crc.FENCE_DEGRADED),
+    )
+    for what, before, after, delay, expected in cases:
+        # Return to UP under the old thresholds, then put three header errors in the next window
+        await env.configure(registers={"WINDOW": before})
+        while state_at_slot(card, env.slot) != crc.FENCE_UP or (env.slot - end) % WINDOW_CELLS > WINDOW_CELLS // 2:
+            await env.wait_slots(1)
+        end += ((env.slot - end) // WINDOW_CELLS + 1) * WINDOW_CELLS
+        for index in range(WINDOW_APPLY_ERRORS):
+            env.pcs[port].schedule(end - WINDOW_APPLY_ERROR_SPACING * (index + 2), HEADER_BIT)
+        await env.apb.write_reg("IRQ_STATUS", 0xF)
+        await env.wait_slot(end - APPLY_LEAD_SLOTS - 3)
+        await apply_live_from(env, monitor, end + delay, {"WINDOW": after})
+
+        # Read the interrupt causes with setup cycle 4E + 1 or 4E + 2, the cycle PORT_STATE first shows the state
+        setup = 4 * end + 1 + degraded_reads % 2 if expected == crc.FENCE_DEGRADED else 4 * end + 2
+        status, _ = await transfer_at(env, setup + 1, env.regs.addr("IRQ_STATUS"), False)
+        causes = IRQ_STATE_CHANGE | IRQ_DEGRADED if expected == crc.FENCE_DEGRADED and setup > 4 * end + 1 else 0
+        degraded_reads += expected == crc.FENCE_DEGRADED
+        if status & (IRQ_STATE_CHANGE | IRQ_DEGRADED) != causes:
+            problems.append(f"port {port}: degrade threshold {what}: IRQ_STATUS {status:#x} with setup cycle {setup}, expected causes {causes:#x}")
+        await env.wait_slot(end + 2)
+        seen = state_at_slot(card, end)
+        env.log.info(
+            f"port {port}: degrade threshold {what} (slot {end + delay}), state from tx slot {end}: "
+            f"{crc.FENCE_NAMES[seen]}, IRQ_STATUS {status:#x} with setup cycle {setup}"
+        )
+        if seen != expected or state_at_slot(card, end - 1) != crc.FENCE_UP:
+            problems.append(
+                f"port {port}: degrade threshold {what}, window end at slot {end}: fence history "
+                f"{state_names([entry for entry in card.fence_history if entry[0] >= end - 2])}, expected "
+                f"{crc.FENCE_NAMES[expected]} from tx slot {end}"
+            )
+    if problems:
+        env.fail("; ".join(problems))
+
+
+def state_at_slot(card, tx_slot):
+    """The fence state of the card's downlink header of `tx_slot` or the last one before it."""
+    state = None
+    for slot, seen in card.fence_history:
+        if slot > tx_slot:
+            break
+        state = seen
+    return state
+
+
+class IrqMonitor:
+    """The irq pin in every cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.levels = {}
+        self._task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if self.env.cycle is not None:
+                self.levels[self.env.cycle] = int(dut.irq.value)
+
+    def edges(self, first, last):
+        """(cycle, level) of every change of irq in cycles first + 1 .. last."""
+        return [(cycle, self.levels[cycle]) for cycle in range(first + 1, last + 1) if self.levels[cycle] != self.levels[cycle - 1]]
+
+
+@cocotb.test()
+async def irq_follows_status_and_enable(dut):
+    """irq is high in exactly the cycles in which a bit is set in both IRQ_STATUS and IRQ_ENABLE. With
+    state_change enabled, port 3 going DOWN at the start of slot u sets the cause at the end of cycle
+    4u + 1, so irq rises in cycle 4u + 2. A write of 1 to the status bit, a write of 0 to the enable and a
+    write of 1 to the enable each take effect at the end of their first access cycle a, so irq changes in
+    cycle a + 1 and in no other cycle."""
+    env = await start_env(dut, 4000)
+    apply_monitor = ApplyMonitor(env)
+    irq = IrqMonitor(env)
+    problems = []
+    port = IRQ_PORT
+    everyone = all_ports(env)
+    await env.bring_up()
+    await env.apb.write_reg("IRQ_STATUS", 0xF)
+    await env.apb.write_reg("IRQ_ENABLE", IRQ_STATE_CHANGE)
+
+    async def write_at(first_access, name, value):
+        await transfer_at(env, first_access, env.regs.addr(name), True, value)
+        return first_access
+
+    def expect(what, first, last, edges):
+        seen = irq.edges(first, last)
+        env.log.info(f"{what}: irq changes {seen}, expected {edges}")
+        if seen != edges:
+            problems.append(f"{what}: irq changes (cycle, level) {seen} in cycles {first + 1} to {last}, expected {edges}")
+
+    # Raise the cause by a port transition
+    await env.apb.write_reg("ADMIN_ENABLE", everyone & ~(1 << port))
+    down = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, apply_monitor, down, {})
+    await env.wait_slot(down + 3)
+    expect(f"port {port} DOWN from slot {down}", 4 * down - 8, 4 * down + 8, [(4 * down + 2, 1)])
+
+    # Clear the status bit, then raise it again and switch the enable off and on
+    cleared = await write_at(4 * env.slot + 5, "IRQ_STATUS", IRQ_STATE_CHANGE)
+    await env.wait_slots(3)
+    expect(f"IRQ_STATUS cleared in cycle {cleared}", cleared - 4, cleared + 4, [(cleared + 1, 0)])
+    await env.apb.write_reg("ADMIN_ENABLE", everyone)
+    up = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, apply_monitor, up, {})
+    await env.wait_slot(up + 3)
+    expect(f"port {port} RESYNC from slot {up}", 4 * up - 8, 4 * up + 8, [(4 * up + 2, 1)])
+    while state_at_slot(env.cards[port], env.slot) != crc.FENCE_UP:
+        await env.wait_slots(1)
+    await env.wait_slots(2)
+    disabled = await write_at(4 * env.slot + 6, "IRQ_ENABLE", 0)
+    enabled = await write_at(disabled + 6, "IRQ_ENABLE", IRQ_STATE_CHANGE)
+    await env.wait_slots(3)
+    expect(
+        f"IRQ_ENABLE cleared in cycle {disabled} and set in cycle {enabled}", disabled - 4, enabled + 4,
+        [(disabled + 1, 0), (enabled + 1, 1)],
+    )
+    if problems:
+        env.fail("; ".join(problems))
+
+
+# Protocol error counting cycles
+
+
+@dataclass
+class ProtocolErrorKind:
+    """A protocol error the uplink cell of slot s carries, its port and the cycle 4s + offset at whose end
+    PROTOCOL_ERRORS counts it."""
+
+    name: str
+    port: int
+    offset: int
+
+
+PROTOCOL_ERROR_KINDS = (
+    ProtocolErrorKind("freed count ahead of granted", 2, 3),
+    ProtocolErrorKind("report A above VOQ_LIMIT", 1, 5),
+    ProtocolErrorKind("report B above VOQ_LIMIT", 1, 6),
+)
+# (what, read or clear, first access cycle after the counting cycle c)
+PROTOCOL_ERROR_ACCESSES = (
+    ("PROTOCOL_ERRORS read with setup cycle c", "read", 1, 0),
+    ("PROTOCOL_ERRORS read with setup cycle c + 1", "read", 2, 1),
+    ("IRQ_STATUS cleared in cycle c", "clear", 0, IRQ_PROTOCOL_ERROR),
+    ("IRQ_STATUS cleared in cycle c + 1", "clear", 1, 0),
+)
+
+
+def plant_protocol_error(env, kind, slot):
+    """Make the card of `kind.port` send the error in its uplink cell of `slot`."""
+    card = env.cards[kind.port]
+    if kind.offset == 3:
+        honest = card.freed
+        build = card.build_cell
+        state = {}
+
+        def build_cell(cell_slot):
+            state["now"] = cell_slot
+            try:
+                return build(cell_slot)
+            finally:
+                state.pop("now")
+
+        card.freed = lambda: (honest()[0] + FREED_CLASS_AHEAD, honest()[1]) if state.get("now") == slot else honest()
+        card.build_cell = build_cell
+        return lambda: (setattr(card, "freed", honest), setattr(card, "build_cell", build))
+    voq = 2 * PROTOCOL_REPORT_VOQ[0] + PROTOCOL_REPORT_VOQ[1]
+    clamped = crc.Report(1, *PROTOCOL_REPORT_VOQ, PROTOCOL_VOQ_LIMIT + 1, card.grant_count[voq])
+    card.report_override[slot] = (clamped, crc.Report()) if kind.offset == 5 else (crc.Report(), clamped)
+    return lambda: None
+
+
+@cocotb.test()
+async def protocol_error_counting_cycles(dut):
+    """With no traffic and VOQ_LIMIT 2, port 2 sends a freed count ahead of granted and port 1 a report A or
+    a report B of an empty VOQ with occupancy 3, each in the uplink cell of a chosen slot s. PROTOCOL_ERRORS counts the freed count at the
+    end of cycle 4s + 3, report A at the end of 4s + 5 and report B at the end of 4s + 6, and
+    IRQ_STATUS.protocol_error is set at the end of the same cycle c. For each kind, a read of
+    PROTOCOL_ERRORS with setup cycle c returns the old count and one with setup cycle c + 1 the new one, a
+    write of 1 to protocol_error in cycle c leaves it set and one in cycle c + 1 clears it."""
+    env = await start_env(dut, 4000)
+    problems = []
+    await env.bring_up(registers={"VOQ_LIMIT": PROTOCOL_VOQ_LIMIT})
+    irq_addr = env.regs.addr("IRQ_STATUS")
+    for kind in PROTOCOL_ERROR_KINDS:
+        for what, access, after, expected in PROTOCOL_ERROR_ACCESSES:
+            await env.apb.write_reg("IRQ_STATUS", 0xF)
+            before = await env.apb.read_reg("PROTOCOL_ERRORS", port=kind.port)
+            slot = env.slot + PROTOCOL_LEAD_SLOTS
+            restore = plant_protocol_error(env, kind, slot)
+            counted = 4 * slot + kind.offset
+            if access == "read":
+                value, _ = await transfer_at(env, counted + after, env.regs.port_addr("PROTOCOL_ERRORS", kind.port), False)
+                seen = value - before
+            else:
+                await transfer_at(env, counted + after, irq_addr, True, IRQ_PROTOCOL_ERROR)
+                seen = await env.apb.read_reg("IRQ_STATUS") & IRQ_PROTOCOL_ERROR
+            await env.wait_slot(slot + 2)
+            restore()
+            total = await env.apb.read_reg("PROTOCOL_ERRORS", port=kind.port) - before
+            env.log.info(f"{kind.name} in slot {slot}, counted in cycle {counted}: {what}: {seen:#x}, expected {expected:#x}")
+            if seen != expected or total != 1:
+                problems.append(
+                    f"{kind.name} in slot {slot}, counted at the end of cycle {counted}: {what}: {seen:#x}, expected "
+                    f"{expected:#x}; PROTOCOL_ERRORS of port {kind.port} rose by {total}, expected 1"
+                )
+    if problems:
+        env.fail("; ".join(problems))
+
+
+# Latency change in the first cycles after every port reads DOWN
+
+
+@cocotb.test()
+async def latency_change_waits_three_cycles(dut):
+    """No traffic, so no grant is ever in flight. ADMIN_ENABLE is cleared with an APPLY live from slot u, so
+    every port reads DOWN from cycle 4u + 1, and a new LOOP_LATENCY is applied with its first access cycle
+    at 4u + 1, 4u + 2, 4u + 3 and 4u + 4 in four rounds. A latency change is refused unless every port was
+    DOWN in the first access cycle and in the three cycles before it, so the first three are refused with
+    PSLVERR and the ports come back UP on the old latency, and the fourth is accepted. Traffic then runs at
+    the new latency with every cell delivered once."""
+    env = await start_env(dut, 4000)
+    monitor = ApplyMonitor(env)
+    problems = []
+    new_latency = env.latency + LATENCY_STEP
+    await env.bring_up()
+    for first_access in (1, 2, 3, 4):
+        await env.apb.write_reg("ADMIN_ENABLE", 0)
+        down = env.slot + APPLY_LEAD_SLOTS
+        await apply_live_from(env, monitor, down, {})
+        await env.apb.write_reg("LOOP_LATENCY", new_latency)
+        _, slverr = await transfer_at(env, 4 * down + first_access, env.regs.addr("APPLY"), True, env.regs["APPLY_GO_MASK"])
+        await env.wait_slot(down + 2)
+        late = [card.port for card in env.cards if first_state_after(card.fence_history, crc.FENCE_DOWN, down - 1) != down]
+        expected = first_access < LATENCY_DOWN_CYCLES + 1
+        env.log.info(f"every port DOWN from slot {down}: latency APPLY in cycle 4u + {first_access}, pslverr {slverr}")
+        if late:
+            problems.append(f"ports {late} not DOWN from tx slot {down}")
+        if bool(slverr) != expected:
+            problems.append(
+                f"every port DOWN from cycle {4 * down + 1}: latency APPLY in cycle {4 * down + first_access} "
+                f"{'accepted' if not slverr else 'refused'}, expected {'refused' if expected else 'accepted'}"
+            )
+        if not slverr:
+            break
+        await env.bring_up()
+
+    # Run traffic at the new latency
+    env.latency = new_latency
+    for card in env.cards:
+        card.latency = new_latency
+    await env.wait_slots(APPLY_LIVE_SLOTS + 1)
+    await env.bring_up()
+    first = env.slot + 1
+    env.set_load(uniform_rates(env.nports, LIGHT_LOAD), first, first + LIGHT_SLOTS)
+    await env.wait_slot(first + LIGHT_SLOTS)
+    await env.drain()
+    await env.check_accounting()
+    if problems:
+        env.fail("; ".join(problems))
+
+
+# Latency change as every port goes DOWN
+
+
+async def refused_latency_apply(env, monitor, new_latency, first_access, problems):
+    """Bring every port DOWN at slot boundary u under load, write a new LOOP_LATENCY, then APPLY with its
+    first access cycle at 4u + `first_access`, which must be refused because the grants of tx slots up to
+    u are still in flight. Returns u and the last tx slot that carried a grant."""
+    everyone = all_ports(env)
+    await env.apb.write_reg("ADMIN_ENABLE", 0)
+    down = env.slot + APPLY_LEAD_SLOTS
+    await apply_live_from(env, monitor, down, {})
+    await env.apb.write_reg("LOOP_LATENCY", new_latency)
+    await wait_cycle(env, 4 * down + first_access - 1)
+    _, slverr = await env.apb.transfer(env.regs.addr("APPLY"), True, env.regs["APPLY_GO_MASK"], aligned=True)
+    access = env.apb.last_access_cycle
+    if access != 4 * down + first_access:
+        env.fail(f"APPLY first access cycle {access}, planned {4 * down + first_access}")
+
+    # Check that every port went DOWN at the boundary and grants were in flight at the access
+    await env.wait_slot(down + 2)
+    late = [card.port for card in env.cards if first_state_after(card.fence_history, crc.FENCE_DOWN, down) != down]
+    granted = [slot for slot, grants in env.grants_by_slot.items() if grants]
+    in_flight = [slot for slot in granted if slot + env.latency > down]
+    where = f"every port DOWN from tx slot {down}, latency APPLY in cycle {access}"
+    env.log.info(f"{where}: pslverr {slverr}, grants in tx slots {granted[-4:]} with answer slots after slot {down}: {in_flight[-4:]}")
+    if late:
+        problems.append(f"{where}: ports {late} not DOWN from tx slot {down}")
+    if not in_flight:
+        problems.append(f"{where}: no grant was in flight, so the refusal was not owed")
+    if not slverr:
+        problems.append(f"{where}: accepted with grants of tx slots {in_flight} in flight, expected PSLVERR")
+        env.latency = new_latency
+        for card in env.cards:
+            card.latency = new_latency
+    return down, max(granted)
+
+
+async def wait_cycle(env, cycle):
+    """Return at the falling edge of `cycle`, where an aligned transfer starts its setup phase."""
+    while env.cycle < cycle:
+        await ClockCycles(env.dut.clk, cycle - env.cycle, rising=False)
+    if env.cycle != cycle:
+        env.fail(f"cycle {env.cycle}: too late for an APB setup phase in cycle {cycle}")
+
+
+@cocotb.test()
+async def latency_change_as_ports_go_down(dut):
+    """Every port UP under uniform load 0.95. ADMIN_ENABLE is cleared with an APPLY live from slot u, so every
+    port reads DOWN from cycle 4u + 1, and a new LOOP_LATENCY is applied with its first access cycle at
+    4u + 1, 4u + 2 and 4u + 3 in three rounds. Each is refused with PSLVERR, because the grants of tx slots
+    up to u have not reached their answer slots, and the ports come back UP on the old latency. After the
+    third round the same apply, placed once the last grant has passed its answer slot, is accepted, and
+    traffic at the new latency delivers every cell once or counts it as fenced."""
+    env = await start_env(dut, 6000)
+    monitor = ApplyMonitor(env)
+    problems = []
+    old_latency = env.latency
+    new_latency = old_latency + LATENCY_STEP
+    await env.bring_up()
+    first = env.slot + 1
+    env.set_load(uniform_rates(env.nports, LATENCY_LOAD), first, first + LATENCY_LOAD_SLOTS)
+    await env.wait_slots(LATENCY_WARMUP_SLOTS)
+
+    # Refuse the change one, two and three cycles after the ports read DOWN
+    for first_access in (1, 2, 3):
+        down, last_grant = await refused_latency_apply(env, monitor, new_latency, first_access, problems)
+        if first_access < 3:
+            await env.bring_up()
+            await env.wait_slots(LATENCY_WARMUP_SLOTS)
+
+    # Apply the change once the last grant has reached its answer slot
+    await env.wait_slot(last_grant + old_latency + 1)
+    await env.apb.write_reg("APPLY", env.regs["APPLY_GO_MASK"])
+    env.log.info(f"slot {env.slot}: LOOP_LATENCY {new_latency} applied, last grant in tx slot {last_grant}")
+    env.latency = new_latency
+    for card in env.cards:
+        card.latency = new_latency
+    await env.wait_slots(APPLY_LIVE_SLOTS + 1)
+    await env.bring_up()
+    # Run on at the new latency; every card checks each grant stamp against tx slot + new latency
+    up = env.slot
+    await env.wait_slot(first + LATENCY_LOAD_SLOTS)
+    granted = sum(1 for card in env.cards for grant in card.grant_log if grant.tx_slot >= up)
+    env.log.info(f"slot {env.slot}: {granted} grants at latency {new_latency} since slot {up}")
+    if not granted:
+        problems.append(f"no grant at latency {new_latency} after the ports came back UP")
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    if problems:
+        env.fail("; ".join(problems))
+
+
 TESTCASES = (
     "fate_precedence",
     "fence_priority",
     "applies_back_to_back",
+    "refused_apply_after_accepted",
     "credit_limit_at_boundary",
+    "credit_limit_lowered_at_boundary",
+    "credit_exhausted_against_latch",
+    "report_against_latch",
+    "grant_against_latch",
+    "scheduled_mask_against_latch",
     "voq_limit_between_reports",
     "age_threshold_between_reports",
     "freed_count_moves_back_held",
     "freed_count_moves_back",
+    "latency_change_as_ports_go_down",
+    "latency_change_waits_three_cycles",
+    "scheduled_set_at_boundary",
+    "irq_clear_meets_state_change",
+    "freed_count_meets_answers_and_grants",
+    "window_end_meets_apply",
+    "irq_follows_status_and_enable",
+    "freed_classes_judged_apart",
+    "protocol_error_counting_cycles",
 )
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
-KNOWN_ISSUES = {
-    "credit_limit_at_boundary": "commit's edge check in the first cycle of a raised credit limit still finds no "
-    "credit, so the grant that the new limit allows comes one tx slot late",
-}
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES, KNOWN_ISSUES))
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES))
 def test_top_precedence(nports, testcase):
     run_top(__file__, nports, testcase)

@@ -37,7 +37,7 @@ from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PCS_HEADER
 from tb.runner import BUILD, run
-from tb.top_run import DEFAULT_VERILATOR_SEED, FILELISTS, run_top, toplevel
+from tb.top_run import DEFAULT_VERILATOR_SEED, FILELISTS, cases, run_top, toplevel
 from test_top_fence import check_port_isolated, check_readmission
 
 EXAMPLES_KEPT = 5
@@ -138,13 +138,17 @@ class SchedMonitor:
         self.pair_weights = {}
         self.weight_pending = deque()
         self.weight_checks = {
-            "exact": 0, "within window": 0, "nonzero": 0, "unknown": 0, "starts": 0, "starts_without_window": 0
+            "exact": 0, "within window": 0, "nonzero": 0, "unknown": 0, "starts": 0, "starts_without_window": 0,
+            "starts_across_a_change": 0,
         }
+        # First live cycles of WEIGHT applies, whose transitions the per-slot weight window cannot date
+        self.weight_changes = []
         self.saturation_log = []
         self.resyncs = []
         self.renormalized = [0] * NCONTEXTS
         self.price_peak = 0
         self.enabled = False
+        self.start_hooks = []
         for card in env.cards:
             self._wrap_card(card)
         env.slot_hooks.append(self._slot)
@@ -220,6 +224,8 @@ class SchedMonitor:
             self.weight_pending.append(started)
             self.pending[context].append(started)
             self.history[context] = self.history[context][-2:] + [started]
+            for hook in self.start_hooks:
+                hook(started)
 
     # Snapshot discount
 
@@ -262,6 +268,9 @@ class SchedMonitor:
         if any(window is None for window in weights + cells):
             if self.enabled:
                 self.weight_checks["starts_without_window"] += 1
+            return
+        if any(CYCLES_PER_SLOT * slots[0] <= change <= latch_cycle + CYCLES_PER_SLOT for change in self.weight_changes):
+            self.weight_checks["starts_across_a_change"] += self.enabled
             return
         claims = self.claims(started.context, latch_cycle)
         ports = scheduled_ports(started.scheduled, self.n)
@@ -626,6 +635,34 @@ RENORM_EPSILON = 1 | WEIGHT_MAX << 16
 RENORM_SLOTS = 400
 # A matching's last write-back is 16 cycles after its start; the rest covers the APB read
 SATURATION_SETTLED_CYCLES = 24
+JOIN_HI_SHIFT = 13
+JOIN_CELLS = 300
+JOIN_SPACING_SLOTS = 4
+JOIN_UP_LIMIT_SLOTS = 80
+JOIN_SETTLE_SLOTS = 40
+# Largest build on which the model finds no saturation in this case
+JOIN_NONSATURATING_PORTS = 8
+SHIFT_CELLS = 150
+SHIFT_SEQUENCE = (2, 1, 2, 1, 2, 1, 2, 1)
+SHIFT_SPACING_SLOTS = 24
+# A pair is checked exactly when none of its VOQs had an event this many slots before the latch slot or later
+SHIFT_QUIET_SLOTS = 5
+SHIFT_CHECK_BEFORE_CYCLES = 8
+SHIFT_CHECK_AFTER_CYCLES = 24
+BOOST_VALUES = (4096, 1024)
+BOOST_LOAD = 0.5
+BOOST_SLOTS = 600
+BOOST_CHANGES = 8
+TOGGLE_LATENCY = 4
+TOGGLE_LOAD = 0.8
+TOGGLE_LOW_FRACTION = 0.3
+TOGGLE_AGE_THRESHOLD = 64
+TOGGLE_SLOTS = 1500
+TOGGLE_SPACING = (10, 40)
+TOGGLE_MIN_ENABLED = 2
+TOGGLE_MIN_READMISSIONS = 8
+TOGGLE_UP_SLOTS = 80
+TOGGLE_ERROR_RATES = dict(header=0.002, payload=0.002, down_header=0.002, reports=0.01)
 READMIT_PORT = 5
 READMIT_LOAD = 0.6
 READMIT_LOW_FRACTION = 0.5
@@ -1042,6 +1079,337 @@ async def price_renormalization(dut):
     finish(env, monitor, extra)
 
 
+@cocotb.test()
+async def price_saturation_as_ports_join(dut):
+    """Constant epsilon 8191 and hi_shift 13, so a single high-class cell weighs 8191. Input i holds cells for
+    outputs i and i + 1 before any port comes up. Port 0 comes up alone, then one more port is enabled every
+    four slots, so every context latches one new port in each matching. The new port enters at price zero,
+    the minimum that renormalization takes off stays zero, and the prices of the others climb by up to two
+    bid steps of 16,382 a matching. Every carried price and matching equals the auction model, and
+    PRICE_SATURATIONS, read once the scheduled set has held still, equals the model's count of iterations
+    with a saturated price. On the 32-port build the model must saturate. On the 8-port build the model
+    reaches about eight bid steps (131,056) and saturates nothing, so the case checks that the counter
+    stays at the model's zero while the set moves."""
+    registers = {"EPSILON": RENORM_EPSILON, "WEIGHT": JOIN_HI_SHIFT | 1024 << 16}
+    env = SchedEnv(dut, latency=LOOP_LATENCY, seed=arrival_seed())
+    n = env.nports
+    env.set_watchdog(4 * (JOIN_SPACING_SLOTS * n + JOIN_CELLS * 3 + 2000))
+    await env.start()
+    monitor = SchedMonitor(env, **monitor_config(registers))
+    env.monitor = monitor
+    monitor.enabled = True
+
+    # Fill VOQs (i, i) and (i, i + 1) before the ports come up
+    for card in env.cards:
+        for output in (card.port, (card.port + 1) % n):
+            card.add_cells(output, 0, JOIN_CELLS, env.slot)
+
+    # Bring port 0 up alone, then enable one more port every four slots
+    await env.bring_up(ports=[0], registers=registers)
+    start = env.slot + 1
+    enabled = 1
+    for port in range(1, n):
+        await env.wait_slot(start + JOIN_SPACING_SLOTS * (port - 1))
+        enabled |= 1 << port
+        await env.configure(admin_enable=enabled)
+    await env.wait_slots(JOIN_UP_LIMIT_SLOTS)
+    up_slots = [first_state_after_slot(card.fence_history, crc.FENCE_UP, start - 1) for card in env.cards]
+    if None in up_slots[1:]:
+        env.fail(f"slot {env.slot}: ports not UP: {[port for port, slot in enumerate(up_slots) if slot is None]}")
+    spacing = sorted({later - earlier for earlier, later in zip(up_slots[1:], up_slots[2:])})
+    env.log.info(f"slot {env.slot}: ports UP in tx slots {up_slots}, spacing {spacing}")
+
+    # Read the counter once the set has held still long enough for every saturating matching to finish
+    await env.wait_slots(JOIN_SETTLE_SLOTS)
+    before = env.cycle
+    saturations = await env.apb.read_reg("PRICE_SATURATIONS")
+    settled = sum(count for cycle, count in monitor.saturation_log if cycle < before - SATURATION_SETTLED_CYCLES)
+    started = sum(count for _, count in monitor.saturation_log)
+    env.log.info(
+        f"slot {env.slot}: {len(monitor.saturation_log)} matchings, PRICE_SATURATIONS {saturations}, model {settled} "
+        f"settled and {started} started, highest model price after an iteration {monitor.price_peak}"
+    )
+    extra = []
+    if settled != started:
+        extra.append(f"the model saturated a price within {SATURATION_SETTLED_CYCLES} cycles of the read")
+    if saturations != started:
+        extra.append(f"PRICE_SATURATIONS {saturations}, model {started}")
+    if n > JOIN_NONSATURATING_PORTS and not started:
+        extra.append(f"no price saturated in the model (highest {monitor.price_peak}), so the counter was not exercised")
+    monitor.enabled = False
+    await env.drain()
+    await env.check_accounting()
+    finish(env, monitor, extra)
+
+
+class ShiftSweepCheck:
+    """Exact snapshot weights of high-class pairs around hi_shift changes.
+
+    A pair's high-class term is recomputed by the sweep in every cycle c with (c + i) mod NPORTS equal to
+    its output, with the hi_shift of cycle c, and used in the weight from cycle c + 2. Where the pair's
+    VOQs had no tracker event in the five slots before the latch slot, its last recompute before the latch
+    is that sweep, so its snapshot weight is min(8191, q_hi << shift) with the shift of that sweep's cycle. Only pairs with no low-class cells, no boost and at least PAIR_CELLS_MAX cells are checked."""
+
+    def __init__(self, monitor, first_shift):
+        self.monitor = monitor
+        self.env = monitor.env
+        self.n = monitor.n
+        self.shifts = [(0, first_shift)]
+        self.windows = []
+        self.pending = deque()
+        self.last_event = {}
+        self.counts = dict(old=0, new=0, mismatches=0)
+        self.mismatches = []
+        tracker = monitor.tracker
+        for name in ("answer", "report", "grant"):
+            self._wrap(tracker, name)
+        monitor.start_hooks.append(self._start)
+        self.env.slot_hooks.append(self._slot)
+
+    def _wrap(self, tracker, name):
+        method = getattr(tracker, name)
+
+        def logged(ingress, output, cls, *args):
+            self.last_event[(ingress, output, cls)] = args[-1]
+            return method(ingress, output, cls, *args)
+
+        setattr(tracker, name, logged)
+
+    def change(self, live_cycle, shift):
+        """Note a hi_shift that is live from `live_cycle`, and check the starts around it."""
+        self.shifts.append((live_cycle, shift))
+        self.windows.append((live_cycle - SHIFT_CHECK_BEFORE_CYCLES, live_cycle + SHIFT_CHECK_AFTER_CYCLES))
+
+    def shift_at(self, cycle):
+        return [shift for live, shift in self.shifts if live <= cycle][-1]
+
+    def _start(self, started):
+        latch = started.cycle - 1
+        if any(low <= latch <= high for low, high in self.windows):
+            self.pending.append(started)
+
+    def _slot(self, slot):
+        # Check a start once the tracker model has replayed the slot after its latch slot
+        while self.pending and (self.pending[0].cycle - 1) // CYCLES_PER_SLOT + 3 <= slot:
+            self._check(self.pending.popleft())
+
+    def _check(self, started):
+        monitor = self.monitor
+        latch = started.cycle - 1
+        latch_slot = latch // CYCLES_PER_SLOT
+        for i in range(self.n):
+            for o in range(self.n):
+                quiet = all(self.last_event.get((i, o, c), -1) < latch_slot - SHIFT_QUIET_SLOTS for c in range(NCLASSES))
+                high = monitor.tracker.estimate(i, o, 0)
+                record_low = monitor.tracker.record(i, o, 1)
+                if not quiet or high < PAIR_CELLS_MAX or monitor.tracker.estimate(i, o, 1) or record_low.boost:
+                    continue
+                if monitor.tracker.record(i, o, 0).boost or monitor.credit.available(o, 0) <= CREDIT_MARGIN:
+                    continue
+                sweep = latch - 2 - (latch - 2 + i - o) % self.n
+                shift = self.shift_at(sweep)
+                expected = min(WEIGHT_MAX, high << shift)
+                seen = started.snapshot[i][o]
+                self.counts["new" if shift == self.shifts[-1][1] and sweep >= self.shifts[-1][0] else "old"] += 1
+                if seen != expected:
+                    self.counts["mismatches"] += 1
+                    if len(self.mismatches) < EXAMPLES_KEPT:
+                        self.mismatches.append(
+                            f"latch cycle {latch} context {started.context} pair ({i}, {o}): snapshot {seen}, expected "
+                            f"{high} << {shift} = {expected} (last sweep in cycle {sweep}, shifts {self.shifts[-2:]})"
+                        )
+
+
+@cocotb.test()
+async def hi_shift_change_sweep(dut):
+    """Every VOQ of class 0 holds 150 cells and nothing else arrives, with AGE_THRESHOLD 4095 so no VOQ is
+    boosted. WEIGHT's hi_shift is applied alternately as 2 and 1, each live from a chosen slot boundary, at
+    eight boundaries of different frame positions. Around each change every snapshot weight of a pair whose
+    VOQs held still is exactly the sweep's: min(8191, q_hi << shift) with the shift of the pair's last
+    sweep, so in the NPORTS cycles from the change each pair takes the new shift at its own sweep. The scheduling monitor checks every other snapshot weight, matching and grant."""
+    from test_top_precedence import ApplyMonitor, apply_live_from
+
+    registers = {"WEIGHT": 1 | 1024 << 16, "AGE_THRESHOLD": AGE_MOD - 1}
+    env, monitor = await start_sched(dut, 4000, registers=registers)
+    apply_monitor = ApplyMonitor(env)
+    check = ShiftSweepCheck(monitor, 1)
+    for card in env.cards:
+        for output in range(env.nports):
+            card.add_cells(output, 0, SHIFT_CELLS, env.slot)
+    await env.wait_slots(SETTLE_SLOTS)
+    monitor.enabled = True
+
+    # Apply each shift live from a boundary and let the monitor's weights follow it
+    for index, shift in enumerate(SHIFT_SEQUENCE):
+        live = env.slot + SHIFT_SPACING_SLOTS + index % 4
+        await apply_live_from(env, apply_monitor, live, {"WEIGHT": shift | 1024 << 16})
+        check.change(4 * live, shift)
+        monitor.weight_changes.append(4 * live)
+        await env.wait_slot(live)
+        monitor.hi_shift = shift
+    await env.wait_slots(SHIFT_SPACING_SLOTS)
+    monitor.enabled = False
+    env.log.info(f"slot {env.slot}: exact sweep checks {check.counts}, monitor weight checks {monitor.weight_checks}")
+    extra = [f"hi_shift sweep: {example}" for example in check.mismatches]
+    if check.counts["mismatches"]:
+        extra.append(f"{check.counts['mismatches']} snapshot weights off the sweep")
+    if not check.counts["old"] or not check.counts["new"]:
+        extra.append(f"the sweep checks did not see both shifts around a change: {check.counts}")
+    await env.drain()
+    await env.check_accounting()
+    finish(env, monitor, extra)
+
+
+@cocotb.test()
+async def boost_add_change_latch(dut):
+    """Uniform load 0.5 with AGE_THRESHOLD 0, so every VOQ with a nonzero estimate is boosted and every
+    nonzero pair weight is its cell term (under 1,024 here) plus boost_add. WEIGHT's boost_add is applied
+    alternately as 4096 and 1024, live from cycle 4v, with v placed so that each of the four contexts
+    latches in each of the cycles 4v to 4v + 3. The weight matrix of cycle x uses the boost_add of cycle
+    x - 1, so every nonzero snapshot weight of a latch in cycle y lies in [b, b + 1023] for the boost_add
+    b of cycle y - 1: the old value for a latch in 4v, the new one from 4v + 1."""
+    from test_top_precedence import ApplyMonitor, apply_live_from
+
+    registers = {"WEIGHT": 1 | BOOST_VALUES[1] << 16, "AGE_THRESHOLD": 0}
+    env, monitor = await start_sched(dut, 4000, registers=registers)
+    apply_monitor = ApplyMonitor(env)
+    first = env.slot + 1
+    env.set_load(uniform_rates(env.nports, BOOST_LOAD), first, first + BOOST_SLOTS)
+    await env.wait_slots(SETTLE_SLOTS)
+    monitor.enabled = True
+    boosts = [(0, BOOST_VALUES[1])]
+    latches = []
+
+    def note(started):
+        latches.append(started)
+
+    monitor.start_hooks.append(note)
+
+    # Apply each boost_add live from a boundary at every slot position in the frame
+    for index in range(BOOST_CHANGES):
+        value = BOOST_VALUES[index % 2]
+        live = env.slot + SHIFT_SPACING_SLOTS
+        live += (index % 4 - live) % 4
+        await apply_live_from(env, apply_monitor, live, {"WEIGHT": 1 | value << 16})
+        boosts.append((4 * live, value))
+        monitor.weight_changes.append(4 * live)
+        await env.wait_slot(live)
+        monitor.boost_add = value
+    await env.wait_slots(SHIFT_SPACING_SLOTS)
+    monitor.enabled = False
+
+    # Classify every latch near a change by the boost_add its nonzero weights carry
+    extra = []
+    checked = {}
+    for started in latches:
+        latch = started.cycle - 1
+        change = [live for live, _ in boosts[1:] if live - 4 <= latch <= live + 8]
+        if not change:
+            continue
+        expected = [value for live, value in boosts if live <= latch - 1][-1]
+        weights = [w for row in started.snapshot for w in row if w]
+        wrong = [w for w in weights if not expected <= w < expected + BOOST_VALUES[1]]
+        offset = latch - change[0]
+        checked[offset] = checked.get(offset, 0) + 1
+        if wrong or not weights:
+            extra.append(
+                f"latch cycle {latch} (change live from {change[0]}): {len(wrong)} of {len(weights)} nonzero "
+                f"weights outside [{expected}, {expected + BOOST_VALUES[1] - 1}], first {wrong[:4]}"
+            )
+    env.log.info(f"slot {env.slot}: latches checked per offset from the change {dict(sorted(checked.items()))}")
+    missing = [offset for offset in range(4) if offset not in checked]
+    if missing:
+        extra.append(f"no latch in cycles 4v + {missing}")
+    await env.drain()
+    await env.check_accounting()
+    finish(env, monitor, extra[:8] + ([f"{len(extra)} latches wrong"] if len(extra) > 8 else []))
+
+
+async def admin_toggle_run(dut, errors):
+    """Uniform load 0.8 with a third of the cells in the low class, L = 4 and AGE_THRESHOLD 64. Every 10 to 40
+    slots, drawn on the run's seed, one port's admin enable is toggled, keeping at least two ports enabled.
+    With `errors`, uplink header and payload errors, downlink header errors and report drops run on every
+    port until the toggles end. Every matching, carried price and snapshot weight equals the models, every
+    grant is within commit's estimate and credit (and the card's cells without errors), PRICE_SATURATIONS
+    equals the model's count, and after every port is enabled again and the cards drain, every cell is
+    delivered once or counted as fenced."""
+    registers = {"AGE_THRESHOLD": TOGGLE_AGE_THRESHOLD}
+    env, monitor = await start_sched(dut, TOGGLE_SLOTS + 4000, latency=TOGGLE_LATENCY, registers=registers)
+    n = env.nports
+    everyone = (1 << n) - 1
+    rng = np.random.Generator(np.random.PCG64(arrival_seed() * 131 + 7))
+    first = env.slot + 1
+    env.set_load(uniform_rates(n, TOGGLE_LOAD, TOGGLE_LOW_FRACTION), first, first + TOGGLE_SLOTS)
+    if errors:
+        env.set_error_rates(**TOGGLE_ERROR_RATES)
+        monitor.check_occupancy = False
+    monitor.enabled = True
+
+    # Toggle one admin enable at a time at random spacings
+    enabled = everyone
+    toggles = []
+    while env.slot < first + TOGGLE_SLOTS - TOGGLE_SPACING[1]:
+        await env.wait_slots(int(rng.integers(*TOGGLE_SPACING)))
+        port = int(rng.integers(n))
+        if enabled >> port & 1 and bin(enabled).count("1") <= TOGGLE_MIN_ENABLED:
+            continue
+        enabled ^= 1 << port
+        await env.configure(admin_enable=enabled)
+        toggles.append((env.slot, port, enabled >> port & 1))
+    injected = sum(len(pcs.injections) for pcs in env.pcs)
+    dropped = sum(card.stats.report_drops for card in env.cards)
+    env.log.info(f"slot {env.slot}: {len(toggles)} toggles {toggles}, {injected} faults injected, {dropped} reports dropped")
+
+    # Enable every port again, let the load end and drain
+    env.set_error_rates()
+    await env.configure(admin_enable=everyone)
+    await env.wait_slot(first + TOGGLE_SLOTS)
+    await env.wait_slots(TOGGLE_UP_SLOTS)
+    down = [card.port for card in env.cards if card.fence_state != crc.FENCE_UP]
+    monitor.enabled = False
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+    before = env.cycle
+    saturations = await env.apb.read_reg("PRICE_SATURATIONS")
+    started = sum(count for _, count in monitor.saturation_log)
+    settled = sum(count for cycle, count in monitor.saturation_log if cycle < before - SATURATION_SETTLED_CYCLES)
+    counts = monitor.counts
+    env.log.info(
+        f"slot {env.slot}: {counts['matchings']} matchings, {counts['converged']} converged, Lemma 2 on "
+        f"{counts['lemma2']}, weight checks {monitor.weight_checks}, PRICE_SATURATIONS {saturations}, model "
+        f"{started}, highest model price {monitor.price_peak}, RESYNC entries {len(monitor.resyncs)}"
+    )
+    extra = []
+    if down:
+        extra.append(f"ports {down} not UP {TOGGLE_UP_SLOTS} slots after every admin enable was set")
+    if saturations != started or settled != started:
+        extra.append(f"PRICE_SATURATIONS {saturations}, model {settled} settled and {started} started")
+    if sum(1 for _, _, on in toggles if on) < TOGGLE_MIN_READMISSIONS:
+        extra.append(f"too few readmissions among the toggles {toggles}")
+    if errors and not (injected and dropped):
+        extra.append(f"{injected} faults injected and {dropped} reports dropped, so the errors were not exercised")
+    if not monitor.weight_checks["exact"]:
+        extra.append(f"no snapshot weight checked exactly: {monitor.weight_checks}")
+    finish(env, monitor, extra)
+
+
+@cocotb.test()
+async def random_admin_toggles(dut):
+    """Random admin enable toggles under load, without faults."""
+    await admin_toggle_run(dut, errors=False)
+
+
+@cocotb.test()
+async def random_admin_toggles_with_errors(dut):
+    """Random admin enable toggles under load, with uplink, downlink and report faults."""
+    await admin_toggle_run(dut, errors=True)
+
+
+def first_state_after_slot(history, state, after_slot):
+    """Tx slot of the first downlink header after `after_slot` that shows `state`, or None."""
+    return next((slot for slot, seen in history if slot > after_slot and seen == state), None)
+
+
 async def credit_probe(env, monitor, limit, cells=24):
     """With every egress holding its cells, offer `cells` cells from each input to each output's class 0.
     Each output must take exactly `limit` cells: fewer means leaked credit, more means invented credit."""
@@ -1326,6 +1694,31 @@ def test_top_sched(testcase):
 def test_top_sched_renormalization(nports):
     """Carried prices and PRICE_SATURATIONS against the auction model with renormalization at work."""
     run_top(__file__, nports, "price_renormalization")
+
+
+@pytest.mark.parametrize(
+    ("nports", "testcase"),
+    cases(
+        ["hi_shift_change_sweep", "boost_add_change_latch"],
+        {(32, "hi_shift_change_sweep"), (32, "boost_add_change_latch")},
+    ),
+)
+def test_top_sched_hi_shift(nports, testcase):
+    """Snapshot weights against the hi_shift sweep around WEIGHT applies."""
+    run_top(__file__, nports, testcase)
+
+
+@pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
+def test_top_sched_price_saturation(nports):
+    """PRICE_SATURATIONS against the auction model while ports join the scheduled set one a matching."""
+    run_top(__file__, nports, "price_saturation_as_ports_join")
+
+
+@pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
+@pytest.mark.parametrize("testcase", ["random_admin_toggles", "random_admin_toggles_with_errors"])
+def test_top_sched_random_toggles(nports, testcase):
+    """Random admin enable toggles under load, every matching, weight and grant against the models."""
+    run_top(__file__, nports, testcase)
 
 
 @pytest.mark.parametrize("nports", [8, pytest.param(32, marks=pytest.mark.long)])
