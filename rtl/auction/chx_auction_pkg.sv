@@ -19,7 +19,6 @@ package chx_auction_pkg;
   // Arithmetic widths
   localparam int unsigned VALUE_W = PRICE_W + 1;
   localparam int unsigned KEY_W = VALUE_W + 1;
-  localparam int unsigned INC_W = PRICE_W + 1;
   localparam int unsigned BID_W = PRICE_W + 2;
   localparam int unsigned CLAIM_W = 2;
 
@@ -33,7 +32,6 @@ package chx_auction_pkg;
   typedef logic [ITER_W-1:0] iteration_t;
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef logic signed [KEY_W-1:0] key_t;
-  typedef logic [INC_W-1:0] increment_t;
   typedef logic [BID_W-1:0] bid_t;
   typedef logic [PRICE_W:0] price_or_none_t;
   typedef logic [CLAIM_W-1:0] claim_t;
