@@ -138,7 +138,7 @@ The slot_ctl proof keeps a reference table with one row per answer slot, written
 
 ## Timing, synthesis and layout
 
-Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every unit meets but commit and auction stages 1 and 2. `doc/results.rst` gives each unit's figure, the synthesis of both builds, the layouts and the gate-level checks.
+Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every unit meets but commit and auction stage 3. `doc/results.rst` gives each unit's figure, the synthesis of both builds, the layouts and the gate-level checks.
 
 | unit | 32 ports, `make timing` | layout, `make pnr` |
 |---|---|---|
@@ -147,11 +147,11 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 | slot_ctl | +513.0 ps | stopped twice in the router's first pass |
 | req_track | +477.8 ps, records in register-file macros | not laid out |
 | weight | +448.7 ps | not laid out |
-| auction | stage 1 -32.1 ps (missed), stage 2 -607.5 ps (missed), stages 3 and 4 +202.8 and +212.2 ps, the whole unit not timed | not laid out |
+| auction | stages 1 and 2 +70.7 and +246.9 ps, stage 3 -388.7 ps (missed), stage 4 +212.2 ps, the whole unit not timed | not laid out |
 | commit | -612.7 ps, missed | not laid out |
-| credit | +446.7 ps | clean at both corners (8 ports) |
+| credit | +440.5 ps | clean at both corners (8 ports) |
 | fence | +1,628.6 ps | clean at both corners (8 ports) |
-| csr | +420.9 ps | not laid out |
+| csr | +458.2 ps | not laid out |
 
 `make synth` passes at 8 ports, +829.9 ps assembled over 579,066 cells with the worst path inside the auction, and has not completed at 32 ports.
 
@@ -167,6 +167,9 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - Occupancy misses 1.5 times the max-weight reference at every load (3.21, 2.92 and 5.54 times, `make test-sched-long`), because the loop's delay alone costs more than that at loads 0.90 and 0.95. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 carries 99.27%, close to the 99% floor, with the highest occupancy of the three loads (950.7 cells), so a small change in scheduling could take it under the floor.
 - The 32-port auction case `dominant_row` (`make test-full`) converges in none of its 60 slots, because a matching from carried prices needs more than four iterations there, and the model agrees (doc/results.rst, Scheduler findings).
+- A data cell cut by a start-of-cell on word 2 at phase 2 is discarded, where the specification says it is forwarded with its words from the cut sent as zero and marked, and its granted slot gets no fate (FRAMING_ERRORS 2, PAYLOAD_ERRORS 0, no EMPTY_SLOTS), so the lost cell is not accounted for (`test_top_errors[8-late_cut_forwarded_marked]`, known failure). The cause in the RTL has not been found.
+- commit, the tracker and weight each have a second model inside their own unit test beside the one in `dv/model`, so a rule can be written twice and the two can drift apart.
+- The specification does not say whether an event that leaves a VOQ's estimate unchanged recomputes its held high-class term, so the hi_shift sweep test checks only pairs with no tracker event near the latch.
 - The staggered tie order converges on equal weights only when a context's prices are equal, because prices left apart by earlier unequal weights stay apart. `all_weights_equal` loads its cells before the ports come up.
 - Tracker events still wait for their phase, because moving every event one cycle earlier needs commit's scoreboard depth (`GRANT_EST_MAX`) cut from 6 to 4 in the same change.
 - A data cell lost after the card served it is granted again once a loop until its VOQ's next report, because only a report repairs the estimate. One late cell at L = 3 cost five empty slots at 32 ports (`test_top_loop[32-late_answer_reconciled_once]`).
