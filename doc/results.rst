@@ -219,7 +219,7 @@ Full-build synthesis
 
 Make decides what is rebuilt from each unit's RTL files and the synthesis steps (one Tcl file per step under ``syn/``). ``SYNTH_TOPS`` picks the builds and ``SYNTH_UNITS="UNIT..."`` builds and times only the named units, without the assembly. The 32-port build uses the ASAP7 register-file wrapper and its macros. You can run the 8-port build with ``-j2``. Run the 32-port build without ``-j``, because its largest OpenROAD steps take about 5 GB each.
 
-At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` took 3.7 minutes and at most 0.5 GB and passes:
+At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` took 4.1 minutes and at most 0.5 GB and passes:
 
 .. list-table::
    :header-rows: 1
@@ -232,10 +232,10 @@ At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` 
      - With port buffers
    * - link_rx
      - 8
-     - 19,433
+     - 19,424
      - 1,183
-     - +962.4 ps
-     - +962.4 ps
+     - +923.7 ps
+     - +923.7 ps
    * - link_tx
      - 8
      - 11,738
@@ -256,40 +256,40 @@ At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` 
      - +1,730.7 ps
    * - slot_ctl
      - 1
-     - 33,782
-     - 502
-     - +1,246.1 ps
-     - +1,236.1 ps
+     - 34,022
+     - 505
+     - +1,283.7 ps
+     - +1,251.7 ps
    * - fence
      - 1
-     - 392
+     - 396
      - 147
-     - +1,692.6 ps
-     - +1,673.3 ps
+     - +1,683.6 ps
+     - +1,668.5 ps
    * - csr
      - 1
-     - 26,792
-     - 1,133
-     - +1,134.9 ps
-     - +1,134.9 ps
+     - 27,054
+     - 1,644
+     - +1,112.4 ps
+     - +1,112.4 ps
    * - req_track
      - 1
-     - 43,960
-     - 880
-     - +846.2 ps
-     - +846.2 ps
+     - 43,961
+     - 881
+     - +921.8 ps
+     - +921.8 ps
    * - weight
      - 1
-     - 30,808
-     - 4,168
-     - +994.7 ps
-     - +994.7 ps
+     - 31,069
+     - 4,220
+     - +992.7 ps
+     - +975.6 ps
    * - auction_value
      - 1
-     - 21,806
-     - 2,368
-     - +1,109.3 ps
-     - +1,109.3 ps
+     - 22,256
+     - 2,421
+     - +1,145.4 ps
+     - +1,115.5 ps
    * - auction_min_tree
      - 1
      - 851
@@ -298,54 +298,54 @@ At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` 
      - +1,110.3 ps
    * - auction_reduce
      - 1
-     - 7,225
-     - 1,385
-     - +1,245.4 ps
-     - +1,211.2 ps
+     - 2,849
+     - 1,400
+     - +1,442.9 ps
+     - +1,414.5 ps
    * - auction_increment
      - 1
-     - 5,164
-     - 1,445
-     - +953.0 ps
-     - +953.0 ps
+     - 8,461
+     - 1,363
+     - +962.2 ps
+     - +962.1 ps
    * - auction_assign
      - 1
-     - 1,667
-     - 999
-     - +1,219.2 ps
-     - +1,152.8 ps
+     - 1,691
+     - 1,000
+     - +1,218.9 ps
+     - +1,159.1 ps
    * - auction, around its stages
      - 1
      - 26,649
      - 1,222
-     - +829.9 ps
-     - +829.9 ps
+     - +838.9 ps
+     - +838.9 ps
    * - commit
      - 1
-     - 6,724
-     - 2,012
-     - +1,317.4 ps
-     - +1,317.4 ps
+     - 6,769
+     - 2,013
+     - +1,267.7 ps
+     - +1,267.7 ps
    * - credit
      - 1
-     - 10,896
-     - 1,377
-     - +1,135.0 ps
-     - +1,107.8 ps
+     - 11,865
+     - 1,643
+     - +1,159.2 ps
+     - +1,118.3 ps
    * - paths between units (14 glue cells, 61 buffers)
      -
      -
      -
      -
-     - +899.7 ps
+     - +866.9 ps
    * - chx_top_8p, assembled
      -
-     - 579,066 in all
+     - 580,992 in all
      -
      -
-     - +829.9 ps
+     - +838.9 ps
 
-The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. The step-by-step flow gave the same netlists, byte for byte, and the same figures as the earlier script on one commit (+777.1 ps assembled, +857.0 ps between units), in 5 minutes against 12. A second run with nothing changed rebuilds nothing.
+The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. On the release before this one, with the auction's increments still formed in stage 2, the same build gave +829.9 ps assembled over 579,066 cells. A second run with nothing changed rebuilds nothing.
 
 The 32-port build has not completed. Its elaboration found the 32 instances of each unit alike, and link_rx (19,438 cells), link_tx (11,334) and xbar_output (15,436) were synthesized before the run was stopped to leave memory for other builds. On earlier RTL and with the earlier script, the other 32-port units were built and some timed, and that account is not repeated because most of those units have changed since.
 

@@ -153,7 +153,7 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 | fence | +1,628.6 ps | clean at both corners (8 ports) |
 | csr | +458.2 ps | not laid out |
 
-`make synth` passes at 8 ports, +829.9 ps assembled over 579,066 cells with the worst path inside the auction, and has not completed at 32 ports.
+`make synth` passes at 8 ports, +838.9 ps assembled over 580,992 cells with the worst path inside the auction, and has not completed at 32 ports.
 
 ## Known issues
 
