@@ -181,7 +181,7 @@ $(BUILD)/gate/chx_top_8p.v: $(BUILD)/synth/chx_top_8p/glue.v $(synth_units:%=$(B
 	mkdir -p $(@D)
 	cat $^ > $@
 
-# Datapath bring-up and traffic test on the 8-port netlist in Verilator, each unit netlist built as its own library
+# Every test_top_datapath case on the 8-port netlist in Verilator, each unit netlist built as its own library
 gate-test: $(BUILD)/gate/chx_top_8p.v
 	python3 dv/gate/run_gate_test.py $(BUILD)/gate/chx_top_8p.v --build $(BUILD)/gate_sim
 

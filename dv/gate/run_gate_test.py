@@ -8,12 +8,13 @@ import re
 import subprocess
 import sys
 import time
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 DEFAULT_TOPLEVEL = "chx_top_8p"
 DEFAULT_TEST = "dv/tests/test_top_datapath.py"
-DEFAULT_TESTCASE = "forwarding_and_accounting"
+DEFAULT_TESTCASE = "each"
 
 
 def cell_models():
@@ -135,13 +136,27 @@ def unit_libraries(netlist, build, jobs, parallel, cxx_opt):
     return glue, wrappers, libraries
 
 
+def case_times(results_xml):
+    """Simulated and wall time of each cocotb test in a results file, without the simulator build."""
+    if not results_xml.exists():
+        return "no results file"
+    times = []
+    for case in ElementTree.parse(results_xml).iter("testcase"):
+        props = {prop.get("name"): prop.get("value") for prop in case.iter("property")}
+        simulated = float(props.get("sim_time_duration", 0)) / 1000
+        unit = {"ns": "us", "ps": "ns"}.get(props.get("sim_time_unit"), "?")
+        times.append(f"{case.get('name')} {simulated:.1f} {unit} simulated in {float(case.get('time', 0)):.1f} s")
+    return ", ".join(times)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", type=Path, help="netlist joined by make from the synthesis unit netlists, or written by dv/gate/synth.sh")
     parser.add_argument("--build", type=Path, default=REPO / "build" / "gate_sim")
     parser.add_argument("--toplevel", default=DEFAULT_TOPLEVEL)
     parser.add_argument("--test", type=Path, default=REPO / DEFAULT_TEST, help="cocotb test file")
-    parser.add_argument("--testcase", default=DEFAULT_TESTCASE, help="one test of the file, or all for every test")
+    parser.add_argument("--testcase", default=DEFAULT_TESTCASE,
+                        help="comma-separated tests of the file, each for every test in its own run, or all for every test in one run")
     parser.add_argument("--flat", action="store_true", help="verilate the whole netlist at once")
     parser.add_argument("--parallel", type=int, default=2, help="unit libraries built at once")
     parser.add_argument("--cxx-opt", default="-O0", help="C++ optimization of the verilated model")
@@ -169,21 +184,58 @@ def main():
             print(f"gate test: {len(libraries)} unit libraries, glue in {len(glue)} modules", flush=True)
     link = ["-CFLAGS", args.cxx_opt] + [str(path) for path in libraries] if libraries else ["--timing", "-fno-inline"]
 
+    # Run each case in its own simulation on the one simulator build, and go on past a failure
     test = args.test.resolve()
-    testcase = None if args.testcase == "all" else args.testcase
+    if args.testcase == "all":
+        testcases = [None]
+    elif args.testcase == "each":
+        testcases = re.findall(r"^@cocotb\.test\(.*\)\s*\nasync def (\w+)", test.read_text(), re.MULTILINE)
+    else:
+        testcases = [case for case in args.testcase.split(",") if case]
+    if not testcases:
+        raise SystemExit(f"gate test: FAIL, no cocotb test selected in {test}")
     print(f"gate test: building {args.toplevel} from {args.netlist} in {len(sources)} files", flush=True)
-    total = run(
-        name=f"gate_{args.toplevel}_{test.stem}_{args.testcase}",
-        toplevel=args.toplevel,
-        filelists=[],
-        test_module=test.stem,
-        module_dir=test.parent,
-        testcase=testcase,
-        extra_sources=sources,
-        build_args=["-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN"] + link,
-        build_name=f"gate_{args.toplevel}",
-    )
-    print(f"gate test: PASS, {total} cocotb tests of {test.stem} ({args.testcase}) on {args.netlist}")
+    results = []
+    for testcase in testcases:
+        label = testcase or "all"
+        print(f"gate test: running {test.stem} {label}", flush=True)
+        name = f"gate_{args.toplevel}_{test.stem}_{label}"
+        results_xml = args.build.resolve() / name / f"{test.stem}_{label}_results.xml"
+        results_xml.unlink(missing_ok=True)
+        start = time.monotonic()
+        try:
+            total = run(
+                name=name,
+                toplevel=args.toplevel,
+                filelists=[],
+                test_module=test.stem,
+                module_dir=test.parent,
+                testcase=testcase,
+                extra_sources=sources,
+                build_args=["-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN"] + link,
+                build_name=f"gate_{args.toplevel}",
+            )
+            outcome = f"PASS, {total} cocotb tests"
+        except Exception as error:
+            outcome = f"FAIL, {type(error).__name__}: {error}"
+        outcome += f" ({case_times(results_xml)})"
+        results.append((label, outcome, time.monotonic() - start))
+        print(f"gate test: {test.stem} {label} {outcome}, {results[-1][2]:.0f} s with any build", flush=True)
+
+        # Stop when the simulator did not build, rather than build it again for every case
+        if not (args.build.resolve() / f"gate_{args.toplevel}" / args.toplevel).exists():
+            print("gate test: FAIL, the simulator did not build", flush=True)
+            return 1
+
+    # Summarize every case, then fail if any did
+    print(f"gate test: {test.stem} on {args.netlist}")
+    for label, outcome, seconds in results:
+        print(f"gate test:   {label}: {outcome}, {seconds:.0f} s with any build")
+    failed = [label for label, outcome, _ in results if outcome.startswith("FAIL")]
+    if failed:
+        print(f"gate test: FAIL, {len(failed)} of {len(results)} cases failed: {', '.join(failed)}")
+        return 1
+    print(f"gate test: PASS, {len(results)} of {len(results)} cases")
     return 0
 
 
