@@ -70,7 +70,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 | `make synth` | both builds (`SYNTH_TOPS`) synthesized by Yosys unit by unit with the hierarchy kept (the crossbar as one netlist per output and the auction as one netlist per stage). Each unit netlist is timed alone and, after its ports are buffered, through its timing model, and the paths between units are timed against those models by OpenSTA at the slow ASAP7 corner, unplaced, data pins only. Make rebuilds a unit only when its RTL files or the synthesis steps change, and `SYNTH_UNITS="UNIT..."` builds and times the named units alone. The 32-port build uses the ASAP7 register-file macros |
 | `make pnr` | each unit through the OpenROAD flow on ASAP7 at the WC and BC corners, then `syn/pnr/report.py`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing or unreadable report (not in CI) |
 | `make gate-reset` | the synthesized 8-port netlist in Icarus with the ASAP7 cell models, from unknown state: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid must be known in the last 8 of 16 reset cycles and in each of 400 cycles after release, and a run without reset must show unknown outputs first (not in CI) |
-| `make gate-test` | `test_top_datapath` bring-up and traffic on every port on the synthesized 8-port netlist in Verilator with the ASAP7 combinational cell models and `dv/gate/chx_asap7_flops.v` for the flops, each unit netlist built as its own Verilator library (not in CI) |
+| `make gate-test` | every `test_top_datapath` case, each in its own simulation, on the synthesized 8-port netlist in Verilator with the ASAP7 combinational cell models and `dv/gate/chx_asap7_flops.v` for the flops, each unit netlist built as its own Verilator library (not in CI) |
 | `make gate-test-port` | every link_rx and link_tx unit test on that unit's synthesized netlist in Verilator, with the same cell and flop models (not in CI) |
 
 ## Measured results
@@ -188,4 +188,4 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The unit timing models of `make synth` give each input pin a setup time that does not depend on its slew, so a path between units that arrives on a slow slew can be timed optimistically.
 - The unit SDC times every port against one clock leaf of the unit's own tree, which assumes a balanced chip-level clock tree.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, so each copy needs an enable of its own to survive synthesis.
-- `make gate-test` runs one test case (`forwarding_and_accounting`), not the whole `test_top_datapath`, so the other datapath cases have no gate-level run.
+- The scheduling, age and fence tests have no gate-level run, because they read the auction's context flops by name and synthesis does not keep those names.
