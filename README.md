@@ -97,7 +97,7 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | No grant answered idle under uniform load 0.5 without faults | a grant needs a cell | passed: 6,082 grants at 8 ports and 6,457 at 32 ports, none idle | `make test` (`test_top_grant_bounds`) |
 | Register fields, byte strobes, APPLY, IRQ_STATUS strobes, PORT_STATE, pprot and one wait state through APB | as the register map | passed on both builds | `make test` (`test_top_register_access[register_fields]`) |
 | Every counter cleared by a write with any data and strobes | as the register map | passed on both builds | `make test` (`test_top_register_access[counters_clear_each]`) |
-| MATCHINGS, CONVERGED and DROPPED_EDGES against the trace | as the register map | passed on both builds, within 12 cycles at each end of the read window | `make test` (`test_top_register_access`) |
+| MATCHINGS, CONVERGED and DROPPED_EDGES against the trace | each matching counted at the end of its trace cycle | exact on both builds, with clears and reads at every phase of the slot | `make test` (`test_top_register_access`) |
 | Reset pulse with no clock edge, receive ports ignored in reset, APB write in cycle 0 after a reset under traffic | as the specification | passed on both builds | `make test` (`test_top_reset_edges`) |
 | Reports above VOQ_LIMIT clamped and used, freed count ahead refused, report naming a port outside the build, three protocol errors in one cell | each protocol error counted, state unharmed | passed on both builds (port range and three in one cell on 8 ports only) | `make test` (`test_top_protocol_errors`, `test_top_protocol_errors_small_build`) |
 | Fate of a granted slot that meets two rules | the first fate of the specification's list that applies | passed on the 8-port build: ten answers, each meeting two rules, changed the input's fate counters as the first fate that applies; with the input fenced, and then with the granted output fenced, each of 16 reclaimed slots (no cell, bad CRC-16, idle, wrong stamp, matching data and reserved type among them) counted once as fenced and nothing else; a data cell without a grant counted as fenced from the fenced input and as unexpected from a scheduled input to the fenced output | `make test` (`test_top_precedence[8-fate_precedence]`) |
@@ -117,6 +117,9 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Readmission with the snapshot weight check, uniform load 0.6, L = 8, port 5 held DOWN for 150 slots, then a second outage with 14 reclaimed answers in RESYNC | snapshot weights equal to the tracker and weight models, with the RESYNC rule of VOQ tracking | 8 ports: passed, 550 matchings, 19,172 exact weight checks, no mismatch, 15 of port 5's VOQs restarted their age; 32 ports not run | `make test` (`test_top_sched_readmission[8]`), `make test-full` (`[32]`) |
 | An APPLY against the cycle it takes effect | every field of one apply changes at the second slot boundary after the access, in every unit at one edge | passed on the 8-port build: a shadow write at the staging edge is not taken, applies in consecutive slots take effect a slot apart, a reset before and after staging cuts a pending apply, and the epsilon of every matching around an apply is the old or new value as that cycle says | `make test` (`test_top_precedence[8-applies_back_to_back]`, `test_top_reset_edges`, `test_top_csr`, `dv/unit/csr`) |
 | The auction model on the 32-port `dominant_row` case | converged matchings while weights hold still | 0 of 60 converge in the model as in the RTL; the prices neither cycle nor grow, and a matching needs 5 to 2,958 iterations from its carried prices (doc/results.rst, Scheduler findings) | `make test` (`test_model`) |
+| PRICE_SATURATIONS with ports joining the scheduled set one a matching, constant epsilon 8191 | equal to the auction model | 32 ports: 130 against the model's 130; 8 ports: 0 against 0, because the model cannot saturate a price there | `make test-full` (`test_top_sched_price_saturation[32]`), `make test` (`[8]`) |
+| Snapshot weights, scheduled mask and epsilon against the cycle of a report, grant, write-off, credit running out, a fence transition and a WEIGHT apply | the cycles of the interface specification | exact at every latch offset checked, 8 ports | `make test` (`test_top_precedence[8-*_against_latch]`, `test_top_sched_hi_shift[8-*]`) |
+| Random admin-enable toggles under load, with and without header faults | every matching, weight, grant and PRICE_SATURATIONS equal to the models, every cell delivered once or counted | passed on the 8-port build | `make test` (`test_top_sched_random_toggles`) |
 | Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
