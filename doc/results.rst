@@ -413,6 +413,8 @@ Gate-level checks
 
 The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonblocking models of the two flop types the netlist uses, because Verilator 5.052 lets the platform's table-based flop models take the new output of the flop before them on the same clock edge. The combinational cells are the platform's own models.
 
+``make gate-test`` runs every case of ``test_top_datapath``, each in its own simulation from reset, on one simulator build. These cases drive and read the top's ports only. The scheduling, age and fence tests cannot run on the netlist, because they read the auction's context flops by name (``dv/tb/public.vlt``) and synthesis does not keep those names.
+
 .. list-table::
    :header-rows: 1
 
@@ -420,14 +422,25 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
      - Result
      - Target
    * - The 8-port netlist of this release, from unknown state in Icarus: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid known in the last 8 of 16 reset cycles and in each of 400 cycles after release
-     - passed; the run without reset showed unknown outputs first. 9 minutes with the netlist synthesized again
+     - passed, and the run without reset showed unknown outputs first. 7 minutes and 6.5 GB after a synthesis of 4 minutes
      - ``make gate-reset``
-   * - Bring-up and traffic on every port of the same netlist in Verilator (``test_top_datapath`` ``forwarding_and_accounting``)
-     - passed: every port UP in slot 22, 19 slots after the admin enable, and 4,745 data cells at load 0.3 over 2,151 slots, each delivered once to its own output with the accounting held. 36 s of simulation, 5 minutes in all
+   * - ``ports_come_up`` on the same netlist in Verilator
+     - passed: every port DOWN for 300 slots without the admin enable, then DOWN, RESYNC and UP. 6.1 us simulated in 10 s
+     - ``make gate-test``
+   * - ``no_data_without_admin_enable``
+     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 6 s
+     - ``make gate-test``
+   * - ``forwarding_and_accounting``
+     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3 over 2,151 slots, each delivered once to its own output with the accounting held. 18.0 us simulated in 35 s
+     - ``make gate-test``
+   * - ``credit_with_egress_held``
+     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.5 us simulated in 7 s
      - ``make gate-test``
    * - link_rx and link_tx unit tests on their own synthesized netlists in Verilator
-     - 11 of 11 and 4 of 4 passed, on the link_tx RTL before its transmit valid was registered
+     - 11 of 11 and 5 of 5 passed, on the link_tx RTL with its registered transmit valid. 4 minutes and 1.5 GB
      - ``make gate-test-port``
+
+The four ``make gate-test`` cases took 8 minutes and 1.6 GB in all, most of it to build the twelve unit libraries.
 
 Scheduler findings
 ------------------
