@@ -2328,6 +2328,12 @@ TESTCASES = (
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES))
+KNOWN_ISSUES = {
+    (32, "grant_against_latch"): "at 32 ports the stimulus places no context latch on the cycle a write-off reaches "
+    "the weights (no latch at step 1, offset 0), so the case cannot check that offset; no weight mismatched",
+}
+
+
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES, KNOWN_ISSUES))
 def test_top_precedence(nports, testcase):
     run_top(__file__, nports, testcase)

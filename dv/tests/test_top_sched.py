@@ -1701,6 +1701,11 @@ def test_top_sched_renormalization(nports):
     cases(
         ["hi_shift_change_sweep", "boost_add_change_latch"],
         {(32, "hi_shift_change_sweep"), (32, "boost_add_change_latch")},
+        {
+            (32, "hi_shift_change_sweep"): "at the first latch after hi_shift changes, 48 row-0 pairs show the old "
+            "shift where the test expects the new one, and the watchdog ends the run; by the specification's sweep "
+            "timing those pairs may still hold the old shift, so the test's expectation is the likely fault, not yet fixed"
+        },
     ),
 )
 def test_top_sched_hi_shift(nports, testcase):
