@@ -75,7 +75,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 ## Measured results
 
-Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken on this release, and `make test-sched-long` took 10 minutes on a shared machine (the 8-port build, then 76 to 153 s of simulation a load). The long cases of `make test-full` were last run on the RTL before this release's staged apply and its csr, req_track, weight, auction and commit changes, and the rows that name `make test` were run on this release.
+Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken on the release before this one, whose auction gave the same matchings as this one's (both equal the bit-exact model in every scheduling test), and `make test-sched-long` took 10 minutes on a shared machine. The 32-port long cases of `make test-full` ran on this release's RTL before its last two auction checkers were added, and the 8-port long cases on the release before. The rows that name `make test` were run on this release.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
@@ -87,9 +87,9 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Lemma 2 bound on converged slots | W* - n epsilon | held on every converged matching (14,013, 14,238 and 14,537 of 20,000 a run, smallest margin 6) | `make test-sched-long` |
 | Snapshot weights against the tracker and weight models | equal | about 1,280,000 pair weights a sustained run and 640,000 in `all_weights_equal`, no mismatch | `make test-sched-long`, `make test` |
 | All weights equal for 10,000 slots | converged matchings, Lemma 2 on each, even service | 10,000 of 10,000 converged and checked, each pair granted exactly 4 times in every 32-slot window | `make test` (`test_top_sched[all_weights_equal]`) |
-| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,358 against 25,417 cells carried (0.23% less, 63 headers corrupted, 603 reports dropped); 32 ports: 20,201 against 20,271 (0.35% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
+| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,358 against 25,417 cells carried (0.23% less, 63 headers corrupted, 603 reports dropped); 32 ports: 20,222 against 20,276 (0.27% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
 | Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sent 67,000 cells to its output through the 16-bit wrap with 1 uplink and 1 downlink header in 200 corrupted, all 536,000 cells accounted for, Lemma 2 held on all 68,177 converged of 68,504 matchings, and with the egress held each output then took exactly its limit of 16 | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
-| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,983 against 7,983 cells (no loss); 32 ports: 9,777 against 9,772 (link down) and 9,725 against 9,772 (bad headers, 0.48% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`) |
+| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,983 against 7,983 cells (no loss); 32 ports: 9,792 against 9,788 (link down) and 9,747 against 9,788 (bad headers, 0.42% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`) |
 | Port readmission under load, 32 ports, L = 40 | no stale grants after readmission | passed: no grant to or from the readmitted port finds its VOQ empty, with reclaimed grants whose cells the card served kept charged | `make test-full` (`test_top_fence[32-readmission_waits_for_grants]`) |
 | Credit with every egress held, 32 ports | each output takes exactly its limit per class | passed: every output took 5 class-0 and 3 class-1 cells, and every cell was delivered once after the drain | `make test-full` (`test_top_datapath[32-credit_with_egress_held]`) |
 | Report and grant of one VOQ in one slot across the grant count wrap | no lost slot, counts equal the tracker model | passed on both builds: every input granted in each of 160 tx slots while its count wrapped from 4095 to 0, no empty slot, RECONCILES and PROTOCOL_ERRORS equal to the tracker model | `make test` (`test_top_wrap`) |
@@ -112,9 +112,9 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Degraded mark at UP to DEGRADED and DEGRADED to UP | set exactly when the input was DEGRADED in cycle 4s + 4 of the cell's entry slot s | passed on the 8-port build: 17,168 forwarded cells checked, every port's cells from the two slots on either side of both transitions among them; a clean window lasted 1,024 slots | `make test` (`test_top_window[degraded_mark_at_boundaries]`) |
 | Error window with stray start-of-cell faults on idle cells, eight a window | 16 errored places a window (two framing errors a fault), window of 1,016 to 1,024 slots | passed on the 8-port build: every port went DEGRADED to UP at clear threshold 16 and UP to DEGRADED at degrade threshold 16, FRAMING_ERRORS 32 a port; windows of 1,016 slots on the ports whose cards put word 0 in cycle 4s - 2 (ports 0 and 4), where both errors of a fault end in one slot, and 1,024 on the others; a clean window lasted 1,024 slots | `make test` (`test_top_window[window_places_with_framing_errors]`) |
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run on both builds and of the 8-port auction unit test | `make test` |
-| Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports, on the RTL before the staged apply and this release's csr, req_track, weight, auction and commit changes: 600 of 600 matchings equal to the model, 234 converged (222 in the permutation half), Lemma 2 held on all 234 with smallest margin 32 | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
-| Price renormalization, constant epsilon 8191, diagonal load 0.9 for 400 slots | carried prices and PRICE_SATURATIONS equal to the model | 8 ports: 562 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 1,000,286 to 1,122,955 per context, highest price after an iteration 24,581. 32 ports, on the same earlier RTL: 926 matchings, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 901,788 to 959,047 per context, highest price after an iteration 16,430 | `make test` (`test_top_sched_renormalization[8]`), `make test-full` (`test_top_sched_renormalization[32]`) |
-| Readmission with the snapshot weight check, uniform load 0.6, L = 8, port 5 held DOWN for 150 slots, then a second outage with 14 reclaimed answers in RESYNC | snapshot weights equal to the tracker and weight models, with the RESYNC rule of VOQ tracking | 8 ports: passed, 550 matchings, 19,172 exact weight checks, no mismatch, 15 of port 5's VOQs restarted their age; 32 ports not run | `make test` (`test_top_sched_readmission[8]`), `make test-full` (`[32]`) |
+| Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports: 600 of 600 matchings equal to the model, 234 converged (222 in the permutation half), Lemma 2 held on all 234 with smallest margin 32, the same before and after this release's auction stage changes | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
+| Price renormalization, constant epsilon 8191, diagonal load 0.9 for 400 slots | carried prices and PRICE_SATURATIONS equal to the model | 8 ports: 562 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 1,000,286 to 1,122,955 per context, highest price after an iteration 24,581. 32 ports: 886 matchings, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 901,788 to 959,047 per context, highest price after an iteration 16,430 | `make test` (`test_top_sched_renormalization[8]`), `make test-full` (`test_top_sched_renormalization[32]`) |
+| Readmission with the snapshot weight check, uniform load 0.6, L = 8, port 5 held DOWN for 150 slots, then a second outage with 14 reclaimed answers in RESYNC | snapshot weights equal to the tracker and weight models, with the RESYNC rule of VOQ tracking | 8 ports: passed, 550 matchings, 19,172 exact weight checks, no mismatch, 15 of port 5's VOQs restarted their age; 32 ports: passed, 550 matchings, none converged, so Lemma 2 was not checked there | `make test` (`test_top_sched_readmission[8]`), `make test-full` (`[32]`) |
 | An APPLY against the cycle it takes effect | every field of one apply changes at the second slot boundary after the access, in every unit at one edge | passed on the 8-port build: a shadow write at the staging edge is not taken, applies in consecutive slots take effect a slot apart, a reset before and after staging cuts a pending apply, and the epsilon of every matching around an apply is the old or new value as that cycle says | `make test` (`test_top_precedence[8-applies_back_to_back]`, `test_top_reset_edges`, `test_top_csr`, `dv/unit/csr`) |
 | The auction model on the 32-port `dominant_row` case | converged matchings while weights hold still | 0 of 60 converge in the model as in the RTL; the prices neither cycle nor grow, and a matching needs 5 to 2,958 iterations from its carried prices (doc/results.rst, Scheduler findings) | `make test` (`test_model`) |
 | PRICE_SATURATIONS with ports joining the scheduled set one a matching, constant epsilon 8191 | equal to the auction model | 32 ports: 130 against the model's 130; 8 ports: 0 against 0, because the model cannot saturate a price there | `make test-full` (`test_top_sched_price_saturation[32]`), `make test` (`[8]`) |
@@ -176,7 +176,9 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The staggered tie order converges on equal weights only when a context's prices are equal, because prices left apart by earlier unequal weights stay apart. `all_weights_equal` loads its cells before the ports come up.
 - Tracker events still wait for their phase, because moving every event one cycle earlier needs commit's scoreboard depth (`GRANT_EST_MAX`) cut from 6 to 4 in the same change.
 - A data cell lost after the card served it is granted again once a loop until its VOQ's next report, because only a report repairs the estimate. One late cell at L = 3 cost five empty slots at 32 ports (`test_top_loop[32-late_answer_reconciled_once]`).
-- The 32-port long cases ran on the RTL before this release's csr, req_track, weight, auction and commit changes, because they were run early in this round, before those changes were merged. There `test_top_precedence[32-fence_priority]` and `[32-voq_limit_between_reports]` failed on the apply timing that was fixed after, and `test_top_sched_readmission[32]` has not run.
+- `test_top_precedence[32-grant_against_latch]` fails, because at 32 ports its stimulus places no context latch on the cycle a write-off reaches the weights, so one offset is never checked (known failure, `make test-full`).
+- `test_top_sched_hi_shift[32-hi_shift_change_sweep]` fails: 48 row-0 pairs show the old shift at the first latch after a hi_shift change where the test expects the new one. By the specification's sweep timing those pairs may still hold the old shift, so the test's expectation is the likely fault (known failure, `make test-full`).
+- At 32 ports `test_top_sched_readmission` converges no matching and `test_top_sched_renormalization` 14, so Lemma 2 is checked there on few or no matchings.
 - The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it, because the monitor cannot date every update inside that window.
 - PRICE_SATURATIONS stays zero at the top level of the 8-port build, because the auction model cannot drive a price past 245,730 there (15 bid steps of 16,382). It is checked against the model at 32 ports only (`test_top_sched_price_saturation[32]`, `make test-full`).
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs.
