@@ -15,7 +15,7 @@ export NUM_CORES=${NUM_CORES:-$(nproc)}
 units="
 link_rx   chx_link_rx   -  rtl/link_rx/link_rx.f     30 0.42 3
 link_tx   chx_link_tx   -  rtl/link_tx/link_tx.f     30 0.42 3
-xbar      chx_xbar      8  rtl/xbar/xbar.f           10 0.55 2
+xbar      chx_xbar      4  rtl/xbar/xbar.f           40 0.55 1
 slot_ctl  chx_slot_ctl  8  rtl/slot_ctl/slot_ctl.f   40 0.55 2
 commit    chx_commit    8  rtl/commit/commit.f       40 0.55 2
 credit    chx_credit    8  rtl/credit/credit.f       40 0.55 2
