@@ -23,7 +23,7 @@ fence     chx_fence     8  rtl/fence/fence.f         40 0.55 2
 csr       chx_csr       8  rtl/csr/csr.f             40 0.55 2
 req_track chx_req_track 4  rtl/req_track/req_track.f 40 0.55 2
 weight    chx_weight    8  rtl/weight/weight.f       40 0.55 2
-auction   chx_auction   8  rtl/auction/auction.f     40 0.55 2
+auction   chx_auction   4  rtl/auction/auction.f     40 0.55 2
 "
 
 # Expand a file list into absolute paths
