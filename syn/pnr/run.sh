@@ -22,7 +22,7 @@ credit    chx_credit    8  rtl/credit/credit.f       40 0.55 2
 fence     chx_fence     8  rtl/fence/fence.f         40 0.55 2
 csr       chx_csr       8  rtl/csr/csr.f             40 0.55 2
 req_track chx_req_track 4  rtl/req_track/req_track.f 40 0.55 2
-weight    chx_weight    8  rtl/weight/weight.f       40 0.55 2
+weight    chx_weight    4  rtl/weight/weight.f       40 0.55 2
 auction   chx_auction   4  rtl/auction/auction.f     40 0.55 2
 "
 
