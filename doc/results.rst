@@ -303,7 +303,7 @@ The unit timing models give each input pin a setup time that does not depend on 
 Layout
 ------
 
-``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. Each unit is laid out at 8 ports, and link_rx and link_tx per port. ``syn/pnr/report.py`` reads every unit's reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock.
+``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density and pin spacing. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
 .. list-table::
    :header-rows: 1
@@ -318,6 +318,8 @@ Layout
      - BC hold
      - DRC
      - Unrouted nets
+     - Run time (min)
+     - Peak memory (GB)
    * - link_rx
      - per port
      - 22,510
@@ -328,6 +330,56 @@ Layout
      - +27.7
      - 0
      - 0
+     - 28
+     - 9.0
+   * - link_tx
+     - per port
+     - 12,450
+     - 1,850.9
+     - +667.1
+     - +28.6
+     - +1,060.3
+     - +31.8
+     - 0
+     - 0
+     - 31
+     - 5.2
+   * - slot_ctl
+     - 8 ports
+     - 37,975
+     - 5,963.1
+     - +701.2
+     - +32.7
+     - +1,149.2
+     - +27.2
+     - 0
+     - 0
+     - 107
+     - 13.3
+   * - weight
+     - 4 ports
+     - 11,397
+     - 1,366.9
+     - +474.9
+     - +29.2
+     - +1,017.0
+     - +28.3
+     - 0
+     - 0
+     - 38
+     - 6.1
+   * - req_track
+     - 4 ports
+     - 16,014
+     - 2,408.5
+     - +636.4
+     - +26.8
+     - +1,128.7
+     - +18.7
+     - 0
+     - 0
+     - 65
+     - 5.5
    * - credit
      - 8 ports
      - 14,896
@@ -338,6 +390,8 @@ Layout
      - +31.9
      - 0
      - 0
+     - not recorded
+     - not recorded
    * - fence
      - 8 ports
      - 637
@@ -348,12 +402,56 @@ Layout
      - +27.5
      - 0
      - 0
+     - not recorded
+     - not recorded
 
-link_rx was laid out on the RTL of this release (the package constants added since do not reach it). Its first run was stopped by lack of memory at 40% of the router's first pass, with 7.1 GB held, and the second run took the flow on from global routing: 28 minutes and 9.0 GB with four cores. The credit row predates the register enables of this release, and fence is unchanged since its layout.
+Every row is clean. link_tx, slot_ctl and the 4-port rows were laid out on the RTL of this release. The credit row predates the register enables of this release. link_rx was laid out on the RTL of this release as well (the package constants added since do not reach it). Its first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores. fence is unchanged since its layout, whose run time and memory were not recorded, like those of the credit row.
 
-slot_ctl at 8 ports reached the router's first pass twice and was stopped twice, once by lack of memory at 60% of that pass with 11.1 GB held (5,392 violations open), and once to leave memory for the auction timing. Its global routing alone took 18 minutes. link_tx, csr, xbar, weight, commit, req_track and the auction have not been laid out. commit and the auction still miss their 32-port timing, and csr, link_tx, weight and req_track changed in this release.
+Layout sizes
+~~~~~~~~~~~~
 
-The router's first pass leaves about 0.2 violations per instance, mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them. Cell padding and a higher M2 layer adjustment did not remove them on fence, so the config is unchanged. A unit is limited by run time and memory: the first pass of 10,000 to 15,000 instances took 23 to 35 minutes at 4 to 5 GB, and slot_ctl's held 11 GB.
+A unit past 40,000 cells at 8 ports is laid out at 4 ports, as the requirements allow. The flow synthesizes without ABC, so its cell counts are higher than those of ``make timing``. The counts below come from the flow itself at 8 ports. Each unit elaborates at 4 ports (Verilator lint with ``-GNPORTS=4`` and its checkers), and its port count is set in the unit table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at 8 ports
+     - Counted after
+     - Laid out at
+   * - xbar
+     - 53,148
+     - synthesis
+     - 4 ports
+   * - req_track
+     - 54,055
+     - synthesis
+     - 4 ports
+   * - weight
+     - 42,549 (36,736 after synthesis)
+     - clock tree synthesis
+     - 4 ports
+   * - auction
+     - 67,190
+     - synthesis
+     - 4 ports, not laid out
+   * - csr
+     - 32,203
+     - synthesis
+     - 8 ports, not laid out
+
+At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 um a side. At 10% utilization that core was 76,000 um2, far more than the router can hold in memory. At 4 ports its 4,184 pins fit in the 7,352 pin slots of a 40% core when they are placed one track apart, so xbar's row in the unit table was changed from 10% utilization and two tracks to 40% and one track.
+
+Run time and memory
+~~~~~~~~~~~~~~~~~~~
+
+A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area: 5.2 GB for link_tx (5,764 um2 of core), 9.0 GB for link_rx (10,317 um2) and 13.3 GB for slot_ctl (14,533 um2). Small cores need more per um2 (6.1 GB for weight at 4 ports, 3,112 um2). In these runs the thread count (two to four) changed the time more than the memory. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
+
+Three units needed a second start. weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB beside slot_ctl's 13.3 GB, so weight was laid out at 4 ports instead. req_track's first detailed routing was ended half way through its first pass to leave memory for slot_ctl, and xbar's was ended by the kernel for lack of memory 30 minutes in, while other builds held about 10 GB. Both were taken on again from global routing, and their figures count only the final detailed routing.
+
+csr, commit, xbar and the auction have not been laid out clean. csr (32,203 cells at 8 ports, below the 40,000-cell limit) would need a core of about 11,000 um2 and a router of about 10 GB, and the auction at 4 ports (22,605 cells after synthesis) one of about 7 GB, and neither fitted beside the other layouts in memory and time. commit's RTL was final late in this release, and its layout and xbar's second one did not end in time.
+
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, weight 2,531 on 11,397 at 4 ports, req_track 3,464 on 16,014 at 4 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 
