@@ -2,6 +2,7 @@
 """Unit layout results."""
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -117,7 +118,8 @@ def check_unit(runs, unit):
         for kind, slack in (("setup", setup), ("hold", hold)):
             if slack >= NO_PATH:
                 misses.append(f"no {kind} path timed at {corner}")
-            elif slack < 0:
+            elif math.copysign(1.0, slack) < 0:
+                # A slack printed as -0.0 is a small negative one, not a pass
                 misses.append(f"{kind} slack {slack:.1f} ps at {corner}")
     return figures, misses
 
