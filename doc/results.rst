@@ -380,6 +380,30 @@ Layout
      - 0
      - 65
      - 5.5
+   * - xbar
+     - 4 ports
+     - 20,923
+     - 3,264.5
+     - +1,073.8
+     - +28.8
+     - +1,348.4
+     - -0.016
+     - 0
+     - 0
+     - 62
+     - 7.2
+   * - commit
+     - 8 ports
+     - 9,369
+     - 1,164.0
+     - +627.6
+     - +25.9
+     - +1,106.1
+     - +27.0
+     - 0
+     - 0
+     - 42
+     - 3.3
    * - credit
      - 8 ports
      - 14,896
@@ -405,7 +429,7 @@ Layout
      - not recorded
      - not recorded
 
-Every row is clean. link_tx, slot_ctl and the 4-port rows were laid out on the RTL of this release. The credit row predates the register enables of this release. link_rx was laid out on the RTL of this release as well (the package constants added since do not reach it). Its first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores. fence is unchanged since its layout, whose run time and memory were not recorded, like those of the credit row.
+Every row but xbar's is clean. xbar routed with no DRC violation, but one flop-to-flop path in an output (``group_word_s1_q`` to ``xbar_tx_word``) misses hold at BC by 0.016 ps, which ``report.py`` prints as -0.0 and fails. It was not run again. Every row was laid out on the RTL of this release except credit, whose row predates its register enables, fence, which is unchanged since its layout (the run time and memory of these two were not recorded), and link_rx, which the package constants added since do not reach. link_rx's first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -440,7 +464,7 @@ A unit past 40,000 cells at 8 ports is laid out at 4 ports, as the requirements 
      - synthesis
      - 8 ports, not laid out
 
-At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 um a side. At 10% utilization that core was 76,000 um2, far more than the router can hold in memory. At 4 ports its 4,184 pins fit in the 7,352 pin slots of a 40% core when they are placed one track apart, so xbar's row in the unit table was changed from 10% utilization and two tracks to 40% and one track.
+At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 um a side. At 10% utilization that core was 76,000 um2, far more than the router can hold in memory. At 4 ports its 4,184 pins fit in the 7,352 pin slots of a 40% core when they are placed one track apart, so xbar's row in the unit table was changed from 10% utilization and two tracks to 40% and one track. The router connected them with no DRC violation.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
@@ -449,9 +473,9 @@ A unit is limited by the memory of detailed routing, which holds the most of any
 
 Three units needed a second start. weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB beside slot_ctl's 13.3 GB, so weight was laid out at 4 ports instead. req_track's first detailed routing was ended half way through its first pass to leave memory for slot_ctl, and xbar's was ended by the kernel for lack of memory 30 minutes in, while other builds held about 10 GB. Both were taken on again from global routing, and their figures count only the final detailed routing.
 
-csr, commit, xbar and the auction have not been laid out clean. csr (32,203 cells at 8 ports, below the 40,000-cell limit) would need a core of about 11,000 um2 and a router of about 10 GB, and the auction at 4 ports (22,605 cells after synthesis) one of about 7 GB, and neither fitted beside the other layouts in memory and time. commit's RTL was final late in this release, and its layout and xbar's second one did not end in time.
+csr and the auction have not been laid out. csr (32,203 cells at 8 ports, below the 40,000-cell limit) would need a core of about 11,000 um2 and a router of about 10 GB, and the auction at 4 ports (22,605 cells after synthesis) one of about 7 GB. Neither fitted beside the other layouts in memory and time.
 
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, weight 2,531 on 11,397 at 4 ports, req_track 3,464 on 16,014 at 4 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, commit 2,791 on 9,369, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014 and xbar 3,858 on 20,923), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 
