@@ -15,15 +15,15 @@ export NUM_CORES=${NUM_CORES:-$(nproc)}
 units="
 link_rx   chx_link_rx   -  rtl/link_rx/link_rx.f     30 0.42 3
 link_tx   chx_link_tx   -  rtl/link_tx/link_tx.f     30 0.42 3
-xbar      chx_xbar      8  rtl/xbar/xbar.f           10 0.55 2
+xbar      chx_xbar      4  rtl/xbar/xbar.f           40 0.55 1
 slot_ctl  chx_slot_ctl  8  rtl/slot_ctl/slot_ctl.f   40 0.55 2
 commit    chx_commit    8  rtl/commit/commit.f       40 0.55 2
 credit    chx_credit    8  rtl/credit/credit.f       40 0.55 2
 fence     chx_fence     8  rtl/fence/fence.f         40 0.55 2
 csr       chx_csr       8  rtl/csr/csr.f             40 0.55 2
-req_track chx_req_track 8  rtl/req_track/req_track.f 40 0.55 2
-weight    chx_weight    8  rtl/weight/weight.f       40 0.55 2
-auction   chx_auction   8  rtl/auction/auction.f     40 0.55 2
+req_track chx_req_track 4  rtl/req_track/req_track.f 40 0.55 2
+weight    chx_weight    4  rtl/weight/weight.f       40 0.55 2
+auction   chx_auction   4  rtl/auction/auction.f     40 0.55 2
 "
 
 # Expand a file list into absolute paths
