@@ -145,13 +145,13 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 
 | unit | 32 ports, `make timing` | layout, `make pnr` |
 |---|---|---|
-| link_rx, link_tx (per port) | +533.2 ps, +1,247.8 ps | link_rx clean at both corners, link_tx not laid out |
-| xbar (one output) | +1,087.6 ps | not laid out |
-| slot_ctl | +513.0 ps | stopped twice in the router's first pass |
-| req_track | +477.8 ps, records in register-file macros | not laid out |
-| weight | +448.7 ps | not laid out |
+| link_rx, link_tx (per port) | +533.2 ps, +1,247.8 ps | both clean at both corners |
+| xbar (one output) | +1,087.6 ps | 4 ports: routed with no DRC violation, BC hold missed by 0.016 ps |
+| slot_ctl | +513.0 ps | clean at both corners (8 ports) |
+| req_track | +477.8 ps, records in register-file macros | clean at both corners (4 ports) |
+| weight | +448.7 ps | clean at both corners (4 ports) |
 | auction | stages 1 and 2 +70.7 and +246.9 ps, stage 3 -388.7 ps (missed), stage 4 +212.2 ps, the whole unit not timed | not laid out |
-| commit | -612.7 ps, missed | not laid out |
+| commit | -612.7 ps, missed | clean at both corners (8 ports) |
 | credit | +440.5 ps | clean at both corners (8 ports) |
 | fence | +1,628.6 ps | clean at both corners (8 ports) |
 | csr | +458.2 ps | not laid out |
@@ -160,13 +160,13 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review, with its reason. Release 1.0 is not marked, because commit and auction stages 1 and 2 miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports, and only link_rx, credit and fence have clean layouts.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review, with its reason. Release 1.0 is not marked, because commit and auction stage 3 miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports, csr and the auction have no layout and xbar's misses BC hold by 0.016 ps, and a data cell cut late by a framing error is lost without a fate.
 
 - commit misses 2,083 ps at 32 ports by 612.7 ps (`make timing-commit32`), because its fill picks are limited by wire length across the 1,024 pairs. Four other restructures that keep the grant timing were worse (-867.9 to -1,320.2 ps), and a pipeline cycle in the fill is not built.
 - Auction stage 3 misses at 32 ports by 388.7 ps (`make timing-auction-stages`), because the bidder-pair compares that stage 2 no longer needs now take 39 operand bits from each bidder to 31 far compares. Stages 1 and 2 meet since that change (they missed by 32.1 and 607.5 ps). Forming the increment in stage 2 without a subtractor per group is not built.
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because a run takes more than 95 minutes and 4 GB.
 - `make synth` has not completed at 32 ports, because its units need more time and memory than the shared machine had beside the other builds.
-- link_tx, csr, slot_ctl, xbar, weight, commit, req_track and the auction have no layout, because slot_ctl's router held 11 GB and was stopped, and the others changed in this release or miss timing.
+- csr and the auction have no layout, because the other units' routers held most of the shared machine's memory until the end of the round, and csr (32,203 cells at 8 ports) would have needed about two hours. xbar's layout at 4 ports misses BC hold by 0.016 ps on one flop-to-flop path in an output (`make pnr`), and it was not run again.
 - Occupancy misses 1.5 times the max-weight reference at every load (3.21, 2.92 and 5.54 times, `make test-sched-long`), because the loop's delay alone costs more than that at loads 0.90 and 0.95. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 carries 99.27%, close to the 99% floor, with the highest occupancy of the three loads (950.7 cells), so a small change in scheduling could take it under the floor.
 - The 32-port auction case `dominant_row` (`make test-full`) converges in none of its 60 slots, because a matching from carried prices needs more than four iterations there, and the model agrees (doc/results.rst, Scheduler findings).
