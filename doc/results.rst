@@ -406,16 +406,16 @@ Layout
      - 3.3
    * - credit
      - 8 ports
-     - 14,896
-     - 1,754.2
-     - +572.1
-     - +31.7
-     - +1,085.7
-     - +31.9
+     - 16,007
+     - 1,845.3
+     - +519.3
+     - +14.5
+     - +990.8
+     - +18.0
      - 0
      - 0
-     - not recorded
-     - not recorded
+     - 43
+     - 4.6
    * - fence
      - 8 ports
      - 637
@@ -429,7 +429,7 @@ Layout
      - not recorded
      - not recorded
 
-Every row but xbar's is clean. xbar routed with no DRC violation, but one flop-to-flop path in an output (``group_word_s1_q`` to ``xbar_tx_word``) misses hold at BC by 0.016 ps, which ``report.py`` prints as -0.0 and fails. It was not run again. Every row was laid out on the RTL of this release except credit, whose row predates its register enables, fence, which is unchanged since its layout (the run time and memory of these two were not recorded), and link_rx, which the package constants added since do not reach. link_rx's first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
+Every row but xbar's is clean. xbar routed with no DRC violation, but one flop-to-flop path in an output (``group_word_s1_q`` to ``xbar_tx_word``) misses hold at BC by 0.016 ps, which ``report.py`` prints as -0.0 and fails. It was not run again. Every row was laid out on the RTL of this release except fence, which is unchanged since its layout and whose run time and memory were not recorded, and link_rx, which the package constants added since do not reach. link_rx's first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -475,7 +475,7 @@ Three units needed a second start. weight was first started at 8 ports and went 
 
 csr and the auction have not been laid out. csr (32,203 cells at 8 ports, below the 40,000-cell limit) would need a core of about 11,000 um2 and a router of about 10 GB, and the auction at 4 ports (22,605 cells after synthesis) one of about 7 GB. Neither fitted beside the other layouts in memory and time.
 
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, commit 2,791 on 9,369, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014 and xbar 3,858 on 20,923), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, credit 3,862 on 16,007, commit 2,791 on 9,369, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014 and xbar 3,858 on 20,923), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 
