@@ -156,6 +156,8 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 | fence | +1,628.6 ps | clean at both corners (8 ports) |
 | csr | +458.2 ps | not laid out |
 
+`make pnr` lays out link_rx and link_tx per port, and the other units at 8 ports except xbar, req_track, weight and the auction, which pass 40,000 cells at 8 ports in the layout flow's own synthesis and are laid out at 4 ports (doc/results.rst, Layout sizes).
+
 `make synth` passes at 8 ports, +838.9 ps assembled over 580,992 cells with the worst path inside the auction, and has not completed at 32 ports.
 
 ## Known issues
