@@ -49,7 +49,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On clean clones of this release with an empty HOME, on the 8-core machine while it ran other builds, `make lint` took 104 s, `make elab` 141 s, `make test` 1,249 s (166 passed, 2 known failures), `make formal` 46 s, `make mutants` 696 s and `make coverage` 231 s, about 41 minutes in all. The test, proof and planted-fault halves ran side by side in two clones, so the figures are upper bounds for a quiet machine. `make test` is bound by the 32-port simulator build (213 s in Verilator and 901 s of C++ with four jobs). The landing before this release took 105 minutes in CI, past the half hour that CI aims at, and this release is still past it.
+On a clean clone of this release with an empty HOME, `bash .ci/run` on the 8-core machine, after the layouts of this release had ended, took 23 minutes: `make lint` 122 s, `make elab` 121 s, `make test` 459 s (196 passed, 2 known failures), `make formal` 39 s, `make mutants` 331 s and `make coverage` 309 s. `make test` is bound by the 32-port simulator build (112 s in Verilator and 262 s of C++ with four jobs). The landing before this release took 31 minutes in CI, so CI is at its half-hour aim.
 
 The simulators make public only the top module and the signals listed in `dv/tb/public.vlt`, so a test that reaches a signal below the top must add it there. `make test` ends by printing each build's Verilator and C++ times. `dv/formal/run.sh` runs the proofs and the planted faults of the proofs at the same time, up to half the core count, each with its own time limit.
 
@@ -123,8 +123,8 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data, all run on this release: 49 caught and row 48 waived. Two rows whose lines this release removed left the table, and two were drawn from the changed lines. Row 48 survives its test and is waived: eqy proves the mutated stage-2 module equal to the RTL at 8 ports, because the bit it sets is masked | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on this release: 99.8% of source lines, 99.9% of line points and 99.2% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40); 26 of 26 cover properties and 35 of 35 functional bins hit; 231 s with 8 jobs | `make coverage` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data, all run on this release: 49 caught and row 48 waived. One row whose line this release removed (an increment select of auction stage 2) left the table, and one was drawn from the changed lines (credit). Row 48 survives its test and is waived: eqy proves the mutated stage-2 module equal to the RTL at 8 ports, because the bit it sets is masked | `make mutants` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on this release: 99.8% of source lines, 99.9% of line points and 99.2% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40); 26 of 26 cover properties and 30 of 30 functional bins hit; 309 s with 8 jobs | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 14 planted faults of `dv/formal/faults.txt` give a counterexample.
 
@@ -189,7 +189,6 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The auction ownership proof covers the 8-port build only, so the 32-port build is checked for the same property in simulation only, by `chx_auction_formal_checker`.
 - The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4, the smallest sizes at which their events collide. They leave out credit, fences, the auction and commit.
 - The saturating returns of the weight, commit and csr helper functions read as uncovered, because Verilator 5.052 line coverage gives no count to a `return` inside an `if`. They are counted as missed, not excluded.
-- `make test` takes about 21 minutes, past the half hour that CI aims at for all six targets together, because the 32-port simulator build alone takes 19 minutes (one of its C++ output groups compiles alone for most of that time).
 - At 8 ports the slot_ctl history is built from 7,168 bits of flops in `make pnr`, because each of its row groups (16 rows) is below the register-file macro depth.
 - The 32-port req_track figure places its 32 register-file macros by global placement only, because `syn/unit_timing.sh` does no macro legalization.
 - The unit timing models of `make synth` give each input pin a setup time that does not depend on its slew, so a path between units that arrives on a slow slew can be timed optimistically.
