@@ -120,6 +120,7 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | PRICE_SATURATIONS with ports joining the scheduled set one a matching, constant epsilon 8191 | equal to the auction model | 32 ports: 130 against the model's 130; 8 ports: 0 against 0, because the model cannot saturate a price there | `make test-full` (`test_top_sched_price_saturation[32]`), `make test` (`[8]`) |
 | Snapshot weights, scheduled mask and epsilon against the cycle of a report, grant, write-off, credit running out, a fence transition and a WEIGHT apply | the cycles of the interface specification | exact at every latch offset checked, 8 ports | `make test` (`test_top_precedence[8-*_against_latch]`, `test_top_sched_hi_shift[8-*]`) |
 | Random admin-enable toggles under load, with and without header faults | every matching, weight, grant and PRICE_SATURATIONS equal to the models, every cell delivered once or counted | passed on the 8-port build | `make test` (`test_top_sched_random_toggles`) |
+| CREDIT_LIMIT raised and lowered at an APPLY boundary | the new limit read by commit from the first cycle it is live, no grant past it | passed on the 8-port build | `make test` (`test_top_precedence[8-credit_limit_at_boundary]`, `[8-credit_limit_lowered_at_boundary]`) |
 | Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
