@@ -195,4 +195,6 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The unit timing models of `make synth` give each input pin a setup time that does not depend on its slew, so a path between units that arrives on a slow slew can be timed optimistically.
 - The unit SDC times every port against one clock leaf of the unit's own tree, which assumes a balanced chip-level clock tree.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, so each copy needs an enable of its own to survive synthesis.
+- The auction's stage registers, the bidder flags among them, have no reset, against the rule that control state is reset. The context state that starts each matching is reset, and the auction's reset-in-mid-run unit case passes, but no check shows that a stale flag after reset is never used.
+- The 1,024-bit staged credit limit bus from csr to credit at 32 ports is timed only inside credit, because `make synth` has not completed at 32 ports.
 - The scheduling, age and fence tests have no gate-level run, because they read the auction's context flops by name and synthesis does not keep those names.
