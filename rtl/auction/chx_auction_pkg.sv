@@ -74,19 +74,45 @@ package chx_auction_pkg;
     return {current[NCONTEXTS-2:0], current[NCONTEXTS-1]};
   endfunction
 
+  // Generate and propagate of a whole word, from those of its bits
+  typedef struct packed {
+    logic generate_all;
+    logic propagate_all;
+  } carry_group_t;
+
+  function automatic carry_group_t carry_tree(input logic [KEY_W-1:0] bit_generate,
+                                              input logic [KEY_W-1:0] bit_propagate);
+    logic [KEY_W-1:0] generate_bits;
+    logic [KEY_W-1:0] propagate_bits;
+
+    generate_bits  = bit_generate;
+    propagate_bits = bit_propagate;
+    for (int unsigned width = KEY_W; width > 1; width = (width + 1) / 2) begin
+      for (int unsigned node = 0; node < width / 2; node++) begin
+        generate_bits[node] = generate_bits[2*node+1]
+            | propagate_bits[2*node+1] & generate_bits[2*node];
+        propagate_bits[node] = propagate_bits[2*node+1] & propagate_bits[2*node];
+      end
+      if (width % 2 == 1) begin
+        generate_bits[width/2]  = generate_bits[width-1];
+        propagate_bits[width/2] = propagate_bits[width-1];
+      end
+    end
+    return carry_group_t'({generate_bits[0], propagate_bits[0]});
+  endfunction
+
   // Sign of a + b - c - d, modulo 2^FOLD_W
   // Only the carry into the sign bit is formed, by a balanced tree over generate and propagate
   // pairs, because a whole adder would put twice as many carry levels on the compare path.
   function automatic logic fold_negative(input fold_t plus_first, input fold_t plus_second,
                                          input fold_t minus_first, input fold_t minus_second);
-    fold_t sum_first;
-    logic [FOLD_W-2:0] majority_first;
-    fold_t carry_first;
-    fold_t sum_second;
-    logic [FOLD_W-2:0] majority_second;
-    fold_t carry_second;
-    logic [FOLD_W-2:0] generate_bits;
-    logic [FOLD_W-2:0] propagate_bits;
+    fold_t                     sum_first;
+    logic         [FOLD_W-2:0] majority_first;
+    fold_t                     carry_first;
+    fold_t                     sum_second;
+    logic         [FOLD_W-2:0] majority_second;
+    fold_t                     carry_second;
+    carry_group_t              carry_group;
 
     // Add the inverted subtrahends, their two +1 in the free low carry bits
     sum_first = plus_first ^ plus_second ^ ~minus_first;
@@ -101,50 +127,28 @@ package chx_auction_pkg;
     carry_second = {majority_second, 1'b1};
 
     // Reduce the lower bits to the carry into the sign bit
-    generate_bits = sum_second[FOLD_W-2:0] & carry_second[FOLD_W-2:0];
-    propagate_bits = sum_second[FOLD_W-2:0] | carry_second[FOLD_W-2:0];
-    for (int unsigned width = FOLD_W - 1; width > 1; width = (width + 1) / 2) begin
-      for (int unsigned node = 0; node < width / 2; node++) begin
-        generate_bits[node] = generate_bits[2*node+1]
-            | propagate_bits[2*node+1] & generate_bits[2*node];
-        propagate_bits[node] = propagate_bits[2*node+1] & propagate_bits[2*node];
-      end
-      if (width % 2 == 1) begin
-        generate_bits[width/2]  = generate_bits[width-1];
-        propagate_bits[width/2] = propagate_bits[width-1];
-      end
-    end
-    return sum_second[FOLD_W-1] ^ carry_second[FOLD_W-1] ^ generate_bits[0];
+    carry_group = carry_tree(
+        sum_second[FOLD_W-2:0] & carry_second[FOLD_W-2:0],
+        sum_second[FOLD_W-2:0] | carry_second[FOLD_W-2:0]
+    );
+    return sum_second[FOLD_W-1] ^ carry_second[FOLD_W-1] ^ carry_group.generate_all;
   endfunction
 
   // Whether one key ranks below another, a signed compare
   // Flipping both sign bits turns it into an unsigned compare, and only the carry out of
-  // a + ~b + 1 is formed, by the same kind of tree as fold_negative. It spares the two carry-save
+  // a + ~b + 1 is formed, by carry_tree as in fold_negative. It spares the two carry-save
   // levels that fold_negative would spend on zero operands.
   function automatic logic key_less(input key_t first, input key_t second);
-    logic [KEY_W-1:0] generate_bits;
-    logic [KEY_W-1:0] propagate_bits;
-    logic [KEY_W-1:0] first_unsigned;
-    logic [KEY_W-1:0] second_inverted;
+    logic         [KEY_W-1:0] first_unsigned;
+    logic         [KEY_W-1:0] second_inverted;
+    carry_group_t             carry_group;
 
-    first_unsigned  = {~first[KEY_W-1], first[KEY_W-2:0]};
+    first_unsigned = {~first[KEY_W-1], first[KEY_W-2:0]};
     second_inverted = ~{~second[KEY_W-1], second[KEY_W-2:0]};
-    generate_bits   = first_unsigned & second_inverted;
-    propagate_bits  = first_unsigned | second_inverted;
-    for (int unsigned width = KEY_W; width > 1; width = (width + 1) / 2) begin
-      for (int unsigned node = 0; node < width / 2; node++) begin
-        generate_bits[node] = generate_bits[2*node+1]
-            | propagate_bits[2*node+1] & generate_bits[2*node];
-        propagate_bits[node] = propagate_bits[2*node+1] & propagate_bits[2*node];
-      end
-      if (width % 2 == 1) begin
-        generate_bits[width/2]  = generate_bits[width-1];
-        propagate_bits[width/2] = propagate_bits[width-1];
-      end
-    end
+    carry_group = carry_tree(first_unsigned & second_inverted, first_unsigned | second_inverted);
 
     // The +1 is the carry in, so the sum carries out unless first < second
-    return !(generate_bits[0] | propagate_bits[0]);
+    return !(carry_group.generate_all | carry_group.propagate_all);
   endfunction
 
   // Control of the cycle with a given frame position
