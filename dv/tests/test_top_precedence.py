@@ -1760,8 +1760,9 @@ async def freed_count_meets_answers_and_grants(dut):
         env.fail("; ".join(problems))
 
 
-async def forged_freed(env, card, slot, forge):
-    """Make `card` send, in the uplink cell of `slot` only, the freed counts forge(honest counts)."""
+def forge_freed(card, slot, forge):
+    """Make `card` send, in the uplink cell of `slot` only, the freed counts forge(honest counts). Returns the
+    state, whose "sent" holds the forged counts once they are sent, and a function that restores the card."""
     honest = card.freed
     build = card.build_cell
     state = {}
@@ -1776,15 +1777,24 @@ async def forged_freed(env, card, slot, forge):
     def freed():
         counts = honest()
         if state.get("now") == slot:
-            counts = tuple(count & crc.COUNT_MASK for count in forge(counts))
+            counts = forge(counts)
             state["sent"] = counts
         return counts
 
+    def restore():
+        card.freed = honest
+        card.build_cell = build
+
     card.freed = freed
     card.build_cell = build_cell
+    return state, restore
+
+
+async def forged_freed(env, card, slot, forge):
+    """Make `card` send, in the uplink cell of `slot` only, the freed counts forge(honest counts)."""
+    state, restore = forge_freed(card, slot, lambda counts: tuple(count & crc.COUNT_MASK for count in forge(counts)))
     await env.wait_slot(slot + 1)
-    card.freed = honest
-    card.build_cell = build
+    restore()
     return state.get("sent")
 
 
@@ -2098,20 +2108,8 @@ def plant_protocol_error(env, kind, slot):
     """Make the card of `kind.port` send the error in its uplink cell of `slot`."""
     card = env.cards[kind.port]
     if kind.offset == 3:
-        honest = card.freed
-        build = card.build_cell
-        state = {}
-
-        def build_cell(cell_slot):
-            state["now"] = cell_slot
-            try:
-                return build(cell_slot)
-            finally:
-                state.pop("now")
-
-        card.freed = lambda: (honest()[0] + FREED_CLASS_AHEAD, honest()[1]) if state.get("now") == slot else honest()
-        card.build_cell = build_cell
-        return lambda: (setattr(card, "freed", honest), setattr(card, "build_cell", build))
+        _, restore = forge_freed(card, slot, lambda counts: (counts[0] + FREED_CLASS_AHEAD, counts[1]))
+        return restore
     voq = 2 * PROTOCOL_REPORT_VOQ[0] + PROTOCOL_REPORT_VOQ[1]
     clamped = crc.Report(1, *PROTOCOL_REPORT_VOQ, PROTOCOL_VOQ_LIMIT + 1, card.grant_count[voq])
     card.report_override[slot] = (clamped, crc.Report()) if kind.offset == 5 else (crc.Report(), clamped)
