@@ -31,3 +31,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = $(CHX_DENSITY)
 export PLACE_PINS_ARGS = -min_distance $(CHX_PIN_TRACKS) -min_distance_in_tracks
+
+# Timing repair
+export HOLD_SLACK_MARGIN = $(CHX_HOLD_MARGIN)

@@ -11,19 +11,21 @@ platform=$flow_home/platforms/asap7
 export NUM_CORES=${NUM_CORES:-$(nproc)}
 
 # Unit table: name, top module, port count (- for a single-port unit), file list,
-# utilization, density, minimum pin spacing in routing tracks
+# utilization, density, minimum pin spacing in routing tracks, hold repair margin in ps
+# (xbar, csr and auction repair hold to 5 ps, because xbar's one flop-to-flop path
+# ended 0.016 ps short at BC after routing when repaired to 0 ps)
 units="
-link_rx   chx_link_rx   -  rtl/link_rx/link_rx.f     30 0.42 3
-link_tx   chx_link_tx   -  rtl/link_tx/link_tx.f     30 0.42 3
-xbar      chx_xbar      4  rtl/xbar/xbar.f           40 0.55 1
-slot_ctl  chx_slot_ctl  8  rtl/slot_ctl/slot_ctl.f   40 0.55 2
-commit    chx_commit    8  rtl/commit/commit.f       40 0.55 2
-credit    chx_credit    8  rtl/credit/credit.f       40 0.55 2
-fence     chx_fence     8  rtl/fence/fence.f         40 0.55 2
-csr       chx_csr       8  rtl/csr/csr.f             40 0.55 2
-req_track chx_req_track 4  rtl/req_track/req_track.f 40 0.55 2
-weight    chx_weight    4  rtl/weight/weight.f       40 0.55 2
-auction   chx_auction   4  rtl/auction/auction.f     40 0.55 2
+link_rx   chx_link_rx   -  rtl/link_rx/link_rx.f     30 0.42 3 0
+link_tx   chx_link_tx   -  rtl/link_tx/link_tx.f     30 0.42 3 0
+xbar      chx_xbar      4  rtl/xbar/xbar.f           40 0.55 1 5
+slot_ctl  chx_slot_ctl  8  rtl/slot_ctl/slot_ctl.f   40 0.55 2 0
+commit    chx_commit    8  rtl/commit/commit.f       40 0.55 2 0
+credit    chx_credit    8  rtl/credit/credit.f       40 0.55 2 0
+fence     chx_fence     8  rtl/fence/fence.f         40 0.55 2 0
+csr       chx_csr       8  rtl/csr/csr.f             40 0.55 2 5
+req_track chx_req_track 4  rtl/req_track/req_track.f 40 0.55 2 0
+weight    chx_weight    4  rtl/weight/weight.f       40 0.55 2 0
+auction   chx_auction   4  rtl/auction/auction.f     40 0.55 2 5
 "
 
 # Expand a file list into absolute paths
@@ -56,7 +58,7 @@ macro_setup() {
 }
 
 run_unit() {
-  local name=$1 top=$2 nports=$3 list=$4 utilization=$5 density=$6 pin_tracks=$7
+  local name=$1 top=$2 nports=$3 list=$4 utilization=$5 density=$6 pin_tracks=$7 hold_margin=$8
   local out=$runs/$name
   mkdir -p "$out"
 
@@ -75,7 +77,7 @@ run_unit() {
     CHX_FILES="$CHX_FILES_RTL" CHX_PNR_DIR="$pnr_dir"
     CHX_MACRO_LEFS="$CHX_MACRO_LEFS" CHX_MACRO_LIBS="$CHX_MACRO_LIBS"
     CHX_UTILIZATION="$utilization" CHX_DENSITY="$density"
-    CHX_PIN_TRACKS="$pin_tracks")
+    CHX_PIN_TRACKS="$pin_tracks" CHX_HOLD_MARGIN="$hold_margin")
   local start=$SECONDS
   local status=0
 
