@@ -367,7 +367,7 @@ A class counts toward a pair's weight only while the output has credit for it. T
 
 The weight matrix shown in cycle ``x`` is computed from the live estimates and boost flags of cycle ``x - 1``, the credit and the scheduled mask of cycle ``x - 1``, and ``boost_add`` of cycle ``x - 1``. The capped pair cell counts shown in cycle ``x`` use the same live estimates and the same credit. An event therefore reaches the weight matrix four cycles after it is applied, one cycle after it reaches the live estimate. For example, the grant that commit issues in slot ``s`` is in the weight matrix from cycle ``4s + 9``.
 
-The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. It is recomputed in the cycle before a new high-class estimate of the pair becomes live, and in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 1`` cycles, and every weight uses the new shift after that.
+The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. Every tracker event on the pair's high-class VOQ recomputes it, in the cycle before the estimate that the event leaves becomes live. This includes an event that leaves the estimate unchanged, such as a forwarded answer or a report that repeats the estimate. An event on the low-class VOQ does not recompute it. In addition, in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 1`` cycles, and every weight uses the new shift after that.
 
 ``Q*`` is the maximum of the weight matrix. In fraction mode epsilon is ``max(1, Q* >> eps_shift)``; in constant mode it is ``max(1, eps_const)``.
 

@@ -294,6 +294,55 @@ async def hi_shift_sweep_timing(dut):
     dut._log.info(f"NPORTS={n}: new hi_shift reached every pair on the column sweep, at most {n + 2} cycles")
 
 
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def unchanged_update_takes_new_hi_shift(dut):
+    """A high-class update that repeats a pair's estimate recomputes its high term with the new
+    hi_shift at once, and a low-class update leaves the high term to the sweep."""
+    bench = await started(dut)
+    n = bench.nports
+    entries = [(row, output, 0, 1 + (row + output) % 3, 0) for row in range(n) for output in range(n)]
+    await bench.run(n + SETTLE_CYCLES, loader(entries))
+    await bench.run(n + SETTLE_CYCLES)
+    change_cycle = next_apply_cycle(bench)
+    bench.request_apply({"hi_shift": 4})
+
+    # Take the pairs that the sweep reaches last after the strobe
+    repeated = (0, change_cycle % n)
+    low_only = (1, (change_cycle + 1) % n)
+    update_cycle = change_cycle + 2
+    sweep_cycle = change_cycle + n
+    seen = {}
+
+    def high(pair):
+        return 1 + (pair[0] + pair[1]) % 3
+
+    def observe(bench, cycle):
+        if cycle == update_cycle:
+            bench.inputs.updates[repeated[0]] = (repeated[1], 0, high(repeated), 0)
+            bench.inputs.updates[low_only[0]] = (low_only[1], 1, 0, 0)
+        weights, _, _, _, _ = bench.read_outputs()
+        for pair in (repeated, low_only):
+            weight = weights[pair[0] * n + pair[1]]
+            if weight == high(pair) << 4:
+                seen.setdefault(pair, cycle)
+            else:
+                assert weight == high(pair) << 1, (
+                    f"cycle {cycle}: pair {pair} weighs {weight}, expected {high(pair) << 1} or "
+                    f"{high(pair) << 4}")
+
+    await bench.run(sweep_cycle + SETTLE_CYCLES - bench.cycle, observe)
+    assert bench.apply_cycles[-1] == change_cycle, (
+        f"cfg_apply in cycle {bench.apply_cycles[-1]}, expected {change_cycle}")
+    assert seen.get(repeated) == update_cycle + 2, (
+        f"pair {repeated}: new shift seen in cycle {seen.get(repeated)}, expected {update_cycle + 2} "
+        f"from the update that repeats its estimate")
+    assert seen.get(low_only) == sweep_cycle + 2, (
+        f"pair {low_only}: new shift seen in cycle {seen.get(low_only)}, expected {sweep_cycle + 2} "
+        f"from the sweep, not from the low-class update")
+    dut._log.info(f"NPORTS={n}: repeated estimate took the new shift in cycle {update_cycle + 2}, "
+                  f"low-class update waited for the sweep until cycle {sweep_cycle + 2}")
+
 def random_stimulus(rng, busy=True):
     def stimulus(bench, cycle):
         n = bench.nports
