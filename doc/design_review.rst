@@ -79,7 +79,7 @@ First review
      - 32 ports need about 12 compare levels an iteration against about 8 that fit in 2.083 ns.
      - High
      - Folded subtraction in stage 1, outputs compare increments from stage 3, renormalization at write-back. One 32-port iteration was synthesized alone first.
-     - ``make timing``: the 8-port auction meets 2,083 ps with +294.4 ps. ``make timing-auction-stages``: at 32 ports stage 3 alone meets with +168.3 ps and stage 4 alone misses by 423.2 ps; stages 1 and 2 and the whole 32-port unit have no figure (known issue)
+     - ``make timing-auction8``: the 8-port auction meets 2,083 ps with +208.3 ps. ``make timing-auction-stages``: at 32 ports stages 1, 2 and 4 meet with +70.7, +246.9 and +212.2 ps and stage 3 misses by 388.7 ps. The whole 32-port unit has no figure (known issue)
    * - DR-14
      - Snapshots, estimates, weights and counters read in parallel would infer memories of 13 to 53 kbit on the 32-port build.
      - Medium
@@ -149,8 +149,8 @@ Closure review
    * - CR-3
      - 32 ports: weight evaluates 2,048 class terms and 1,024 variable shifts and sums in every cycle although at most one VOQ per input changes in a cycle. The unit is 492,604 cells and misses 2,083 ps.
      - High
-     - The shifted high-class term is held per pair, recomputed when its estimate changes and refreshed by a sweep of one output per row each cycle. The per-cycle logic is the masking, the sum and the Q* tree. The age test was already done once per event in the tracker, so no age sweep was needed.
-     - ``dv/unit/weight`` (sweep timing checked exactly); passes. ``make timing``: 8 ports +669.5 ps. 32 ports: the first form missed by 1,015.2 ps at 443,051 cells on a sweep select shared by all rows, and the per-row sweep rings that replace it miss by 534.7 ps at 443,212 cells (known issue).
+     - The shifted high-class term is held per pair, recomputed at every tracker event on its high-class VOQ and refreshed by a sweep of one output per row each cycle. The per-cycle logic is the masking, the sum and the Q* tree. The age test was already done once per event in the tracker, so no age sweep was needed.
+     - ``dv/unit/weight`` (sweep timing checked exactly); passes. ``make timing-weight8``: +661.6 ps. ``make timing-weight32``: +448.7 ps at 445,972 cells, with a sweep ring and copies of the shift and boost in every row. The first form, with one sweep select shared by all rows, missed by 1,015.2 ps.
    * - CR-4
      - The requirements name cocotb-coverage, which the testbench never imported. The test plan's cover points existed only as cover properties inside units, so nothing showed which protocol cases crossed the ports.
      - Medium
@@ -165,7 +165,7 @@ Closure review
      - Every csr counter (13 per port and 3 global, 32 bits each) loaded its adder output in every cycle, with no explicit enable, so synthesis could not gate the clock of a bank that is idle in most cycles.
      - Low
      - A counter loads only in a cycle with an event or a clearing write, and ``IRQ_STATUS`` only with a cause or a clear. Saturation and clear-on-write keep their results and their cycles.
-     - ``dv/unit/csr`` (``test_counters``, ``test_saturation_cycle``: one to three events from below the maximum, at it, and with a same-cycle clear, checked every cycle against the model); passes. ``make timing-csr32``: +420.9 ps, 96,291 cells
+     - ``dv/unit/csr`` (``test_counters``, ``test_saturation_cycle``: one to three events from below the maximum, at it, and with a same-cycle clear, checked every cycle against the model); passes. ``make timing-csr32``: +458.2 ps, 95,593 cells
    * - CR-7
      - link_tx drove ``pcs_tx_valid`` from the synchronized reset through a continuous assignment, so the reset buffer tree was a timed path to every transmit valid pin.
      - Medium
@@ -293,3 +293,31 @@ The counterexamples are run at the top level on both builds by ``dv/tests/test_t
      - A card with 3 cells answers its first grant one slot late. The late cell is dropped as a mismatch or as unexpected, the VOQ's next report reconciles exactly once, and the other two cells are delivered. Every grant answered idle besides the late slot was decided before commit could see that report. This case pins the reading of ``C'`` in the report rule.
    * - ``reports_withheld_across_count_wrap``
      - A VOQ of 4,400 cells is reported at 4,095 and its reports are withheld for 4,200 slots while its grant counts wrap. The fabric grants exactly 4,095 less the grants in flight at the last report, then stops.
+
+Release review
+--------------
+
+The RTL of credit, csr, fence, the top and the auction's stage modules was read against the interface specification and the register description for this release. Credit, csr, fence and the top showed no behaviour that differs from the specification, no hazard between cycles, no unreset control state and no width that wraps. The auction's arithmetic (the folded compares, the shared carry tree, the bid price and its saturation, the renormalization and the matching weight) matches the specification at both builds. Each row gives the place, what the RTL does against what the specification says, and the state of the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 12 33 8 20 22
+
+   * - ID
+     - Where
+     - Case
+     - Severity
+     - State
+     - Covered by, result
+   * - RR-1
+     - ``rtl/auction``, the stage registers of every stage module and the holding register
+     - The bidder flags (``s2_bidder``, ``s3_bidder``), the stage 4 winner, keep, choice and saturation flags, the stage 3 assignment copy, the stage 4 scheduled mask and the context, converged and assigned flags of the held matching have no reset, against the rule that control state is reset. No stale flag is used today. The stage flags are loaded in every cycle, every write-back waits for the reset ``ctx_running_q``, and the first write-back after a reset is context 1's first stage 4 in cycle 8, three cycles after its stage 1. The held matching's flags are loaded at the end of a matching and read by commit only under the reset delivery strobe.
+     - Low
+     - Open. Sent to the auction's owner with the exact list of control and data registers, for resets after the stage 3 timing work.
+     - ``dv/unit/auction::reset_mid_run``; passes at 8 ports. No assertion checks that the write-back enables stay low in cycles 0 to 7 after a reset.
+   * - RR-2
+     - ``doc/interface.rst`` (Weights and epsilon), ``rtl/weight``, ``rtl/req_track``
+     - The specification did not say whether a tracker event that leaves a VOQ's estimate unchanged recomputes the pair's held high-class term. The RTL recomputes it, because the tracker sends weight an update for every event and weight rewrites the term at every high-class update. This is the behaviour that you would expect, because the term then takes a new ``hi_shift`` at the pair's next event and an unchanged shift gives the same term.
+     - Low
+     - Fixed in the specification, which now gives the rule. The RTL is unchanged.
+     - ``dv/unit/weight::unchanged_update_takes_new_hi_shift`` (a repeated estimate takes the new shift two cycles after its update, and a low-class update leaves the pair to the sweep); passes at 8 and 32 ports. On a copy of the RTL that recomputes the term only when the estimate changes, it fails at 8 ports.
