@@ -11,13 +11,13 @@ platform=$flow_home/platforms/asap7
 export NUM_CORES=${NUM_CORES:-$(nproc)}
 
 # Unit table: name, top module, port count (- for a single-port unit), file list,
-# utilization, density, minimum pin spacing in routing tracks, hold repair margin in ps
-# (xbar, csr and auction repair hold to 5 ps, because xbar's one flop-to-flop path
-# ended 0.016 ps short at BC after routing when repaired to 0 ps)
+# utilization, density, minimum pin spacing in routing tracks, hold repair margin in ps.
+# Hold is repaired on global routing parasitics, and detailed routing took about 5 ps more
+# from xbar's direct flop-to-flop output paths at BC, so xbar repairs to 20 ps.
 units="
 link_rx   chx_link_rx   -  rtl/link_rx/link_rx.f     30 0.42 3 0
 link_tx   chx_link_tx   -  rtl/link_tx/link_tx.f     30 0.42 3 0
-xbar      chx_xbar      4  rtl/xbar/xbar.f           40 0.55 1 5
+xbar      chx_xbar      4  rtl/xbar/xbar.f           40 0.55 1 20
 slot_ctl  chx_slot_ctl  8  rtl/slot_ctl/slot_ctl.f   40 0.55 2 0
 commit    chx_commit    8  rtl/commit/commit.f       40 0.55 2 0
 credit    chx_credit    8  rtl/credit/credit.f       40 0.55 2 0
