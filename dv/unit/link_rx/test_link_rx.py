@@ -359,6 +359,93 @@ async def stray_start_of_cell(dut):
 
 
 @cocotb.test()
+async def late_cut_forms(dut):
+    """A stray start-of-cell or a valid gap on word 2 or 3, at every start phase, on a data cell, an idle
+    cell and a cell with a bad header. Only words 2 and 3 of a cell started at phase 2 and word 3 of one
+    started at phase 1 are cut after the slot began: that cell is still presented with its own header, so
+    the slot gets one fate, its words from the cut on are zero, a good data cell carries both marks and a
+    payload error, and no cut counts a header error. Every earlier cut discards the cell. A stray
+    start-of-cell on word 2 of a cell started at phase 0 opens a fragment at phase 2 that enters the same
+    slot and is cut late in turn, so that slot is presented with the fragment's header. A start phase is
+    the phase of the cycle that carries word 0, so start phase 2 is a card at phase 0."""
+    rng = random.Random(23)
+    cycles = 1800
+    watch = start_clock(dut, "late_cut_forms", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    cases = []
+    start = 8
+
+    # Place each form between clean cells at the same phase
+    for phase in range(4):
+        for cut_word in (2, 3):
+            for kind in ("stray_sop", "valid_gap"):
+                for content in ("data", "idle", "bad_header"):
+                    base = start - (start % 4) + phase + 8
+                    placed = back_to_back(stream, rng, base, 2)
+                    cut_start = placed[-1][0] + 4
+                    if content == "data":
+                        cell = random_data_cell(rng)
+                    elif content == "idle":
+                        cell = build_cell(random_header(rng, CELL_IDLE))
+                    else:
+                        cell = flip_bit(random_data_cell(rng), rng.randrange(8 * 14))
+                    if kind == "stray_sop":
+                        stream.put_cell(cut_start, cell)
+                        stream.sop[cut_start + cut_word] = 1
+                    else:
+                        stream.put_cell(cut_start, cell, words=cut_word)
+                    cases.append((cut_start, cut_word, kind, content, cell))
+                    placed = back_to_back(stream, rng, cut_start + 4, 2)
+                    start = placed[-1][0] + 4
+    assert start + 40 < cycles
+    model, observed = await run_stream(dut, stream, "late_cut_forms")
+
+    # Check each form at its slot
+    late = []
+    fragment_entries = []
+    for cut_start, cut_word, kind, content, cell in cases:
+        slot = slot_of(cut_start)
+        where = (f"slot {slot} port {PORT}: {kind} on word {cut_word} of a {content} cell "
+                 f"started at phase {cut_start % 4}")
+        words = cell_words(cell)
+        got = [observed[4 * slot + k]["rx_xbar_word"] for k in range(4)]
+        slot_cell = slot_values(observed, slot, "rx_slot_cell")
+        events = observed[4 * (slot + 1)]["rx_csr_events"]
+        verdict = slot_values(observed, slot + 1, "rx_xbar_payload")
+        assert not bit(events, EV_HEADER), f"{where}: header error counted"
+        if cut_start + cut_word >= 4 * slot:
+            late.append((cut_start % 4, cut_word))
+            good_data = content == "data"
+            assert bit(slot_cell, RX_CELL_PRESENT), f"{where}: cell not presented, the slot has no fate"
+            assert bit(slot_cell, RX_CELL_HEADER_OK) == int(content != "bad_header"), (
+                f"{where}: {describe('rx_slot_cell', slot_cell)}")
+            expected = [words[k] if k < cut_word else 0 for k in range(4)]
+            assert got == expected, f"{where}: words differ from the cut"
+            assert verdict == (0b11 if good_data else 0), f"{where}: verdict {verdict:#04b}"
+            assert bit(events, EV_PAYLOAD) == int(good_data), f"{where}: events {describe('rx_csr_events', events)}"
+            assert bit(events, EV_FRAMING), f"{where}: no framing error"
+        elif kind == "stray_sop" and slot_of(cut_start + cut_word) == slot and cut_start + 4 >= 4 * slot:
+            # The next cell cuts the fragment after the slot began, so the fragment stands in the slot
+            fragment_entries.append(cut_start % 4)
+            assert got[0] == words[cut_word], f"{where}: slot does not carry the fragment"
+            assert bit(slot_cell, RX_CELL_PRESENT), f"{where}: fragment not presented"
+            assert not bit(events, EV_PAYLOAD) or bit(slot_cell, RX_CELL_HEADER_OK), (
+                f"{where}: payload error on a bad header")
+        else:
+            assert not bit(slot_cell, RX_CELL_PRESENT), (
+                f"{where}: discarded cell presented as {describe('rx_slot_cell', slot_cell)}")
+            assert got == [0, 0, 0, 0], f"{where}: words of a discarded cell reached the crossbar"
+    expected_late = sorted((phase, word) for phase, word in ((2, 2), (2, 3), (1, 3)) for _ in range(6))
+    assert sorted(late) == expected_late, (
+        f"port {PORT}: late cuts {sorted(set(late))}, expected word 3 at phase 1 and words 2 and 3 at phase 2")
+    assert fragment_entries == [0] * 3, (
+        f"port {PORT}: fragments entered after cuts of cells started at phases {fragment_entries}")
+    dut._log.info(f"late_cut_forms: {len(cases)} forms, {len(late)} cut after the slot began")
+    watch.cancel()
+
+
+@cocotb.test()
 async def header_errors(dut):
     """Bit flips in bytes 0 to 15, a PCS flag on word 0 and reserved types 2 and 3 are header errors:
     present with header_ok low, reports and freed counts not valid."""
