@@ -6,28 +6,30 @@ module chx_slot_ctl_checker
     parameter int unsigned NPORTS     = 8,
     parameter int unsigned HIST_BANKS = 1
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input phase_t                                      slot_phase,
-    input slot_t                                       slot_count,
-    input latency_t                                    loop_latency,
-    input logic                                        cfg_latency_apply,
-    input grant_t   [     NPORTS-1:0]                  commit_slot_grant,
-    input logic                                        commit_grant_strobe,
-    input logic                                        slot_answer_strobe,
-    input logic                                        hist_write_enable,
-    input logic     [HIST_ADDR_W-1:0]                  hist_write_addr,
-    input logic                                        hist_read_enable,
-    input logic     [HIST_ADDR_W-1:0]                  hist_read_addr,
-    input logic     [ HIST_BANKS-1:0][HIST_ADDR_W-1:0] hist_bank_read_addr,
-    input logic     [ HIST_DEPTH-1:0]                  hist_row_valid_q,
-    input logic     [     NPORTS-1:0][     NPORTS-1:0] route_source_hit,
-    input logic     [     NPORTS-1:0]                  inflight_in_inc,
-    input logic     [     NPORTS-1:0]                  inflight_in_dec,
-    input logic     [     NPORTS-1:0]                  inflight_out_inc,
-    input logic     [     NPORTS-1:0]                  inflight_out_dec,
-    input logic     [     NPORTS-1:0][ INFLIGHT_W-1:0] inflight_in_q,
-    input logic     [     NPORTS-1:0][ INFLIGHT_W-1:0] inflight_out_q
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input phase_t                                          slot_phase,
+    input slot_t                                           slot_count,
+    input latency_t                                        loop_latency,
+    input logic                                            cfg_latency_apply,
+    input grant_t       [     NPORTS-1:0]                  commit_slot_grant,
+    input logic                                            commit_grant_strobe,
+    input logic                                            slot_answer_strobe,
+    input answer_t      [     NPORTS-1:0]                  slot_answer,
+    input slot_events_t [     NPORTS-1:0]                  slot_csr_events,
+    input logic                                            hist_write_enable,
+    input logic         [HIST_ADDR_W-1:0]                  hist_write_addr,
+    input logic                                            hist_read_enable,
+    input logic         [HIST_ADDR_W-1:0]                  hist_read_addr,
+    input logic         [ HIST_BANKS-1:0][HIST_ADDR_W-1:0] hist_bank_read_addr,
+    input logic         [ HIST_DEPTH-1:0]                  hist_row_valid_q,
+    input logic         [     NPORTS-1:0][     NPORTS-1:0] route_source_hit,
+    input logic         [     NPORTS-1:0]                  inflight_in_inc,
+    input logic         [     NPORTS-1:0]                  inflight_in_dec,
+    input logic         [     NPORTS-1:0]                  inflight_out_inc,
+    input logic         [     NPORTS-1:0]                  inflight_out_dec,
+    input logic         [     NPORTS-1:0][ INFLIGHT_W-1:0] inflight_in_q,
+    input logic         [     NPORTS-1:0][ INFLIGHT_W-1:0] inflight_out_q
 );
 
   localparam phase_t PHASE_FIRST = '0;
@@ -140,6 +142,38 @@ module chx_slot_ctl_checker
   else $error("slot_ctl: answer strobe %0d in phase %0d", slot_answer_strobe, slot_phase);
 
   for (genvar port = 0; port < NPORTS; port++) begin : g_port
+    slot_events_t events;
+    logic [4:0] granted_fates;
+    logic granted_answer;
+    logic granted_one_fate;
+    logic stray_fate_ok;
+
+    // Split the counter events into the fates of a granted slot
+    always_comb begin
+      events = slot_csr_events[port];
+      granted_fates = {
+        events.forwarded, events.empty_slot, events.mismatch, events.header_error, events.fenced
+      };
+      granted_answer = slot_answer_strobe && slot_answer[port].granted;
+      granted_one_fate = $onehot(granted_fates) && !events.unexpected;
+      stray_fate_ok = granted_fates[4:1] == '0 && $onehot0({events.unexpected, events.fenced});
+    end
+
+    // A granted slot takes exactly one fate, whatever its cell, a late cut included
+    assert property (@(posedge clk) disable iff (!rst_n)
+        granted_answer |->
+        slot_answer[port].fate != FATE_NONE && slot_answer[port].fate != FATE_UNEXPECTED)
+    else $error("slot_ctl input %0d: granted slot with fate %0d", port, slot_answer[port].fate);
+
+    assert property (@(posedge clk) disable iff (!rst_n) granted_answer |-> granted_one_fate)
+    else $error("slot_ctl input %0d: granted slot counts events %b", port, events);
+
+    // A slot without a grant counts unexpected or fenced at most, and only at the answer strobe
+    assert property (@(posedge clk) disable iff (!rst_n) !granted_answer |-> stray_fate_ok)
+    else $error("slot_ctl input %0d: events %b without a granted answer", port, events);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !slot_answer_strobe |-> events == '0)
+    else $error("slot_ctl input %0d: events %b outside the answer strobe", port, events);
 
     // Grants name ports of the build
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -189,6 +223,8 @@ bind chx_slot_ctl chx_slot_ctl_checker #(
     .commit_slot_grant  (commit_slot_grant),
     .commit_grant_strobe(commit_grant_strobe),
     .slot_answer_strobe (slot_answer_strobe),
+    .slot_answer        (slot_answer),
+    .slot_csr_events    (slot_csr_events),
     .hist_write_enable  (hist_write_enable),
     .hist_write_addr    (hist_write_addr),
     .hist_read_enable   (hist_read_enable),

@@ -385,6 +385,56 @@ async def test_fenced_served_cell(dut):
                                f"expected {FATE_NAMES[want]}"
 
 
+# Slot cells that link_rx presents for a cell cut after its slot began: the cell keeps its own header, and a
+# fragment that a stray start-of-cell opened stands in the slot with a header that fails its check
+LATE_CUT_FORMS = (
+    ("data cell", "forward", "scheduled", FATE_FORWARDED),
+    ("idle cell", "idle", "scheduled", 2),
+    ("cell with a bad header", "bad_header", "scheduled", 4),
+    ("fragment", "bad_header", "scheduled", 4),
+    ("data cell, grant reclaimed", "forward", "fenced", FATE_FENCED_SERVED),
+    ("fragment, grant reclaimed", "bad_header", "fenced", FATE_FENCED),
+    ("data cell, grant dropped by a latency apply", "forward", "apply", 5),
+)
+
+
+@cocotb.test()
+async def test_late_cut_fates(dut):
+    """Every late-cut form gives its slot exactly one fate and one counter event: a cut data cell is
+    forwarded, a cut idle cell leaves the slot empty, a cut cell or fragment with a bad header is a header
+    error, a reclaimed grant is fenced and a grant dropped by a latency apply leaves an unexpected cell."""
+    bench = Bench(dut, seed=16)
+    bench.latency = 6
+    await bench.start(4 * len(LATE_CUT_FORMS) * (bench.latency + 6))
+    source, output = 1, 2
+    single = [NO_GRANT] * bench.nports
+    single[source] = Grant(True, output, 0)
+
+    for name, case, slot_kind, want in LATE_CUT_FORMS:
+        grant_slot = bench.model.cycle // 4 + 2
+        answer_slot = grant_slot + 1 + bench.latency
+        seen = []
+        dut._log.info("late cut of a %s: grant in slot %d, answer slot %d", name, grant_slot, answer_slot)
+
+        def plan(slot, grant_slot=grant_slot):
+            return single if slot == grant_slot else None
+
+        def scheduled(slot, answer_slot=answer_slot, slot_kind=slot_kind):
+            return [port != output or slot != answer_slot or slot_kind != "fenced" for port in range(bench.nports)]
+
+        def watch(slot, answers, answer_slot=answer_slot, seen=seen):
+            if slot == answer_slot:
+                events = (int(dut.slot_csr_events.value) >> (6 * source)) & 0x3F
+                seen.append((answers[source].fate, events))
+
+        apply_at = 4 * answer_slot if slot_kind == "apply" else None
+        await bench.run(bench.latency + 6, grant_plan=plan, granted_mix={case: 1},
+                        scheduled_plan=scheduled, check_slot=watch, apply_at=apply_at, new_latency=bench.latency)
+        assert seen == [(want, event_bit(want))], (
+            f"late cut of a {name}: fates and events {[(FATE_NAMES[fate], f'{events:06b}') for fate, events in seen]}, "
+            f"expected {FATE_NAMES[want]} with events {event_bit(want):06b}")
+
+
 @cocotb.test()
 async def test_in_flight_counters(dut):
     """In-flight counts rise with grants, fall with answers and reach zero when grants stop."""
