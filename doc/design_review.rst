@@ -221,6 +221,11 @@ Closure review
      - Low
      - The interface specification now gives both (VOQ tracking and Commit): a VOQ keeps its live estimate and boost flag until its first event, and the edge check and fill use the scheduled set of cycles ``4m + 3`` and ``4m + 4`` (the same set) and the grant set is masked with that of cycle ``4m + 6``.
      - ``test_top_sched_readmission[8]``; passes
+   * - CR-18
+     - A data cell from a card at phase 2 is cut by a start-of-cell on its word 2. The top-level case expected it forwarded with the CRC and PCS marks and counted as a payload error, and saw it discarded with two framing errors and no fate counter for its granted slot.
+     - Low
+     - None in the RTL. Word 2 of a phase-2 card is on the pins in cycle ``4s - 2``, before slot ``s`` begins, so the cell is discarded. The late forms of the framing rule are named by the cycle phase of word 0, which is card phase 0 for words 2 and 3 and card phase 1 for word 3, and the case moves to card phase 0. At card phase 2 the stray start-of-cell opens a fragment that enters slot ``s`` and is cut late in turn, so the slot takes the header-error fate, which only ``FRAMING_ERRORS`` shows. The slot_ctl checker now asserts that every granted slot takes exactly one fate and one counter event.
+     - ``dv/unit/link_rx::late_cut_forms`` (every cut of words 2 and 3 at every phase on data, idle and bad-header cells), ``dv/unit/slot_ctl::test_late_cut_fates`` at 8 and 32 ports, ``test_top_errors[8-late_cut_forwarded_marked]`` at card phase 0; pass. On a copy of slot_ctl that also counts a forwarded slot as empty, the one-fate assertion fired
 
 Protocol models
 ---------------
