@@ -1083,7 +1083,11 @@ async def grant_against_latch(dut):
     answer slot a, applied in cycle 4a + 2, raises the estimate again in the weight matrix from cycle
     4a + 6. While the VOQ holds at least three cells in the tracker's view (never discounted), every
     snapshot latched in cycle y weighs the pair at (16 - n + w) << 1, n being the grants in the weights by
-    cycle y and w the write-offs. Sixteen rounds move the events through the frame."""
+    cycle y and w the write-offs. Round r places s at r mod 4 of the 16-cycle frame. At zero load the first
+    grant is a fill grant of tx slot s + 3, so its answer slot is s + 3 + L and each four rounds with an
+    idle answer put the write-off's arrival at all four slots of the frame. The contexts latch in frame
+    cycles 15, 4, 9 and 14, so the arrival in 4a + 6 then meets a latch in the cycle before it and in its
+    own cycle."""
     env = await start_env(dut, 4000)
     card = env.cards[REPORT_LATCH_INPUT]
     problems = []
@@ -1093,7 +1097,10 @@ async def grant_against_latch(dut):
         output = 1 + index % (env.nports - 1)
         voq = 2 * output
         monitor = LatchMonitor(env, (REPORT_LATCH_INPUT, output))
-        slot = env.slot + REPORT_LATCH_LEAD_SLOTS + index % 4
+
+        # Place the report at frame slot index mod 4, whatever slot the drain of the last round ended in
+        slot = env.slot + REPORT_LATCH_LEAD_SLOTS
+        slot += (index - slot) % 4
         for quiet in range(env.slot + 1, slot):
             card.report_override[quiet] = (crc.Report(), crc.Report())
         card.add_cells(output, 0, GRANT_LATCH_CELLS, env.slot + 1)
@@ -2326,12 +2333,6 @@ TESTCASES = (
 LONG_CASES = {(32, testcase) for testcase in TESTCASES}
 
 
-KNOWN_ISSUES = {
-    (32, "grant_against_latch"): "at 32 ports the stimulus places no context latch on the cycle a write-off reaches "
-    "the weights (no latch at step 1, offset 0), so the case cannot check that offset; no weight mismatched",
-}
-
-
-@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES, KNOWN_ISSUES))
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES))
 def test_top_precedence(nports, testcase):
     run_top(__file__, nports, testcase)
