@@ -269,7 +269,11 @@ class SchedMonitor:
             if self.enabled:
                 self.weight_checks["starts_without_window"] += 1
             return
-        if any(CYCLES_PER_SLOT * slots[0] <= change <= latch_cycle + CYCLES_PER_SLOT for change in self.weight_changes):
+        # A pair can keep the old hi_shift for NPORTS + 1 cycles, past the slot window on the 32-port build
+        changes = self.weight_changes
+        in_window = any(CYCLES_PER_SLOT * slots[0] <= change <= latch_cycle + CYCLES_PER_SLOT for change in changes)
+        old_shift = any(change <= latch_cycle <= change + self.n for change in changes)
+        if in_window or old_shift:
             self.weight_checks["starts_across_a_change"] += self.enabled
             return
         claims = self.claims(started.context, latch_cycle)
@@ -642,13 +646,14 @@ JOIN_UP_LIMIT_SLOTS = 80
 JOIN_SETTLE_SLOTS = 40
 # Largest build on which the model finds no saturation in this case
 JOIN_NONSATURATING_PORTS = 8
-SHIFT_CELLS = 150
+# Cells per VOQ that outlast the run, so every VOQ stays backlogged and the drain ends within the watchdog
+SHIFT_CELLS = {8: 150, 32: 48}
 SHIFT_SEQUENCE = (2, 1, 2, 1, 2, 1, 2, 1)
 SHIFT_SPACING_SLOTS = 24
-# A pair is checked exactly when none of its VOQs had an event this many slots before the latch slot or later
-SHIFT_QUIET_SLOTS = 5
 SHIFT_CHECK_BEFORE_CYCLES = 8
-SHIFT_CHECK_AFTER_CYCLES = 24
+# Latches are checked this long past the NPORTS + 1 cycles in which the old shift can remain
+SHIFT_CHECK_AFTER_CYCLES = 16
+SHIFT_HISTORY_CYCLES = 256
 BOOST_VALUES = (4096, 1024)
 BOOST_LOAD = 0.5
 BOOST_SLOTS = 600
@@ -1145,10 +1150,13 @@ async def price_saturation_as_ports_join(dut):
 class ShiftSweepCheck:
     """Exact snapshot weights of high-class pairs around hi_shift changes.
 
-    A pair's high-class term is recomputed by the sweep in every cycle c with (c + i) mod NPORTS equal to
-    its output, with the hi_shift of cycle c, and used in the weight from cycle c + 2. Where the pair's
-    VOQs had no tracker event in the five slots before the latch slot, its last recompute before the latch
-    is that sweep, so its snapshot weight is min(8191, q_hi << shift) with the shift of that sweep's cycle. Only pairs with no low-class cells, no boost and at least PAIR_CELLS_MAX cells are checked."""
+    A pair's held high-class term is recomputed by the sweep in every cycle c with (c + i) mod NPORTS equal
+    to its output, and in cycle e + 2 for every event on its high-class VOQ applied in cycle e, also one
+    that leaves the estimate unchanged. A recompute uses the hi_shift of its own cycle and is used in the
+    weight two cycles later. The snapshot of a latch in cycle y therefore holds min(8191, q_hi << shift),
+    with q_hi as the last high-class event applied by cycle y - 4 left it and the shift of the later of
+    that event's recompute and the last sweep by cycle y - 2. Only pairs with no low-class cells, no boost
+    and at least PAIR_CELLS_MAX cells are checked."""
 
     def __init__(self, monitor, first_shift):
         self.monitor = monitor
@@ -1157,12 +1165,19 @@ class ShiftSweepCheck:
         self.shifts = [(0, first_shift)]
         self.windows = []
         self.pending = deque()
-        self.last_event = {}
-        self.counts = dict(old=0, new=0, mismatches=0)
+        self.events = {}
+        self.replay_slot = None
+        self.counts = dict(old=0, new=0, event=0, mismatches=0)
         self.mismatches = []
-        tracker = monitor.tracker
+        replay = monitor._apply_tracker
+
+        def apply_tracker(slot, *args):
+            self.replay_slot = slot
+            return replay(slot, *args)
+
+        monitor._apply_tracker = apply_tracker
         for name in ("answer", "report", "grant"):
-            self._wrap(tracker, name)
+            self._wrap(monitor.tracker, name)
         monitor.start_hooks.append(self._start)
         self.env.slot_hooks.append(self._slot)
 
@@ -1170,15 +1185,31 @@ class ShiftSweepCheck:
         method = getattr(tracker, name)
 
         def logged(ingress, output, cls, *args):
-            self.last_event[(ingress, output, cls)] = args[-1]
-            return method(ingress, output, cls, *args)
+            result = method(ingress, output, cls, *args)
+            if cls or output >= self.n:
+                return result
+
+            # Date the event by the cycle the tracker applies it in: answer, report A, report B, grant
+            now = args[-1]
+            if name == "answer":
+                phase = 2
+            elif name == "report":
+                phase = 3 if now == self.replay_slot else 4
+            else:
+                phase = 5
+            cycle = CYCLES_PER_SLOT * self.replay_slot + phase
+            events = self.events.setdefault((ingress, output), [])
+            events.append((cycle, tracker.estimate(ingress, output, 0)))
+            while len(events) > 1 and events[1][0] < cycle - SHIFT_HISTORY_CYCLES:
+                events.pop(0)
+            return result
 
         setattr(tracker, name, logged)
 
     def change(self, live_cycle, shift):
         """Note a hi_shift that is live from `live_cycle`, and check the starts around it."""
         self.shifts.append((live_cycle, shift))
-        self.windows.append((live_cycle - SHIFT_CHECK_BEFORE_CYCLES, live_cycle + SHIFT_CHECK_AFTER_CYCLES))
+        self.windows.append((live_cycle - SHIFT_CHECK_BEFORE_CYCLES, live_cycle + self.n + SHIFT_CHECK_AFTER_CYCLES))
 
     def shift_at(self, cycle):
         return [shift for live, shift in self.shifts if live <= cycle][-1]
@@ -1196,37 +1227,47 @@ class ShiftSweepCheck:
     def _check(self, started):
         monitor = self.monitor
         latch = started.cycle - 1
-        latch_slot = latch // CYCLES_PER_SLOT
+        live, latest = self.shifts[-1]
         for i in range(self.n):
             for o in range(self.n):
-                quiet = all(self.last_event.get((i, o, c), -1) < latch_slot - SHIFT_QUIET_SLOTS for c in range(NCLASSES))
-                high = monitor.tracker.estimate(i, o, 0)
-                record_low = monitor.tracker.record(i, o, 1)
-                if not quiet or high < PAIR_CELLS_MAX or monitor.tracker.estimate(i, o, 1) or record_low.boost:
+                # Take the last high-class event that the latched weights can hold
+                events = [event for event in self.events.get((i, o), ()) if event[0] <= latch - 4]
+                if not events:
+                    continue
+                applied, high = events[-1]
+                if high < PAIR_CELLS_MAX or monitor.tracker.estimate(i, o, 1) or monitor.tracker.record(i, o, 1).boost:
                     continue
                 if monitor.tracker.record(i, o, 0).boost or monitor.credit.available(o, 0) <= CREDIT_MARGIN:
                     continue
+
+                # Expect the shift of the later recompute, the sweep's or the event's
                 sweep = latch - 2 - (latch - 2 + i - o) % self.n
-                shift = self.shift_at(sweep)
+                recompute = max(sweep, applied + 2)
+                shift = self.shift_at(recompute)
                 expected = min(WEIGHT_MAX, high << shift)
                 seen = started.snapshot[i][o]
-                self.counts["new" if shift == self.shifts[-1][1] and sweep >= self.shifts[-1][0] else "old"] += 1
+                self.counts["new" if shift == latest and recompute >= live else "old"] += 1
+                self.counts["event"] += sweep < live <= recompute
                 if seen != expected:
                     self.counts["mismatches"] += 1
                     if len(self.mismatches) < EXAMPLES_KEPT:
                         self.mismatches.append(
                             f"latch cycle {latch} context {started.context} pair ({i}, {o}): snapshot {seen}, expected "
-                            f"{high} << {shift} = {expected} (last sweep in cycle {sweep}, shifts {self.shifts[-2:]})"
+                            f"{high} << {shift} = {expected} (last sweep in cycle {sweep}, last high-class event "
+                            f"applied in cycle {applied}, shifts {self.shifts[-2:]})"
                         )
+                        self.env.log.error(f"hi_shift sweep: {self.mismatches[-1]}")
 
 
 @cocotb.test()
 async def hi_shift_change_sweep(dut):
-    """Every VOQ of class 0 holds 150 cells and nothing else arrives, with AGE_THRESHOLD 4095 so no VOQ is
-    boosted. WEIGHT's hi_shift is applied alternately as 2 and 1, each live from a chosen slot boundary, at
-    eight boundaries of different frame positions. Around each change every snapshot weight of a pair whose
-    VOQs held still is exactly the sweep's: min(8191, q_hi << shift) with the shift of the pair's last
-    sweep, so in the NPORTS cycles from the change each pair takes the new shift at its own sweep. The scheduling monitor checks every other snapshot weight, matching and grant."""
+    """Every VOQ of class 0 holds 150 cells (48 on the 32-port build) and nothing else arrives, with
+    AGE_THRESHOLD 4095 so no VOQ is boosted. WEIGHT's hi_shift is applied alternately as 2 and 1, each live
+    from a chosen slot boundary, at eight boundaries of different frame positions. Around each change every
+    snapshot weight of a high-class pair is exactly min(8191, q_hi << shift) with the shift of the pair's
+    last recompute, by the sweep or by an event on its high-class VOQ, so in the NPORTS cycles from the
+    change each pair takes the new shift at its own sweep or earlier at an event. The scheduling monitor
+    checks every other snapshot weight, matching and grant."""
     from test_top_precedence import ApplyMonitor, apply_live_from
 
     registers = {"WEIGHT": 1 | 1024 << 16, "AGE_THRESHOLD": AGE_MOD - 1}
@@ -1235,7 +1276,7 @@ async def hi_shift_change_sweep(dut):
     check = ShiftSweepCheck(monitor, 1)
     for card in env.cards:
         for output in range(env.nports):
-            card.add_cells(output, 0, SHIFT_CELLS, env.slot)
+            card.add_cells(output, 0, SHIFT_CELLS[env.nports], env.slot)
     await env.wait_slots(SETTLE_SLOTS)
     monitor.enabled = True
 
@@ -1253,8 +1294,8 @@ async def hi_shift_change_sweep(dut):
     extra = [f"hi_shift sweep: {example}" for example in check.mismatches]
     if check.counts["mismatches"]:
         extra.append(f"{check.counts['mismatches']} snapshot weights off the sweep")
-    if not check.counts["old"] or not check.counts["new"]:
-        extra.append(f"the sweep checks did not see both shifts around a change: {check.counts}")
+    if not check.counts["old"] or not check.counts["new"] or not check.counts["event"]:
+        extra.append(f"the sweep checks did not see both shifts and an event recompute around a change: {check.counts}")
     await env.drain()
     await env.check_accounting()
     finish(env, monitor, extra)
@@ -1701,11 +1742,6 @@ def test_top_sched_renormalization(nports):
     cases(
         ["hi_shift_change_sweep", "boost_add_change_latch"],
         {(32, "hi_shift_change_sweep"), (32, "boost_add_change_latch")},
-        {
-            (32, "hi_shift_change_sweep"): "at the first latch after hi_shift changes, 48 row-0 pairs show the old "
-            "shift where the test expects the new one, and the watchdog ends the run; by the specification's sweep "
-            "timing those pairs may still hold the old shift, so the test's expectation is the likely fault, not yet fixed"
-        },
     ),
 )
 def test_top_sched_hi_shift(nports, testcase):
