@@ -34,8 +34,6 @@ from tb.linecard import LineCard
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER, PcsPort
 
 CLOCK_PS = 2084
-# A start-of-cell on word 2 at this phase cuts the cell after its slot has begun
-LATE_CUT_PHASE = 2
 RESET_CYCLES = 8
 UP_TIMEOUT_SLOTS = 200
 PORT_FIELD_W = 5
@@ -244,6 +242,7 @@ class Env:
             card.new_epoch()
         for pcs in self.pcs:
             pcs.injections = []
+            pcs.framed = {}
             pcs.loaded = 0
             pcs.first_load_slot = None
         self.downlink_destroyed = {}
@@ -669,11 +668,13 @@ class Env:
                 by_slot[(card.port, sent.slot)] = (card.port, seq)
         lost = {}
         for pcs in self.pcs:
+            taken, _ = pcs.framing_outcome()
             for injection in pcs.injections:
                 if injection.cell_type != crc.CELL_DATA or injection.kind not in reasons:
                     continue
-                # Skip a cut that comes after the cell's slot has begun, as that cell is forwarded marked
-                if injection.kind == FRAMING_SOP and pcs.phase == LATE_CUT_PHASE:
+                # Skip a cell cut after its slot has begun, as it still reaches the crossbar marked
+                frame = taken.get(injection.slot)
+                if injection.kind in (FRAMING_GAP, FRAMING_SOP) and frame and frame.source == (injection.slot, 0):
                     continue
                 key = by_slot.get((injection.port, injection.slot))
                 if key is not None:

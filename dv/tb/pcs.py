@@ -18,8 +18,8 @@ HEADER_BIT = "header_bit"  # flip one bit of bytes 0-15: header error
 PAYLOAD_BIT = "payload_bit"  # flip one bit of bytes 16-255: payload error on a data cell
 PCS_HEADER = "pcs_header"  # PCS error flag on word 0: header error
 PCS_PAYLOAD = "pcs_payload"  # PCS error flag on word 1, 2 or 3: payload error on a data cell
-FRAMING_GAP = "framing_gap"  # valid low on word 1: words not back to back, cell discarded
-FRAMING_SOP = "framing_sop"  # start-of-cell also on word 2: start-of-cell inside a cell
+FRAMING_GAP = "framing_gap"  # valid low on word 1 (or the word named): words not back to back
+FRAMING_SOP = "framing_sop"  # start-of-cell also on word 2 (or the word named): start-of-cell inside a cell
 LINK_DOWN = "link_down"  # cell sent while link_up is low: the PCS presents no valid word, the cell is lost
 LINK_SILENT = "link_silent"  # cell built while sending is off: link_up stays high, no word reaches the pins
 UPLINK_KINDS = (HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, LINK_DOWN, LINK_SILENT)
@@ -42,6 +42,31 @@ class Injection:
     kind: str
     cell_type: int
     detail: int
+
+
+@dataclass
+class Frame:
+    """Words the fabric takes as one cell: from a start-of-cell to four words or to a cut.
+
+    `slot` is the slot its word 0 aligns to, `source` the card slot and word it began with, `cut` the
+    word at which a gap or start-of-cell cut it (None when whole), `late` whether the cut came in or after
+    the first cycle of its slot, and `words` its words with those from the cut on zero."""
+
+    slot: int
+    source: tuple
+    cut: int
+    late: bool
+    words: list
+
+    @property
+    def takes_slot(self):
+        """True when the frame reaches the crossbar as the cell of its slot."""
+        return self.cut is None or self.late
+
+    @property
+    def header(self):
+        """(header field value, CRC-16 good) of the frame's word 0."""
+        return crc.header_fields(self.words[0])
 
 
 @dataclass
@@ -71,7 +96,9 @@ class PcsPort:
         of that uplink fault; down_header_error_rate likewise on downlink headers.
       errors_enabled: random faults are drawn only while this is True.
     One-shot faults: ``schedule(slot, kind)`` hits the cell entering in that slot (uplink kinds) or the
-    downlink cell of that tx slot (DOWN_HEADER_BIT).
+    downlink cell of that tx slot (DOWN_HEADER_BIT); ``schedule(slot, kind, word)`` places a framing
+    fault on word 1, 2 or 3. Cells hit by a framing fault are kept in ``framed`` ({slot: (words,
+    flags)}) for the receive model of ``framing_outcome``.
     """
 
     def __init__(self, port, phase, rng):
@@ -88,15 +115,21 @@ class PcsPort:
         self.errors_enabled = False
         self.scheduled = {}
         self.injections = []
+        self.framed = {}
         self.loaded = 0
         self.first_load_slot = None
         self._words = None
         self._flags = None
         self._down_words = []
 
-    def schedule(self, slot, kind):
-        """Inject fault `kind` into the cell of `slot` (entering slot on the uplink, tx slot on the downlink)."""
-        self.scheduled.setdefault(slot, []).append(kind)
+    def schedule(self, slot, kind, word=None):
+        """Inject fault `kind` into the cell of `slot` (entering slot on the uplink, tx slot on the downlink);
+        `word` picks the word of a framing fault."""
+        if word is not None and kind not in (FRAMING_GAP, FRAMING_SOP):
+            raise ValueError(f"port {self.port}: only a framing fault takes a word, not {kind}")
+        if word is not None and not 1 <= word < crc.CELL_WORDS:
+            raise ValueError(f"port {self.port}: framing fault on word {word}, expected 1 to 3")
+        self.scheduled.setdefault(slot, []).append((kind, word))
 
     def injected(self, kind=None, cell_type=None, first_slot=0, last_slot=None):
         """Return the injections of a kind and cell type within a slot range (None matches every value)."""
@@ -121,7 +154,7 @@ class PcsPort:
             (PCS_PAYLOAD, self.pcs_payload_rate),
         ):
             if self._draw(rate):
-                kinds.append(kind)
+                kinds.append((kind, None))
         return kinds
 
     def load_cell(self, slot, cell, cell_type):
@@ -131,7 +164,7 @@ class PcsPort:
             self.injections.append(Injection(slot, self.port, LINK_DOWN, cell_type, 0))
             self._words = None
             return
-        for kind in self._uplink_faults(slot):
+        for kind, word in self._uplink_faults(slot):
             if kind == HEADER_BIT:
                 detail = int(self.rng.integers(0, crc.HDR_BYTES * 8))
                 cell = crc.flip_bit(cell, detail)
@@ -145,16 +178,18 @@ class PcsPort:
                 detail = int(self.rng.integers(1, crc.CELL_WORDS))
                 flags[detail][2] = 1
             elif kind == FRAMING_GAP:
-                detail = FRAMING_GAP_WORD
-                flags[FRAMING_GAP_WORD][0] = 0
+                detail = FRAMING_GAP_WORD if word is None else word
+                flags[detail][0] = 0
             elif kind == FRAMING_SOP:
-                detail = FRAMING_SOP_WORD
-                flags[FRAMING_SOP_WORD][1] = 1
+                detail = FRAMING_SOP_WORD if word is None else word
+                flags[detail][1] = 1
             else:
                 raise ValueError(f"port {self.port}: unknown uplink fault {kind}")
             self.injections.append(Injection(slot, self.port, kind, cell_type, detail))
         self._words = crc.cell_words(cell)
         self._flags = flags
+        if any(not valid or (sop and word) for word, (valid, sop, _) in enumerate(flags)):
+            self.framed[slot] = (self._words, flags)
         self.loaded += 1
         if self.first_load_slot is None:
             self.first_load_slot = slot
@@ -176,6 +211,65 @@ class PcsPort:
         """Lose the cell entering in `slot` on a link that sends nothing while link_up stays high."""
         self.injections.append(Injection(slot, self.port, LINK_SILENT, cell_type, 0))
         self._words = None
+
+    def word_cycle(self, slot, word):
+        """Cycle in which word `word` of the cell entering in `slot` is on the receive pins."""
+        return crc.CELL_WORDS * slot - 2 - self.phase + word
+
+    def framing_outcome(self):
+        """Delineate the uplink around every cell in ``framed`` as the receive link must, and return
+        (frames by the slot they take, every cut frame). A run of framed cells is replayed from the whole
+        cell before it to the whole cell after it."""
+        taken = {}
+        cut = []
+        slots = sorted(self.framed)
+        index = 0
+        while index < len(slots):
+            last = index
+            while last + 1 < len(slots) and slots[last + 1] == slots[last] + 1:
+                last += 1
+            for frame in self._delineate(slots[index] - 1, slots[last] + 1):
+                # Leave the whole cells around the run to the card's own record
+                if frame.takes_slot and frame.source[0] in self.framed:
+                    if frame.slot in taken:
+                        raise ValueError(f"port {self.port}: two frames take slot {frame.slot}")
+                    taken[frame.slot] = frame
+                if frame.cut is not None:
+                    cut.append(frame)
+            index = last + 1
+        return taken, cut
+
+    def _delineate(self, first_slot, last_slot):
+        frames = []
+        current = None
+
+        # Close the open frame at a cut
+        def close(word_index, cycle):
+            slot, source, words = current
+            late = cycle >= crc.CELL_WORDS * slot
+            words = words + [IDLE_WORD] * (crc.CELL_WORDS - word_index)
+            frames.append(Frame(slot, source, word_index, late, words))
+
+        for cell_slot in range(first_slot, last_slot + 1):
+            words, flags = self.framed.get(cell_slot, (None, None))
+            for word_index in range(crc.CELL_WORDS):
+                valid, sop = (1, int(word_index == 0)) if flags is None else flags[word_index][:2]
+                data = words[word_index] if words is not None else None
+                cycle = self.word_cycle(cell_slot, word_index)
+                if current is not None and not (valid and not sop):
+                    close(len(current[2]), cycle)
+                    current = None
+                if valid and sop:
+                    current = (-(-(cycle + 2) // crc.CELL_WORDS), (cell_slot, word_index), [])
+                if current is not None and valid:
+                    current[2].append(data)
+                    if len(current[2]) == crc.CELL_WORDS:
+                        slot, source, frame_words = current
+                        frames.append(Frame(slot, source, None, False, frame_words))
+                        current = None
+        if current is not None:
+            raise ValueError(f"port {self.port}: frame open at the end of slot {last_slot}")
+        return frames
 
     def downlink_header(self, tx_slot, header):
         """Return the 16 header bytes the card reads for tx slot `tx_slot`, after downlink faults."""
