@@ -24,8 +24,8 @@ FRAMING_PLAN = (FRAMING_GAP,)
 FAULT_ROUNDS = {8: 6, 32: 2}
 WINDOW_SLOTS = 1100
 UNSOLICITED_PER_PORT = 3
-# A cut on word 2 comes after the slot has begun at phase 2 (interface specification, Receive and alignment)
-LATE_CUT_PHASE = 2
+# Word 2 of a phase-0 card is on the pins in cycle 4s, after the cell's slot has begun
+LATE_CUT_PHASE = 0
 LATE_CUT_BACKLOG = 60
 LATE_CUT_DELAY_SLOTS = 40
 BAD_LINKS_LOAD = 0.8
@@ -172,8 +172,8 @@ async def start_of_cell_inside_cell(dut):
 
 @cocotb.test()
 async def late_cut_forwarded_marked(dut):
-    """A start-of-cell on word 2 of a granted data cell from a card at phase 2 comes after the cell's slot
-    has begun, so the cell cannot be stopped. Inputs 2 and 6 (phase 2) each hold a backlog for the next
+    """A start-of-cell on word 2 of a granted data cell from a card at phase 0 comes after the cell's slot
+    has begun, so the cell cannot be stopped. Inputs 0 and 4 (phase 0) each hold a backlog for the next
     output, and one of their data cells takes the fault. That cell is forwarded to its own output with the
     CRC and PCS marks and no degraded mark, and with its card data in word 0 still naming it. Its port
     counts two framing errors (the cut and the fragment that the stray start-of-cell opens), one payload
@@ -181,6 +181,8 @@ async def late_cut_forwarded_marked(dut):
     env = await start_env(dut, 3000)
     await env.bring_up()
     ports = [port for port in range(env.nports) if env.pcs[port].phase == LATE_CUT_PHASE]
+    if not ports:
+        env.fail(f"no port at phase {LATE_CUT_PHASE}: the case has no cell to cut")
     for port in ports:
         env.cards[port].add_cells((port + 1) % env.nports, 0, LATE_CUT_BACKLOG, env.slot)
     fault_slot = env.slot + LATE_CUT_DELAY_SLOTS
@@ -510,11 +512,6 @@ def test_report_coverage_model():
             "bad_links",
         ],
         ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset"), (32, "late_cut_forwarded_marked")),
-        {
-            "late_cut_forwarded_marked": "a data cell cut by a start-of-cell on word 2 at phase 2 is discarded, "
-            "counted only as two framing errors and given no fate, where it must be forwarded with the CRC and "
-            "PCS marks and counted as a payload error"
-        },
     ),
 )
 def test_top_errors(nports, testcase):
