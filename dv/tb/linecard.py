@@ -87,6 +87,17 @@ class GrantAnswer:
 
 
 @dataclass
+class DownlinkRecord:
+    """A readable downlink cell: type, source, class, marks (degraded, pcs, crc) and which words are zero."""
+
+    cell_type: int
+    source: int
+    cls: int
+    marks: tuple
+    zero_words: tuple
+
+
+@dataclass
 class CardStats:
     """Running counts of one card."""
 
@@ -112,7 +123,8 @@ class LineCard:
     None): the next grants of nonempty VOQs are answered `delay` slots late, the original slot idle),
     ``unsolicited`` ({slot: (output, class)}: a data cell sent in that slot without a grant, unless
     the slot is granted), ``report_override`` ({slot: (Report, Report)}), ``answering`` (False
-    answers every grant idle).
+    answers every grant idle), ``idle_answer_slots`` (grants answered idle in these slots), and
+    ``downlink_log`` (a dict to fill with one DownlinkRecord per readable downlink cell, by tx slot).
     """
 
     def __init__(self, port, nports, latency, seed, error_rng, fail):
@@ -135,6 +147,8 @@ class LineCard:
         self.report_drop_rate = 0.0
         self.report_drop_enabled = False
         self.answering = True
+        self.idle_answer_slots = set()
+        self.downlink_log = None
         self.drain_rate = math.inf
         self._drain_credit = 0.0
         self.egress = deque()
@@ -248,7 +262,7 @@ class LineCard:
             grant = Grant(None, slot, dest, cls, slot & crc.STAMP_MASK)
         if grant is not None:
             voq = 2 * grant.port + grant.cls
-            if self.answering and self.voq[voq]:
+            if self.answering and slot not in self.idle_answer_slots and self.voq[voq]:
                 seq, arrival_slot = self.voq[voq].popleft()
                 if grant.tx_slot is not None:
                     self.grant_count[voq] = (self.grant_count[voq] + 1) % GRANT_COUNT_MOD
@@ -373,6 +387,10 @@ class LineCard:
             return
         down = crc.DownHeader.unpack(fields)
         where = f"tx slot {tx_slot} port {self.port}"
+        if self.downlink_log is not None:
+            marks = (down.mark_degraded, down.mark_pcs_error, down.mark_crc_error)
+            zero_words = tuple(not any(word) for word in crc.cell_words(cell))
+            self.downlink_log[tx_slot] = DownlinkRecord(down.cell_type, down.source, down.cls, marks, zero_words)
         if down.reserved:
             self.fail(f"{where}: downlink reserved bits {down.reserved:#x}, expected 0")
         if down.cell_type == crc.CELL_DATA:

@@ -1,0 +1,576 @@
+"""Top-level framing error and cut cell tests."""
+
+import os
+from dataclasses import dataclass
+
+import cocotb
+import numpy as np
+import pytest
+
+from tb import crc
+from tb.env import Env
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
+from tb.top_run import cases, run_top
+from test_top_window import WINDOW_PLACES, state_at, wait_states, window_register
+
+BACKLOG_CELLS = 40
+FAULT_LEAD_SLOTS = 3
+FAULT_SPACING_SLOTS = 12
+FAULTS_PER_PORT = 3
+QUIET_SLOTS = 80
+WATCHDOG_SLOTS = 4000
+FATE_COUNTERS = {
+    "forwarded": "FORWARDED",
+    "empty": "EMPTY_SLOTS",
+    "mismatch": "MISMATCHES",
+    "unexpected": "UNEXPECTED",
+    "fenced": "FENCED",
+}
+SCHEDULED_STATES = (crc.FENCE_UP, crc.FENCE_DEGRADED)
+COUNTERS_CHECKED = (
+    "FORWARDED",
+    "EMPTY_SLOTS",
+    "MISMATCHES",
+    "UNEXPECTED",
+    "FENCED",
+    "HEADER_ERRORS",
+    "PAYLOAD_ERRORS",
+    "FRAMING_ERRORS",
+    "PCS_ERRORS",
+)
+# Ports of these card phases have a late word: words 2 and 3 at phase 0, word 3 at phase 1
+LATE_PHASES = (0, 1)
+LAST_WORD = crc.CELL_WORDS - 1
+FENCE_CUT_BEFORE_SLOTS = 3
+FENCE_CUT_AFTER_SLOTS = 3
+
+
+@dataclass
+class SlotCell:
+    """What entered the crossbar on one input in one slot, as the receive link must see it."""
+
+    present: bool
+    header_ok: bool = True
+    cell_type: int = crc.CELL_IDLE
+    dest: int = 0
+    cls: int = 0
+    stamp: int = 0
+    cut: int = None
+    late: bool = False
+    seq: int = None
+    payload_hit: bool = False
+
+    @property
+    def payload_error(self):
+        """A data cell with a good header whose payload the fabric must mark."""
+        return self.header_ok and self.cell_type == crc.CELL_DATA and (self.late or self.payload_hit)
+
+
+async def start_env(dut):
+    env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")))
+    env.set_watchdog(4 * WATCHDOG_SLOTS)
+    await env.start()
+    for card in env.cards:
+        card.downlink_log = {}
+    await env.bring_up()
+    return env
+
+
+def give_backlog(env, ports, slot):
+    """Queue a backlog from each port to the next, so that each is granted in nearly every slot."""
+    for port in ports:
+        env.cards[port].add_cells((port + 1) % env.nports, 0, BACKLOG_CELLS, slot)
+
+
+def granted_slot(env, port, earliest):
+    """First answer slot at or after `earliest` that the card already holds a grant for, or None."""
+    slots = [slot for slot in env.cards[port].grants if slot >= earliest]
+    return min(slots) if slots else None
+
+
+def free_slot(env, port, earliest):
+    """First slot at or after `earliest` whose grant would be known by now and that has none."""
+    card = env.cards[port]
+    for slot in range(earliest, env.slot + card.latency):
+        if slot not in card.grants:
+            return slot
+    return None
+
+
+async def place_on_granted(env, port, faults, count=FAULTS_PER_PORT, run=1):
+    """Put `faults` ((kind, word) pairs) on `run` consecutive granted data cells of `port`, `count` times,
+    and return the first slot of each run."""
+    card = env.cards[port]
+    placed = []
+    while len(placed) < count:
+        first = granted_slot(env, port, env.slot + FAULT_LEAD_SLOTS)
+        slots = [] if first is None else list(range(first, first + run))
+        if slots and all(slot in card.grants for slot in slots):
+            for slot in slots:
+                for kind, word in faults:
+                    env.pcs[port].schedule(slot, kind, word)
+            placed.append(first)
+            await env.wait_slot(first + FAULT_SPACING_SLOTS)
+        else:
+            await env.wait_slots(1)
+    return placed
+
+
+async def place_on_ungranted(env, port, faults, data_output=None):
+    """Put `faults` on a cell of `port` in a slot without a grant: an idle cell, or with `data_output` a data
+    cell sent unsolicited to that output. Returns the slot."""
+    while True:
+        slot = free_slot(env, port, env.slot + FAULT_LEAD_SLOTS)
+        if slot is not None:
+            break
+        await env.wait_slots(1)
+    if data_output is not None:
+        env.cards[port].unsolicited[slot] = (data_output, 0)
+    for kind, word in faults:
+        env.pcs[port].schedule(slot, kind, word)
+    return slot
+
+
+def whole_cell(pcs, injected_header, sent_by_slot, slot):
+    """The cell the card sent in `slot` with no framing fault."""
+    sent = sent_by_slot.get(slot)
+    if sent is None:
+        return SlotCell(True, header_ok=slot not in injected_header)
+    payload_hit = bool(pcs.injected(PAYLOAD_BIT, first_slot=slot, last_slot=slot))
+    return SlotCell(
+        True, slot not in injected_header, crc.CELL_DATA, sent.dest, sent.cls, sent.stamp, seq=sent.seq, payload_hit=payload_hit
+    )
+
+
+def slot_cells(env, port):
+    """{slot: SlotCell} for every slot of `port` that carried a data cell, a grant or a framing fault,
+    and the number of framing errors the receive link must count."""
+    card = env.cards[port]
+    pcs = env.pcs[port]
+    taken, cut = pcs.framing_outcome()
+    injected_header = {injection.slot for injection in pcs.injections if injection.kind in (HEADER_BIT, PCS_HEADER)}
+    sent_by_slot = {sent.slot: sent for sent in card.sent.values()}
+    slots = set(sent_by_slot) | {grant.answer_slot for grant in card.grant_log} | set(pcs.framed) | injected_header
+    cells = {}
+    for slot in slots:
+        if slot not in pcs.framed:
+            cells[slot] = whole_cell(pcs, injected_header, sent_by_slot, slot)
+            continue
+        frame = taken.get(slot)
+        if frame is None:
+            cells[slot] = SlotCell(False)
+            continue
+        fields, header_ok = frame.header
+        header = crc.UpHeader.unpack(fields)
+        header_ok = header_ok and header.cell_type in (crc.CELL_IDLE, crc.CELL_DATA)
+        sent = sent_by_slot.get(frame.source[0]) if frame.source[1] == 0 else None
+        cells[slot] = SlotCell(
+            True, header_ok, header.cell_type, header.dest, header.cls, header.stamp, frame.cut, frame.late,
+            sent.seq if sent is not None else None,
+        )
+    return cells, len(cut)
+
+
+def scheduled(env, port, slot):
+    """True when `port` is scheduled in cycle 4 * slot, the state its downlink header of the tx slot before
+    carried."""
+    return state_at(env.cards[port], slot - 1) in SCHEDULED_STATES
+
+
+def fate(env, port, slot, cell, grant):
+    """Fate of one slot, or None for an ungranted slot that counts no fate."""
+    if grant is None:
+        if cell.present and cell.header_ok and cell.cell_type == crc.CELL_DATA:
+            return "unexpected" if scheduled(env, port, slot) else "fenced"
+        return None
+    if not scheduled(env, port, slot) or not scheduled(env, grant.port, slot):
+        return "fenced"
+    if not cell.present:
+        return "empty"
+    if not cell.header_ok:
+        return "header"
+    if cell.cell_type == crc.CELL_IDLE:
+        return "empty"
+    if (cell.dest, cell.cls, cell.stamp) == (grant.port, grant.cls, grant.stamp):
+        return "forwarded"
+    return "mismatch"
+
+
+def expected_port(env, port, last_slot):
+    """Expected counters of `port` and the fate of each of its slots up to `last_slot`."""
+    cells, framing_errors = slot_cells(env, port)
+    grants = {grant.answer_slot: grant for grant in env.cards[port].grant_log}
+    fates = {}
+    counts = dict.fromkeys(COUNTERS_CHECKED, 0)
+    counts["FRAMING_ERRORS"] = framing_errors
+    for slot, cell in cells.items():
+        if slot > last_slot:
+            continue
+        if cell.present and not cell.header_ok and cell.cut is None:
+            counts["HEADER_ERRORS"] += 1
+        if cell.present and cell.payload_error:
+            counts["PAYLOAD_ERRORS"] += 1
+        slot_fate = fate(env, port, slot, cell, grants.get(slot))
+        if slot_fate is None:
+            continue
+        fates[slot] = (slot_fate, cell, grants.get(slot))
+        if slot_fate in FATE_COUNTERS:
+            counts[FATE_COUNTERS[slot_fate]] += 1
+    return counts, fates
+
+
+def check_slots(env, port, fates, wrong):
+    """Each granted slot of `port` leaves its output the cell its fate calls for in the next tx slot."""
+    for slot, (slot_fate, cell, grant) in sorted(fates.items()):
+        if grant is None:
+            continue
+        record = env.cards[grant.port].downlink_log.get(slot + 1)
+        where = f"port {port} slot {slot} ({slot_fate}, output {grant.port})"
+        if record is None:
+            wrong.append(f"{where}: no readable downlink cell in tx slot {slot + 1}")
+            continue
+        if slot_fate != "forwarded":
+            if record.cell_type != crc.CELL_IDLE:
+                wrong.append(f"{where}: output sent a data cell from {record.source}, expected an idle cell")
+            continue
+        degraded = int(state_at(env.cards[port], slot) == crc.FENCE_DEGRADED)
+        marks = (degraded, int(cell.late), int(cell.payload_error))
+        seen = (record.cell_type, record.source, record.marks)
+        if seen != (crc.CELL_DATA, port, marks):
+            wrong.append(f"{where}: output sent (type, source, marks) {seen}, expected {(crc.CELL_DATA, port, marks)}")
+        if cell.late and not all(record.zero_words[cell.cut :]):
+            wrong.append(f"{where}: words {cell.cut} to {LAST_WORD} zero {record.zero_words[cell.cut:]}, expected all zero")
+
+
+def check_outputs(env, fates_by_port, wrong):
+    """Every data cell an output sent answers a granted slot whose fate is forwarded."""
+    for card in env.cards:
+        for tx_slot, record in sorted(card.downlink_log.items()):
+            if record.cell_type != crc.CELL_DATA:
+                continue
+            entry = fates_by_port.get(record.source, {}).get(tx_slot - 1)
+            if entry is None or entry[0] != "forwarded" or entry[2].port != card.port:
+                wrong.append(f"output {card.port} tx slot {tx_slot}: data cell from {record.source} for slot {tx_slot - 1} of fate {entry and entry[0]}")
+
+
+def check_cells(env, fates_by_port, wrong):
+    """Every data cell sent is delivered once when its slot was forwarded with it, and never otherwise."""
+    received = env.received_cells()
+    named, unnamed = env.corrupt_deliveries()
+    for port, card in enumerate(env.cards):
+        for seq, sent in card.sent.items():
+            key = (port, seq)
+            entry = fates_by_port[port].get(sent.slot)
+            forwarded = entry is not None and entry[0] == "forwarded" and entry[1].seq == seq
+            where = f"port {port} slot {sent.slot} seq {seq}"
+            if forwarded and entry[1].payload_error:
+                if named.get(key) != sent.dest:
+                    wrong.append(f"{where}: cut late, expected marked at output {sent.dest}, seen {named.get(key)}")
+            elif forwarded:
+                if key not in received:
+                    wrong.append(f"{where}: expected delivered to output {sent.dest}, never seen")
+            elif key in received or key in named:
+                wrong.append(f"{where}: fate {entry and entry[0]}, but delivered to output {received.get(key, (named.get(key),))[0]}")
+        if unnamed[port]:
+            wrong.append(f"port {port}: {unnamed[port]} delivered cells with a bad CRC-32 and unreadable card data")
+
+
+async def quiet(env):
+    """Drain, then wait until no grant has been answered for QUIET_SLOTS slots."""
+    await env.drain()
+    while True:
+        last = max((grant.answer_slot for card in env.cards for grant in card.grant_log), default=0)
+        if env.slot - last >= QUIET_SLOTS:
+            return
+        await env.wait_slots(QUIET_SLOTS)
+
+
+async def read_cells_rx(env):
+    """CELLS_RX of every port, each read from the first cycle of its own slot so reads compare exactly."""
+    values = {}
+    for port in range(env.nports):
+        await env.wait_slots(1)
+        values[port] = (env.slot, await env.apb.read_reg("CELLS_RX", port=port, aligned=True))
+    return values
+
+
+async def finish(env, first_rx, faulted_ports):
+    """Check every counter, every granted slot's fate, the forwarded words and marks and every cell."""
+    for pcs in env.pcs:
+        if pcs.injected(PCS_PAYLOAD) or pcs.injected(PCS_HEADER):
+            env.fail(f"port {pcs.port}: the framing cases inject no PCS flag")
+    await quiet(env)
+    last_rx = await read_cells_rx(env)
+    counters = await env.read_counters(names=COUNTERS_CHECKED)
+    wrong = []
+    fates_by_port = {}
+    for port in range(env.nports):
+        expected, fates = expected_port(env, port, env.slot)
+        fates_by_port[port] = fates
+        seen = {name: counters[port][name] for name in COUNTERS_CHECKED}
+        if seen != expected:
+            diff = {name: (seen[name], expected[name]) for name in COUNTERS_CHECKED if seen[name] != expected[name]}
+            wrong.append(f"port {port} phase {env.pcs[port].phase}: counters (seen, expected) {diff}")
+        # Count the fates of granted slots from the counters, so a slot left without one shows
+        granted = sum(1 for _, _, grant in fates.values() if grant is not None)
+        header_fates = sum(1 for slot_fate, _, _ in fates.values() if slot_fate == "header")
+        ungranted_fenced = sum(1 for slot_fate, _, grant in fates.values() if grant is None and slot_fate == "fenced")
+        counted = sum(seen[name] for name in ("FORWARDED", "EMPTY_SLOTS", "MISMATCHES", "FENCED")) - ungranted_fenced
+        if counted + header_fates != granted:
+            wrong.append(f"port {port}: {granted} granted slots, {counted} fates counted and {header_fates} header errors")
+        check_slots(env, port, fates, wrong)
+
+        # Compare the cells delineated between the two reads of CELLS_RX
+        (first_slot, first_count), (last_slot, last_count) = first_rx[port], last_rx[port]
+        cells, _ = slot_cells(env, port)
+        lost = sum(1 for slot, cell in cells.items() if first_slot <= slot < last_slot and not cell.present)
+        expected_rx = last_slot - first_slot - lost
+        if last_count - first_count != expected_rx:
+            wrong.append(f"port {port}: CELLS_RX rose by {last_count - first_count} from slot {first_slot} to {last_slot}, expected {expected_rx}")
+    check_outputs(env, fates_by_port, wrong)
+    check_cells(env, fates_by_port, wrong)
+    for port in faulted_ports:
+        hits = [(injection.slot, injection.kind, injection.detail) for injection in env.pcs[port].injections]
+        counts = {name: value for name, value in counters[port].items() if value and name != "FORWARDED"}
+        env.log.info(f"port {port} phase {env.pcs[port].phase}: faults (slot, kind, word) {hits}, counters {counts}")
+    if wrong:
+        env.fail(f"slot {env.slot}: {len(wrong)} checks failed: " + "; ".join(wrong[:12]))
+    env.log.info(f"slot {env.slot}: counters, {sum(len(fates) for fates in fates_by_port.values())} slot fates and every cell hold")
+    return fates_by_port
+
+
+async def granted_run(dut, faults, run=1, count=FAULTS_PER_PORT, ports=None):
+    """Backlog on every port and `faults` on granted data cells of `ports` (default all)."""
+    env = await start_env(dut)
+    ports = list(range(env.nports)) if ports is None else ports
+    first_rx = await read_cells_rx(env)
+    give_backlog(env, range(env.nports), env.slot)
+    tasks = [cocotb.start_soon(place_on_granted(env, port, faults, count, run)) for port in ports]
+    for task in tasks:
+        placed = await task
+        env.log.info(f"slot {env.slot}: faults {faults} placed on port {ports[tasks.index(task)]} in slots {placed}")
+    for port in ports:
+        hit = {injection.cell_type for injection in env.pcs[port].injections}
+        if hit != {crc.CELL_DATA}:
+            env.fail(f"port {port}: faults hit cell types {hit}, expected data cells only")
+    await finish(env, first_rx, ports)
+
+
+@cocotb.test()
+async def sop_word1(dut):
+    """A start-of-cell on word 1 of granted data cells at every phase."""
+    await granted_run(dut, ((FRAMING_SOP, 1),))
+
+
+@cocotb.test()
+async def sop_word2(dut):
+    """A start-of-cell on word 2 of granted data cells at every phase."""
+    await granted_run(dut, ((FRAMING_SOP, 2),))
+
+
+@cocotb.test()
+async def sop_word3(dut):
+    """A start-of-cell on word 3 of granted data cells at every phase."""
+    await granted_run(dut, ((FRAMING_SOP, 3),))
+
+
+@cocotb.test()
+async def gap_word1(dut):
+    """Valid low on word 1 of granted data cells at every phase."""
+    await granted_run(dut, ((FRAMING_GAP, 1),))
+
+
+@cocotb.test()
+async def gap_word2(dut):
+    """Valid low on word 2 of granted data cells at every phase."""
+    await granted_run(dut, ((FRAMING_GAP, 2),))
+
+
+@cocotb.test()
+async def gap_word3(dut):
+    """Valid low on word 3 of granted data cells at every phase."""
+    await granted_run(dut, ((FRAMING_GAP, 3),))
+
+
+@cocotb.test()
+async def two_cuts_one_cell(dut):
+    """Two cuts in one cell: a start-of-cell on words 1 and 3, and a gap on word 2 with a start-of-cell on
+    word 3, on alternate ports."""
+    env = await start_env(dut)
+    first_rx = await read_cells_rx(env)
+    give_backlog(env, range(env.nports), env.slot)
+    plans = (((FRAMING_SOP, 1), (FRAMING_SOP, 3)), ((FRAMING_GAP, 2), (FRAMING_SOP, 3)))
+    tasks = [cocotb.start_soon(place_on_granted(env, port, plans[port // 4 % 2])) for port in range(env.nports)]
+    for task in tasks:
+        await task
+    await finish(env, first_rx, range(env.nports))
+
+
+@cocotb.test()
+async def four_cuts_one_slot(dut):
+    """A start-of-cell on words 1, 2 and 3 of one cell: the cell and three fragments are cut, the four
+    framing errors the receive link can count in one slot."""
+    await granted_run(dut, ((FRAMING_SOP, 1), (FRAMING_SOP, 2), (FRAMING_SOP, 3)))
+
+
+@cocotb.test()
+async def cuts_consecutive_slots(dut):
+    """Late cuts in three consecutive slots of one port: a start-of-cell on word 3 of each cell."""
+    await granted_run(dut, ((FRAMING_SOP, 3),), run=3)
+
+
+@cocotb.test()
+async def gaps_consecutive_slots(dut):
+    """Gaps on word 2 in three consecutive slots of one port."""
+    await granted_run(dut, ((FRAMING_GAP, 2),), run=3)
+
+
+@cocotb.test()
+async def late_cut_idle_cell(dut):
+    """Late cuts of idle cells on ports at phases 0 and 1: in a slot without a grant, and in a granted slot
+    that the card answers idle. Neither is a payload error, and the granted slot is empty."""
+    env = await start_env(dut)
+    first_rx = await read_cells_rx(env)
+    ports = [port for port in range(env.nports) if env.pcs[port].phase in LATE_PHASES]
+    for port in ports:
+        await place_on_ungranted(env, port, ((FRAMING_GAP, LAST_WORD),))
+    give_backlog(env, ports, env.slot)
+    for port in ports:
+        slot = granted_slot(env, port, env.slot + FAULT_LEAD_SLOTS)
+        while slot is None:
+            await env.wait_slots(1)
+            slot = granted_slot(env, port, env.slot + FAULT_LEAD_SLOTS)
+        env.cards[port].idle_answer_slots.add(slot)
+        env.pcs[port].schedule(slot, FRAMING_SOP, LAST_WORD)
+    await env.wait_slots(FAULT_SPACING_SLOTS)
+    for port in ports:
+        types = [injection.cell_type for injection in env.pcs[port].injections]
+        if types != [crc.CELL_IDLE, crc.CELL_IDLE]:
+            env.fail(f"port {port}: faults hit cell types {types}, expected two idle cells")
+    await finish(env, first_rx, ports)
+
+
+@cocotb.test()
+async def late_cut_ungranted_data(dut):
+    """A data cell sent without a grant and cut late on ports at phases 0 and 1: it is unexpected, a payload
+    error and a framing error, and reaches no output."""
+    env = await start_env(dut)
+    first_rx = await read_cells_rx(env)
+    ports = [port for port in range(env.nports) if env.pcs[port].phase in LATE_PHASES]
+    for port in ports:
+        await place_on_ungranted(env, port, ((FRAMING_SOP, LAST_WORD),), data_output=(port + 2) % env.nports)
+    await env.wait_slots(FAULT_SPACING_SLOTS)
+    for port in ports:
+        types = [injection.cell_type for injection in env.pcs[port].injections]
+        if types != [crc.CELL_DATA]:
+            env.fail(f"port {port}: fault hit cell types {types}, expected one data cell")
+    await finish(env, first_rx, ports)
+
+
+@cocotb.test()
+async def late_cut_written_off(dut):
+    """Late cuts of cells whose grant is written off, on ports at phases 0 and 1: a granted data cell with a
+    header bit error (a header error fate, counted as a framing error and never as a header error), and a
+    data cell answered one slot late, which mismatches the grant of the slot it lands in."""
+    env = await start_env(dut)
+    first_rx = await read_cells_rx(env)
+    ports = [port for port in range(env.nports) if env.pcs[port].phase in LATE_PHASES]
+    give_backlog(env, ports, env.slot)
+    tasks = [cocotb.start_soon(place_on_granted(env, port, ((HEADER_BIT, None), (FRAMING_GAP, LAST_WORD)), count=1))
+             for port in ports]
+    for task in tasks:
+        await task
+
+    # Cut the late answer in the slot it lands in
+    def cut_late_answers(slot):
+        for port in ports:
+            for late_slot in env.cards[port].late_pending:
+                if late_slot > slot and not env.pcs[port].injected(first_slot=late_slot, last_slot=late_slot):
+                    env.pcs[port].schedule(late_slot, FRAMING_SOP, LAST_WORD)
+
+    env.slot_hooks.append(cut_late_answers)
+    for port in ports:
+        env.cards[port].late_next.append((1, None))
+    await env.wait_slots(FAULT_SPACING_SLOTS)
+    env.slot_hooks.remove(cut_late_answers)
+    for port in ports:
+        late = [answer for answer in env.cards[port].answers if answer.late_by]
+        if len(late) != 1 or len(env.pcs[port].injected(FRAMING_SOP)) != 1:
+            env.fail(f"port {port}: {len(late)} late answers and {env.pcs[port].injected(FRAMING_SOP)} cuts, expected one of each")
+    await finish(env, first_rx, ports)
+
+
+@cocotb.test()
+async def late_cut_at_fence_change(dut):
+    """With degrade threshold 1 and fence-on-degrade set, a payload error makes the ports at phases 0 and 1
+    DEGRADED at a window end B. Late cuts (valid low on word 3) then hit the cells of slots B + 1,024 - 3 to
+    B + 1,024 + 2, so the window that ends at B + 1,024 sends each of those ports to DOWN. The cells up to
+    that boundary are forwarded with the degraded, PCS and CRC marks; the later ones are fenced and still
+    count as payload and framing errors."""
+    env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")))
+    env.set_watchdog(4 * (3 * WINDOW_PLACES + WATCHDOG_SLOTS))
+    await env.start()
+    for card in env.cards:
+        card.downlink_log = {}
+    await env.bring_up(registers={"WINDOW": window_register(1, 0), "FENCE_CTRL": 1})
+    up_slot = env.slot
+    first_rx = await read_cells_rx(env)
+    ports = [port for port in range(env.nports) if env.pcs[port].phase in LATE_PHASES]
+
+    # Keep the ports busy across two windows
+    rates = np.zeros((env.nports, env.nports, 2))
+    for port in ports:
+        rates[port, (port + 1) % env.nports, 0] = 1.0
+    give_backlog(env, ports, env.slot)
+    env.set_load(rates, env.slot + 1, env.slot + 2 * WINDOW_PLACES + FENCE_CUT_AFTER_SLOTS)
+    for port in ports:
+        await place_on_granted(env, port, ((PAYLOAD_BIT, None),), count=1)
+    degraded = await wait_states(env, {port: up_slot for port in ports}, crc.FENCE_DEGRADED)
+    env.log.info(f"slot {env.slot}: DEGRADED from tx slots {degraded}")
+
+    # Cut cells on both sides of the next window end
+    for port in ports:
+        boundary = degraded[port] + WINDOW_PLACES
+        for slot in range(boundary - FENCE_CUT_BEFORE_SLOTS, boundary + FENCE_CUT_AFTER_SLOTS):
+            env.pcs[port].schedule(slot, FRAMING_GAP, LAST_WORD)
+    down = await wait_states(env, degraded, crc.FENCE_DOWN)
+    env.log.info(f"slot {env.slot}: DOWN from tx slots {down}")
+    late = {port: down[port] - degraded[port] for port in ports if down[port] != degraded[port] + WINDOW_PLACES}
+    if late:
+        env.fail(f"slot {env.slot}: DOWN a window length after DEGRADED expected, seen {late} slots later")
+    await wait_states(env, down, crc.FENCE_UP)
+    env.stop_load(env.slot)
+    fates_by_port = await finish(env, first_rx, ports)
+
+    # Check that cut cells fell on both sides of the change
+    for port in ports:
+        cut = [fates_by_port[port].get(slot) for slot in range(down[port] - FENCE_CUT_BEFORE_SLOTS, down[port] + FENCE_CUT_AFTER_SLOTS)]
+        sides = {entry[0] for entry in cut if entry is not None and entry[1].late}
+        if not {"forwarded", "fenced"} <= sides:
+            env.fail(f"port {port}: late cut cells around slot {down[port]} had fates {sides}, expected forwarded and fenced")
+
+
+@pytest.mark.parametrize(
+    ("nports", "testcase"),
+    cases(
+        [
+            "sop_word1",
+            "sop_word2",
+            "sop_word3",
+            "gap_word1",
+            "gap_word2",
+            "gap_word3",
+            "two_cuts_one_cell",
+            "four_cuts_one_slot",
+            "cuts_consecutive_slots",
+            "gaps_consecutive_slots",
+            "late_cut_idle_cell",
+            "late_cut_ungranted_data",
+            "late_cut_written_off",
+            "late_cut_at_fence_change",
+        ],
+        ((32, "late_cut_at_fence_change"),),
+    ),
+)
+def test_top_framing(nports, testcase):
+    run_top(__file__, nports, testcase)
