@@ -38,8 +38,10 @@ COUNTERS_CHECKED = (
     "FRAMING_ERRORS",
     "PCS_ERRORS",
 )
-# Ports of these card phases have a late word: words 2 and 3 at phase 0, word 3 at phase 1
+# A card at phase p puts word 0 in cycle 4s - 2 - p, so a word in cycle 4s or later comes after the slot
+# has begun: words 2 and 3 at card phase 0 (cycle phase 2), word 3 at card phase 1 (cycle phase 1)
 LATE_PHASES = (0, 1)
+FRAGMENT_PHASE = 2
 LAST_WORD = crc.CELL_WORDS - 1
 FENCE_CUT_BEFORE_SLOTS = 3
 FENCE_CUT_AFTER_SLOTS = 3
@@ -64,6 +66,12 @@ class SlotCell:
     def payload_error(self):
         """A data cell with a good header whose payload the fabric must mark."""
         return self.header_ok and self.cell_type == crc.CELL_DATA and (self.late or self.payload_hit)
+
+
+def phase_name(env, port):
+    """Card phase of `port` and the cycle phase of its word 0."""
+    phase = env.pcs[port].phase
+    return f"card phase {phase} (cycle phase {(2 - phase) % crc.CELL_WORDS})"
 
 
 async def start_env(dut):
@@ -310,7 +318,7 @@ async def finish(env, first_rx, faulted_ports):
         seen = {name: counters[port][name] for name in COUNTERS_CHECKED}
         if seen != expected:
             diff = {name: (seen[name], expected[name]) for name in COUNTERS_CHECKED if seen[name] != expected[name]}
-            wrong.append(f"port {port} phase {env.pcs[port].phase}: counters (seen, expected) {diff}")
+            wrong.append(f"port {port} {phase_name(env, port)}: counters (seen, expected) {diff}")
         # Count the fates of granted slots from the counters, so a slot left without one shows
         granted = sum(1 for _, _, grant in fates.values() if grant is not None)
         header_fates = sum(1 for slot_fate, _, _ in fates.values() if slot_fate == "header")
@@ -332,17 +340,17 @@ async def finish(env, first_rx, faulted_ports):
     for port in faulted_ports:
         hits = [(injection.slot, injection.kind, injection.detail) for injection in env.pcs[port].injections]
         counts = {name: value for name, value in counters[port].items() if value and name != "FORWARDED"}
-        env.log.info(f"port {port} phase {env.pcs[port].phase}: faults (slot, kind, word) {hits}, counters {counts}")
+        env.log.info(f"port {port} {phase_name(env, port)}: faults (slot, kind, word) {hits}, counters {counts}")
     if wrong:
         env.fail(f"slot {env.slot}: {len(wrong)} checks failed: " + "; ".join(wrong[:12]))
     env.log.info(f"slot {env.slot}: counters, {sum(len(fates) for fates in fates_by_port.values())} slot fates and every cell hold")
     return fates_by_port
 
 
-async def granted_run(dut, faults, run=1, count=FAULTS_PER_PORT, ports=None):
-    """Backlog on every port and `faults` on granted data cells of `ports` (default all)."""
+async def granted_run(dut, faults, run=1, count=FAULTS_PER_PORT, phases=None):
+    """Backlog on every port and `faults` on granted data cells of the ports at card `phases` (default all)."""
     env = await start_env(dut)
-    ports = list(range(env.nports)) if ports is None else ports
+    ports = [port for port in range(env.nports) if phases is None or env.pcs[port].phase in phases]
     first_rx = await read_cells_rx(env)
     give_backlog(env, range(env.nports), env.slot)
     tasks = [cocotb.start_soon(place_on_granted(env, port, faults, count, run)) for port in ports]
@@ -353,49 +361,93 @@ async def granted_run(dut, faults, run=1, count=FAULTS_PER_PORT, ports=None):
         hit = {injection.cell_type for injection in env.pcs[port].injections}
         if hit != {crc.CELL_DATA}:
             env.fail(f"port {port}: faults hit cell types {hit}, expected data cells only")
-    await finish(env, first_rx, ports)
+    return env, await finish(env, first_rx, ports)
 
 
 @cocotb.test()
 async def sop_word1(dut):
-    """A start-of-cell on word 1 of granted data cells at every phase."""
+    """A start-of-cell on word 1 of granted data cells at every card phase. The cell is cut early and its
+    slot is empty, except at card phases 1 and 2 (cycle phases 1 and 0), where the fragment enters the slot
+    and is cut late on its word 3, so the slot's fate is a header error that no counter shows."""
     await granted_run(dut, ((FRAMING_SOP, 1),))
 
 
 @cocotb.test()
 async def sop_word2(dut):
-    """A start-of-cell on word 2 of granted data cells at every phase."""
+    """A start-of-cell on word 2 of granted data cells at every card phase. At card phase 0 (cycle phase 2)
+    the cut is late and the cell is forwarded marked with words 2 and 3 zero. At card phases 1 and 3
+    (cycle phases 1 and 3) it is discarded and the slot is empty, and at card phase 2 (cycle phase 0) the
+    fragment takes the slot as in fragment_cut_late."""
     await granted_run(dut, ((FRAMING_SOP, 2),))
 
 
 @cocotb.test()
 async def sop_word3(dut):
-    """A start-of-cell on word 3 of granted data cells at every phase."""
+    """A start-of-cell on word 3 of granted data cells at every card phase: late and forwarded marked at
+    card phases 0 and 1 (cycle phases 2 and 1), discarded with the slot empty at card phases 2 and 3
+    (cycle phases 0 and 3)."""
     await granted_run(dut, ((FRAMING_SOP, 3),))
 
 
 @cocotb.test()
+async def fragment_cut_late(dut):
+    """A start-of-cell on word 2 of granted data cells at card phase 2 (cycle phase 0). Word 2 is in cycle
+    4s - 2, so the cell is cut early and discarded. The fragment that the stray start-of-cell opens has its
+    word 0 in cycle 4s - 2, enters slot s and is cut late by the next start-of-cell in cycle 4s. Its header
+    is payload bytes and fails CRC-16, so the slot's fate is a header error that no counter shows: two
+    framing errors a fault, no header, payload or empty-slot count, nothing forwarded from the slot, and
+    the served cell is lost."""
+    env, fates_by_port = await granted_run(dut, ((FRAMING_SOP, 2),), phases=(FRAGMENT_PHASE,))
+    ports = [port for port in range(env.nports) if env.pcs[port].phase == FRAGMENT_PHASE]
+    counters = await env.read_counters(ports=ports)
+    wrong = []
+    for port in ports:
+        faults = [injection.slot for injection in env.pcs[port].injected(FRAMING_SOP)]
+        idle_answers = sum(1 for answer in env.cards[port].answers if answer.empty)
+        expected = {
+            "FRAMING_ERRORS": 2 * len(faults),
+            "HEADER_ERRORS": 0,
+            "PAYLOAD_ERRORS": 0,
+            "EMPTY_SLOTS": idle_answers,
+            "MISMATCHES": 0,
+        }
+        seen = {name: counters[port][name] for name in expected}
+        if seen != expected:
+            wrong.append(f"port {port} {phase_name(env, port)}: {seen}, expected {expected}")
+        fates = [fates_by_port[port][slot][0] for slot in faults]
+        if fates != ["header"] * len(faults):
+            wrong.append(f"port {port}: slots {faults} have fates {fates} in the receive model, expected header errors")
+    if not ports or wrong:
+        env.fail(f"slot {env.slot}: ports {ports}: {'; '.join(wrong)}")
+
+
+@cocotb.test()
 async def gap_word1(dut):
-    """Valid low on word 1 of granted data cells at every phase."""
+    """Valid low on word 1 of granted data cells at every card phase: always early, the cell is discarded
+    and its slot is empty."""
     await granted_run(dut, ((FRAMING_GAP, 1),))
 
 
 @cocotb.test()
 async def gap_word2(dut):
-    """Valid low on word 2 of granted data cells at every phase."""
+    """Valid low on word 2 of granted data cells at every card phase: late and forwarded marked at card
+    phase 0 (cycle phase 2), discarded with the slot empty at the others."""
     await granted_run(dut, ((FRAMING_GAP, 2),))
 
 
 @cocotb.test()
 async def gap_word3(dut):
-    """Valid low on word 3 of granted data cells at every phase."""
+    """Valid low on word 3 of granted data cells at every card phase: late and forwarded marked at card
+    phases 0 and 1 (cycle phases 2 and 1), discarded with the slot empty at card phases 2 and 3."""
     await granted_run(dut, ((FRAMING_GAP, 3),))
 
 
 @cocotb.test()
 async def two_cuts_one_cell(dut):
-    """Two cuts in one cell: a start-of-cell on words 1 and 3, and a gap on word 2 with a start-of-cell on
-    word 3, on alternate ports."""
+    """Two cuts in one cell: a start-of-cell on words 1 and 3, or a gap on word 2 with a start-of-cell on
+    word 3, on alternate groups of four ports, so each form meets every card phase. The first form sends
+    the fragment from word 1 into the slot, cut late, at card phase 1 (cycle phase 1); the second is late
+    at card phase 0 (cycle phase 2)."""
     env = await start_env(dut)
     first_rx = await read_cells_rx(env)
     give_backlog(env, range(env.nports), env.slot)
@@ -408,26 +460,28 @@ async def two_cuts_one_cell(dut):
 
 @cocotb.test()
 async def four_cuts_one_slot(dut):
-    """A start-of-cell on words 1, 2 and 3 of one cell: the cell and three fragments are cut, the four
-    framing errors the receive link can count in one slot."""
+    """A start-of-cell on words 1, 2 and 3 of one cell at every card phase: the cell and three fragments are
+    cut early, the four framing errors the receive link can count in one slot, and the slot is empty."""
     await granted_run(dut, ((FRAMING_SOP, 1), (FRAMING_SOP, 2), (FRAMING_SOP, 3)))
 
 
 @cocotb.test()
 async def cuts_consecutive_slots(dut):
-    """Late cuts in three consecutive slots of one port: a start-of-cell on word 3 of each cell."""
+    """A start-of-cell on word 3 of three consecutive cells of every port: late at card phases 0 and 1 (cycle
+    phases 2 and 1), early at card phases 2 and 3."""
     await granted_run(dut, ((FRAMING_SOP, 3),), run=3)
 
 
 @cocotb.test()
 async def gaps_consecutive_slots(dut):
-    """Gaps on word 2 in three consecutive slots of one port."""
+    """Valid low on word 2 of three consecutive cells of every port: late at card phase 0 (cycle phase 2),
+    early at the others."""
     await granted_run(dut, ((FRAMING_GAP, 2),), run=3)
 
 
 @cocotb.test()
 async def late_cut_idle_cell(dut):
-    """Late cuts of idle cells on ports at phases 0 and 1: in a slot without a grant, and in a granted slot
+    """Late cuts of idle cells at card phases 0 and 1 (cycle phases 2 and 1): in a slot without a grant, and in a granted slot
     that the card answers idle. Neither is a payload error, and the granted slot is empty."""
     env = await start_env(dut)
     first_rx = await read_cells_rx(env)
@@ -452,7 +506,7 @@ async def late_cut_idle_cell(dut):
 
 @cocotb.test()
 async def late_cut_ungranted_data(dut):
-    """A data cell sent without a grant and cut late on ports at phases 0 and 1: it is unexpected, a payload
+    """A data cell sent without a grant and cut late at card phases 0 and 1: it is unexpected, a payload
     error and a framing error, and reaches no output."""
     env = await start_env(dut)
     first_rx = await read_cells_rx(env)
@@ -469,7 +523,7 @@ async def late_cut_ungranted_data(dut):
 
 @cocotb.test()
 async def late_cut_written_off(dut):
-    """Late cuts of cells whose grant is written off, on ports at phases 0 and 1: a granted data cell with a
+    """Late cuts of cells whose grant is written off, at card phases 0 and 1: a granted data cell with a
     header bit error (a header error fate, counted as a framing error and never as a header error), and a
     data cell answered one slot late, which mismatches the grant of the slot it lands in."""
     env = await start_env(dut)
@@ -502,7 +556,7 @@ async def late_cut_written_off(dut):
 
 @cocotb.test()
 async def late_cut_at_fence_change(dut):
-    """With degrade threshold 1 and fence-on-degrade set, a payload error makes the ports at phases 0 and 1
+    """With degrade threshold 1 and fence-on-degrade set, a payload error makes the ports at card phases 0 and 1
     DEGRADED at a window end B. Late cuts (valid low on word 3) then hit the cells of slots B + 1,024 - 3 to
     B + 1,024 + 2, so the window that ends at B + 1,024 sends each of those ports to DOWN. The cells up to
     that boundary are forwarded with the degraded, PCS and CRC marks; the later ones are fenced and still
@@ -557,6 +611,7 @@ async def late_cut_at_fence_change(dut):
             "sop_word1",
             "sop_word2",
             "sop_word3",
+            "fragment_cut_late",
             "gap_word1",
             "gap_word2",
             "gap_word3",
