@@ -273,7 +273,7 @@ def check_cells(env, fates_by_port, wrong):
             where = f"port {port} slot {sent.slot} seq {seq}"
             if forwarded and entry[1].payload_error:
                 if named.get(key) != sent.dest:
-                    wrong.append(f"{where}: cut late, expected marked at output {sent.dest}, seen {named.get(key)}")
+                    wrong.append(f"{where}: expected at output {sent.dest} with a bad CRC-32 and named, seen at {named.get(key)}")
             elif forwarded:
                 if key not in received:
                     wrong.append(f"{where}: expected delivered to output {sent.dest}, never seen")
