@@ -262,16 +262,21 @@ def check_outputs(env, fates_by_port, wrong):
 
 
 def check_cells(env, fates_by_port, wrong):
-    """Every data cell sent is delivered once when its slot was forwarded with it, and never otherwise."""
+    """Every data cell sent is delivered once when its slot was forwarded with it, and never otherwise. A
+    payload bit error can hit the card data in word 0, so such a cell may arrive unnamed; a cell cut late
+    keeps word 0 and must be named."""
     received = env.received_cells()
     named, unnamed = env.corrupt_deliveries()
     for port, card in enumerate(env.cards):
+        unnamed_allowed = 0
         for seq, sent in card.sent.items():
             key = (port, seq)
             entry = fates_by_port[port].get(sent.slot)
             forwarded = entry is not None and entry[0] == "forwarded" and entry[1].seq == seq
             where = f"port {port} slot {sent.slot} seq {seq}"
-            if forwarded and entry[1].payload_error:
+            if forwarded and entry[1].payload_hit and key not in named:
+                unnamed_allowed += 1
+            elif forwarded and entry[1].payload_error:
                 if named.get(key) != sent.dest:
                     wrong.append(f"{where}: expected at output {sent.dest} with a bad CRC-32 and named, seen at {named.get(key)}")
             elif forwarded:
@@ -279,8 +284,11 @@ def check_cells(env, fates_by_port, wrong):
                     wrong.append(f"{where}: expected delivered to output {sent.dest}, never seen")
             elif key in received or key in named:
                 wrong.append(f"{where}: fate {entry and entry[0]}, but delivered to output {received.get(key, (named.get(key),))[0]}")
-        if unnamed[port]:
-            wrong.append(f"port {port}: {unnamed[port]} delivered cells with a bad CRC-32 and unreadable card data")
+        if unnamed[port] != unnamed_allowed:
+            wrong.append(
+                f"port {port}: {unnamed[port]} delivered cells with a bad CRC-32 and unreadable card data, "
+                f"expected {unnamed_allowed} with a payload bit error in their card data"
+            )
 
 
 async def quiet(env):
@@ -624,7 +632,6 @@ async def late_cut_at_fence_change(dut):
             "late_cut_written_off",
             "late_cut_at_fence_change",
         ],
-        ((32, "late_cut_at_fence_change"),),
     ),
 )
 def test_top_framing(nports, testcase):
