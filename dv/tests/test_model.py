@@ -10,6 +10,8 @@ from model.commit_model import CommitModel
 from model.credit_model import CreditModel
 from model.params import CLASS_HI, CLASS_LO, NITER, PRICE_MAX, WEIGHT_MAX
 from model.tracker_model import TrackerModel
+from tb import crc
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, PcsPort
 
 ALL8 = 0xFF
 
@@ -638,3 +640,50 @@ def test_max_weight_contexts_weigh_their_matching():
     result = contexts.start(0, [[5, 3, 0], [4, 0, 0], [0, 0, 2]], 1, 0b111)
     expect("assigned", result["assigned"], [1, 0, 2])
     expect("weight", result["weight"], 9)
+
+
+# Uplink framing
+
+
+def framing_outcome(phase, faults):
+    """Delineate three data cells (slots 10 to 12) at card `phase`, with `faults` on the cell of slot 11."""
+    pcs = PcsPort(0, phase, np.random.default_rng(1))
+    cell = crc.build_cell(crc.UpHeader(cell_type=crc.CELL_DATA, dest=1).pack(), crc.build_payload(0, 1, 0, 5, 3))
+    for kind, word in faults:
+        pcs.schedule(11, kind, word)
+    for slot in (10, 11, 12):
+        pcs.load_cell(slot, cell, crc.CELL_DATA)
+    return pcs.framing_outcome()
+
+
+@pytest.mark.parametrize("kind", (FRAMING_GAP, FRAMING_SOP))
+def test_framing_late_cuts_follow_the_slot_start(kind):
+    """Word k of a card at phase p is in cycle 4s - 2 - p + k, so a cut is late exactly when k >= 2 + p: words
+    2 and 3 at card phase 0 (cycle phase 2) and word 3 at card phase 1 (cycle phase 1). A late cut keeps the
+    cell in slot 11 with its words from the cut on zero."""
+    for phase in range(crc.CELL_WORDS):
+        for word in range(1, crc.CELL_WORDS):
+            taken, cut = framing_outcome(phase, [(kind, word)])
+            kept = taken.get(11)
+            late = word >= 2 + phase
+            expect(f"{kind} on word {word} at card phase {phase}: cell kept", kept is not None and kept.source == (11, 0), late)
+            expect(f"{kind} on word {word} at card phase {phase}: first cut late", cut[0].late, late)
+            if late:
+                expect("zero words", [not any(data) for data in kept.words[word:]], [True] * (crc.CELL_WORDS - word))
+            expect(f"{kind} on word {word} at card phase {phase}: cuts", len(cut), 2 if kind == FRAMING_SOP else 1)
+
+
+def test_framing_stray_start_fragments():
+    """A start-of-cell on word k opens a fragment whose word 0 is in cycle 4s - 2 - p + k. At card phases 1
+    and 2 with k <= p it enters slot 11 and the next start-of-cell cuts it late, with a header of payload
+    bytes that fails CRC-16. Start-of-cells on words 1, 2 and 3 cut the cell and three fragments, all early."""
+    for phase, word in ((1, 1), (2, 1), (2, 2)):
+        taken, cut = framing_outcome(phase, [(FRAMING_SOP, word)])
+        fragment = taken.get(11)
+        expect(f"word {word} at card phase {phase}: fragment", fragment is not None and fragment.source, (11, word))
+        expect(f"word {word} at card phase {phase}: fragment header good", fragment.header[1], False)
+        expect(f"word {word} at card phase {phase}: cuts", [frame.late for frame in cut], [False, True])
+    for phase in range(crc.CELL_WORDS):
+        taken, cut = framing_outcome(phase, [(FRAMING_SOP, word) for word in (1, 2, 3)])
+        expect(f"three start-of-cells at card phase {phase}: slot 11", taken.get(11), None)
+        expect(f"three start-of-cells at card phase {phase}: cuts", [frame.late for frame in cut], [False] * 4)
