@@ -511,7 +511,7 @@ def test_report_coverage_model():
             "served_cell_header_lost",
             "bad_links",
         ],
-        ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset"), (32, "late_cut_forwarded_marked")),
+        ((8, "bad_links"), (32, "bad_links"), (32, "idle_cells_after_reset")),
     ),
 )
 def test_top_errors(nports, testcase):
