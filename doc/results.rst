@@ -167,7 +167,29 @@ Two more restructures of the edge check and fill were timed at 32 ports (``timin
      - 88,134
      - ``credit_available`` through the kept flag and the first-iteration pick into ``first_offer_q``, 15 gates and 50 wire buffers (1.9 ns). ``second_grant_q`` -391.5 ps
 
-The second-iteration logic was the same in the first form as in the committed design, yet its endpoint moved from -239.9 to -1,096.1 ps, so the 8,800 cells that the first form added cost more in wire than they saved. At 16 ports the first form met with +580.5 ps against +408.9 ps for the committed design (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target), which again did not carry to 32 ports. In both forms about two thirds of the worst path is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. The remaining steps are a pick whose request bits are registered next to it, or a pipeline cycle in the fill, which moves grant timing at the top level and the scoreboard depth (``GRANT_EST_MAX``). Neither is built.
+The second-iteration logic was the same in the first form as in the committed design, yet its endpoint moved from -239.9 to -1,096.1 ps, so the 8,800 cells that the first form added cost more in wire than they saved. At 16 ports the first form met with +580.5 ps against +408.9 ps for the committed design (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target), which again did not carry to 32 ports. In both forms about two thirds of the worst path is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. The two steps left were a pick whose request bits are registered next to it, and a pipeline cycle in the fill.
+
+The registered-request pick was then built in the forms below and timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``). None is in the RTL, because each placed worse than the committed design. Each form registers in the capture cycle the open flags with both scheduled bits and the matching's valid bit folded in, and for each output the open and boost flags of its matching edge. The edge cycle then reads no fence, each output forms its kept flag from its own credit, and each input takes its kept flag through one multiplexer selected by its registered output number. The first-iteration output mask moves from the second grant to the second accept. No form changes a grant or a cycle. Each passed the commit unit tests at 8 and 32 ports and the commit proof with its planted faults, with the fault of the taken-output mask planted on the output idle flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Slack
+     - Cells
+     - Worst path
+   * - One set of pair flags read by the fill requests and the class picks
+     - -1,034.2 ps
+     - 83,754
+     - ``match_output_q`` through the kept-flag multiplexer, the idle flag's fanout across the row and the first-iteration pick into ``first_offer_q``, 19 gates and 45 wire buffers (1.7 ns). ``second_grant_q`` -524.9 ps
+   * - The same with a second copy of the open flags that only the fill requests read
+     - -962.7 ps
+     - 86,630
+     - ``first_offer_q`` through the offer reduction, which synthesis shares with the first accept's group flags, and the second-iteration pick into ``second_grant_q``, 25 gates and 30 wire buffers (1.1 ns). ``first_offer_q`` -849.0 ps
+
+In the first form the multiplexer and the idle fanout took 1.5 ns of the worst path before the pick began. Each pick still reads one request bit from every row and drives one offer to every row, so any form of the edge cycle crosses the pair array at least twice inside the pick, once more for the idle flags and once more for the credit of each edge.
+
+A pipeline cycle in the fill does not relax the edge cycle. Commit reads the credit in the edge-check cycle, and the credit unit counts the grants at the end of the strobe cycle, so the next matching's credit read must come after that count. The edge check, both fill iterations and the grant encode therefore lie on a loop of one slot from the credit read to the strobe, and a longer pipeline delays that loop without shortening it. The scoreboard has a loop of the same kind from the issue to the next capture, which commit could open by itself by comparing each estimate with both the live count and the count plus one and choosing by the grant set still in flight. The credit loop can be opened only if the credit unit shows in the capture cycle the credit that the edge cycle will see, which is a change of the credit interface.
 
 auction
 ~~~~~~~
