@@ -50,14 +50,14 @@ Unit timing
      - taken before the bank read addresses were named for the checker, which changes no logic
    * - commit
      - 8 ports
-     - +1,039.3 ps
-     - 6,484
+     - +1,031.6 ps
+     - 6,143
      - ``timing-commit8``
      -
    * - commit
      - 32 ports
-     - -612.7 ps, missed
-     - 87,664
+     - -554.8 ps, missed
+     - 82,756
      - ``timing-commit32``, ``CHX_KEEP_NAMES=1``
      - see `commit`_
    * - credit
@@ -147,9 +147,11 @@ At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 reg
 commit
 ~~~~~~
 
-commit misses by 612.7 ps at 32 ports. The matching's valid bit is now folded into the captured pair flags, which removed ``match_present_q`` from the worst path, but the slack did not move (-612.2 ps before). The worst path now runs from ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``, and the next endpoints are ``second_grant_q`` (-239.9 ps) and ``fill_request_q`` (-147.0 ps). Two further attempts moved the fence and credit masks out of the first pick, per pair and then per output, and gave -949.6 and -1,320.2 ps, because they turned input-pin fanout into long internal nets. At 16 ports the second attempt looked better than the fold, so a smaller size does not predict the 32-port result.
+commit misses by 554.8 ps at 32 ports. The capture cycle registers the open flags with both scheduled bits and the matching's valid bit folded in, and for each output the open and boost flags of its matching edge. In the edge cycle each output forms its kept flag from its own credit, and each input takes its kept flag through one multiplexer selected by its registered output number, so the edge cycle reads no fence and reduces no row or column before the first-iteration pick. The first-iteration output mask is applied at the second accept instead of the second grant, the round-robin pointers are held as port numbers, and one flag per pair holds what a boost does to the class pick. The worst path runs from ``accept_pointer_q`` through the pointer decode, the second-iteration accept pick and the grant encode into ``issued_grant_q``, 17 gates and 34 wire buffers (1.3 ns). The next endpoints are ``first_offer_q`` (-551.3 ps), ``second_grant_q`` (-405.7 ps) and, in the capture cycle, ``edge_open_by_output_q`` (-199.5 ps).
 
-Two more restructures of the edge check and fill were timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) and left out of the RTL, because both placed worse than the committed design. Neither changes a grant. Both read the scheduled mask in the capture cycle, where it equals the mask of the edge-check cycle because the fence changes state only from the second cycle of a slot. Both passed the 8-port commit unit tests, the commit proof with its planted faults, and the 8-port top-level tests that exercise commit.
+The forms before it are kept here because they show where the wire goes. With the matching's valid bit folded into the captured pair flags, the unit missed by 612.7 ps (87,664 cells) on a path from ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``, and the next endpoints were ``second_grant_q`` (-239.9 ps) and ``fill_request_q`` (-147.0 ps). Two further attempts moved the fence and credit masks out of the first pick, per pair and then per output, and gave -949.6 and -1,320.2 ps, because they turned input-pin fanout into long internal nets. At 16 ports the second attempt looked better than the fold, so a smaller size does not predict the 32-port result.
+
+Two more restructures of the edge check and fill were timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) and left out of the RTL, because both placed worse than the -612.7 ps design. Neither changes a grant. Both read the scheduled mask in the capture cycle, where it equals the mask of the edge-check cycle because the fence changes state only from the second cycle of a slot. Both passed the 8-port commit unit tests, the commit proof with its planted faults, and the 8-port top-level tests that exercise commit.
 
 .. list-table::
    :header-rows: 1
@@ -167,9 +169,9 @@ Two more restructures of the edge check and fill were timed at 32 ports (``timin
      - 88,134
      - ``credit_available`` through the kept flag and the first-iteration pick into ``first_offer_q``, 15 gates and 50 wire buffers (1.9 ns). ``second_grant_q`` -391.5 ps
 
-The second-iteration logic was the same in the first form as in the committed design, yet its endpoint moved from -239.9 to -1,096.1 ps, so the 8,800 cells that the first form added cost more in wire than they saved. At 16 ports the first form met with +580.5 ps against +408.9 ps for the committed design (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target), which again did not carry to 32 ports. In both forms about two thirds of the worst path is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. The two steps left were a pick whose request bits are registered next to it, and a pipeline cycle in the fill.
+The second-iteration logic was the same in the first form as in the committed design, yet its endpoint moved from -239.9 to -1,096.1 ps, so the 8,800 cells that the first form added cost more in wire than they saved. At 16 ports the first form met with +580.5 ps against +408.9 ps for the -612.7 ps design (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target), which again did not carry to 32 ports. In both forms about two thirds of the worst path is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. The two steps left were a pick whose request bits are registered next to it, and a pipeline cycle in the fill.
 
-The registered-request pick was then built in the forms below and timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``). None is in the RTL, because each placed worse than the committed design. Each form registers in the capture cycle the open flags with both scheduled bits and the matching's valid bit folded in, and for each output the open and boost flags of its matching edge. The edge cycle then reads no fence, each output forms its kept flag from its own credit, and each input takes its kept flag through one multiplexer selected by its registered output number. The first-iteration output mask moves from the second grant to the second accept. No form changes a grant or a cycle. Each passed the commit unit tests at 8 and 32 ports and the commit proof with its planted faults, with the fault of the taken-output mask planted on the output idle flag.
+The registered-request pick was then built in the three forms below and timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``). All three share the capture and edge cycles described at the top of this section, and the third is the committed design. No form changes a grant or a cycle. Each passed the commit unit tests at 8 and 32 ports and the commit proof with its planted faults, with the fault of the taken-output mask planted on the output idle flag.
 
 .. list-table::
    :header-rows: 1
@@ -186,8 +188,12 @@ The registered-request pick was then built in the forms below and timed at 32 po
      - -962.7 ps
      - 86,630
      - ``first_offer_q`` through the offer reduction, which synthesis shares with the first accept's group flags, and the second-iteration pick into ``second_grant_q``, 25 gates and 30 wire buffers (1.1 ns). ``first_offer_q`` -849.0 ps
+   * - The first form with the pointers held as port numbers and one boost flag per pair in place of the two boost bits, which removes 2,752 flops
+     - -554.8 ps
+     - 82,756
+     - see above
 
-In the first form the multiplexer and the idle fanout took 1.5 ns of the worst path before the pick began. Each pick still reads one request bit from every row and drives one offer to every row, so any form of the edge cycle crosses the pair array at least twice inside the pick, once more for the idle flags and once more for the credit of each edge.
+The third form differs from the first only in the pointers and the boost flags, which take 9% of the cell area away. Its ``first_offer_q`` path moved from -1,034.2 to -551.3 ps with the same logic on it, which again shows how much of the slack is placement. In the first form the multiplexer and the idle fanout took 1.5 ns of the worst path before the pick began. Each pick still reads one request bit from every row and drives one offer to every row, so any form of the edge cycle crosses the pair array at least twice inside the pick, once more for the idle flags and once more for the credit of each edge.
 
 A pipeline cycle in the fill does not relax the edge cycle. Commit reads the credit in the edge-check cycle, and the credit unit counts the grants at the end of the strobe cycle, so the next matching's credit read must come after that count. The edge check, both fill iterations and the grant encode therefore lie on a loop of one slot from the credit read to the strobe, and a longer pipeline delays that loop without shortening it. The scoreboard has a loop of the same kind from the issue to the next capture, which commit could open by itself by comparing each estimate with both the live count and the count plus one and choosing by the grant set still in flight. The credit loop can be opened only if the credit unit shows in the capture cycle the credit that the edge cycle will see, which is a change of the credit interface.
 

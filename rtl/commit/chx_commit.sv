@@ -33,6 +33,7 @@ module chx_commit
 
   localparam int unsigned SLOT_CYCLES = 2 ** PHASE_W;
   localparam int unsigned TX_SLOT_AHEAD = 2;
+  localparam int unsigned PORT_SELECT_W = $clog2(NPORTS);
 
   // Every grant set strobed less than GRANT_EST_MAX cycles ago may still be
   // missing from the estimate.
@@ -49,16 +50,7 @@ module chx_commit
   typedef logic [NCLASSES-1:0] class_mask_t;
   typedef logic [ISSUED_COUNT_W-1:0] issued_count_t;
   typedef logic [ISSUED_AGE_W-1:0] issued_age_t;
-
-  // Bits at or above the lowest set bit, with a log-depth prefix OR
-  function automatic port_mask_t at_or_above(input port_mask_t request);
-    port_mask_t covered;
-    covered = request;
-    for (int unsigned span = 1; span < NPORTS; span = span * 2) begin
-      covered = covered | (covered << span);
-    end
-    return covered;
-  endfunction
+  typedef logic [PORT_SELECT_W-1:0] pointer_t;
 
   function automatic port_t onehot_index(input port_mask_t onehot);
     port_t index;
@@ -69,9 +61,18 @@ module chx_commit
     return index;
   endfunction
 
-  // Pointer mask one past a one-hot partner
-  function automatic port_mask_t from_after(input port_mask_t onehot);
-    return at_or_above({onehot[NPORTS-2:0], onehot[NPORTS-1]});
+  // Pointer one past a one-hot partner
+  function automatic pointer_t after_partner(input port_mask_t onehot);
+    return pointer_t'(onehot_index(onehot)) + pointer_t'(1);
+  endfunction
+
+  // Ports at or after a pointer
+  function automatic port_mask_t from_pointer(input pointer_t pointer);
+    port_mask_t mask;
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      mask[port] = port >= int'(pointer);
+    end
+    return mask;
   endfunction
 
   // Boosted classes first, then class order (class 0 is the high class)
@@ -160,15 +161,15 @@ module chx_commit
   port_t       [NPORTS-1:0]                           match_output_q;
   slot_t                                              match_tx_slot_q;
   port_mask_t  [NPORTS-1:0]                           edge_onehot;
-  port_mask_t  [NPORTS-1:0]                           edge_onehot_q;
   port_mask_t                                         edge_present_q;
-  class_mask_t [NPORTS-1:0]                           edge_open;
-  class_mask_t [NPORTS-1:0]                           edge_open_q;
-  class_mask_t [NPORTS-1:0]                           edge_boost;
-  class_mask_t [NPORTS-1:0]                           edge_boost_q;
   logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_open;
-  logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_open_q;
-  logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_boost_q;
+  logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_ready;
+  logic        [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] voq_ready_q;
+  logic        [NPORTS-1:0][NPORTS-1:0]               voq_low_first_q;
+  class_mask_t [NPORTS-1:0]                           edge_open_by_output;
+  class_mask_t [NPORTS-1:0]                           edge_open_by_output_q;
+  class_mask_t [NPORTS-1:0]                           edge_boost_by_output;
+  class_mask_t [NPORTS-1:0]                           edge_boost_by_output_q;
 
   assign capture = slot_phase == CAPTURE_PHASE;
 
@@ -200,17 +201,6 @@ module chx_commit
     end
   end
 
-  // Load the edge and pair flags in every cycle
-  // They are read only in the edge cycle that follows the capture, and a
-  // capture enable would fan out to several thousand flops.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      edge_onehot_q <= '0;
-    end else begin
-      edge_onehot_q <= edge_onehot;
-    end
-  end
-
   // Estimate less own grants
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
@@ -223,27 +213,47 @@ module chx_commit
     end
   end
 
-  // Fold the matching's valid bit into the open flags
-  // An absent matching then leaves no fill request, and the valid flop
-  // stays off the path into the first-iteration picks.
-  always_ff @(posedge clk) begin
+  // Fold the matching's valid bit and both scheduled bits into the open flags
+  // The fence shows the same mask in the capture and edge cycles, so the edge
+  // cycle reads no fence and an absent matching leaves no fill request.
+  always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      voq_open_q[input_port] <= voq_open[input_port]
-          & {NPORTS * NCLASSES{auction_commit_info.valid}};
+      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        voq_ready[input_port][output_port] = voq_open[input_port][output_port]
+            & {NCLASSES{auction_commit_info.valid && fence_scheduled[input_port]
+                        && fence_scheduled[output_port]}};
+      end
     end
   end
 
-  // Select the open and boost flags of each matching edge
-  // The edge check reads only these, so the pair array is not reduced
-  // across each row in the edge cycle.
-  always_comb begin
+  // Load the pair and edge flags in every cycle
+  // They are read only in the edge cycle that follows the capture, and a
+  // capture enable would fan out to several thousand flops. With two classes
+  // a boost changes the class pick only when it marks the low class alone, so
+  // one flag per pair holds it.
+  always_ff @(posedge clk) begin
+    voq_ready_q <= voq_ready;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      edge_open[input_port]  = '0;
-      edge_boost[input_port] = '0;
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+        voq_low_first_q[input_port][output_port] <= weight_boost[input_port][output_port][CLASS_LO]
+            && !weight_boost[input_port][output_port][CLASS_HI];
+      end
+    end
+  end
+
+  // Select the open and boost flags of the edge into each output
+  // The matching is a partial permutation, so every output has at most one
+  // edge and its kept flag is formed next to the output's own credit.
+  always_comb begin
+    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+      edge_open_by_output[output_port]  = '0;
+      edge_boost_by_output[output_port] = '0;
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
         if (edge_onehot[input_port][output_port]) begin
-          edge_open[input_port]  = edge_open[input_port] | voq_open[input_port][output_port];
-          edge_boost[input_port] = edge_boost[input_port] | weight_boost[input_port][output_port];
+          edge_open_by_output[output_port] = edge_open_by_output[output_port]
+              | voq_ready[input_port][output_port];
+          edge_boost_by_output[output_port] = edge_boost_by_output[output_port]
+              | weight_boost[input_port][output_port];
         end
       end
     end
@@ -251,35 +261,30 @@ module chx_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edge_present_q <= '0;
-      edge_open_q    <= '0;
-      edge_boost_q   <= '0;
+      edge_present_q         <= '0;
+      edge_open_by_output_q  <= '0;
+      edge_boost_by_output_q <= '0;
     end else begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
         edge_present_q[input_port] <= |edge_onehot[input_port];
       end
-      edge_open_q  <= edge_open;
-      edge_boost_q <= edge_boost;
+      edge_open_by_output_q  <= edge_open_by_output;
+      edge_boost_by_output_q <= edge_boost_by_output;
     end
   end
 
-  always_ff @(posedge clk) begin
-    voq_boost_q <= weight_boost;
-  end
-
-  // Edge check and first grant: pair eligibility with credit and fence,
-  // matching edges kept, fill requests and the first output grants
+  // Edge check and first grant: credit per pair and per edge, matching edges
+  // kept, fill requests and the first output grants
 
   logic                                 edge_stage;
   class_mask_t [NPORTS-1:0][NPORTS-1:0] pair_credit_ok;
   port_mask_t  [NPORTS-1:0]             pair_credit_any;
   class_t      [NPORTS-1:0][NPORTS-1:0] pair_class;
-  port_mask_t  [NPORTS-1:0]             edge_kept_onehot;
+  class_mask_t [NPORTS-1:0]             output_class_ok;
+  port_mask_t                           output_kept;
+  class_t      [NPORTS-1:0]             output_class;
   port_mask_t                           edge_kept;
   class_t      [NPORTS-1:0]             edge_class;
-  port_mask_t                           output_taken;
-  class_mask_t [NPORTS-1:0]             edge_output_ok;
-  class_mask_t [NPORTS-1:0]             edge_class_ok;
   port_mask_t                           input_idle;
   port_mask_t                           output_idle;
   port_mask_t  [NPORTS-1:0]             first_request;
@@ -287,10 +292,11 @@ module chx_commit
   port_mask_t  [NPORTS-1:0]             fill_request_by_output;
   port_mask_t  [NPORTS-1:0]             first_grant_by_output;
   port_mask_t  [NPORTS-1:0]             first_offer;
-  port_mask_t  [NPORTS-1:0]             grant_from_q;
+  pointer_t    [NPORTS-1:0]             grant_pointer_q;
+  port_mask_t  [NPORTS-1:0]             grant_from;
 
   class_t      [NPORTS-1:0][NPORTS-1:0] pair_class_q;
-  port_mask_t  [NPORTS-1:0]             edge_kept_onehot_q;
+  port_mask_t                           edge_kept_q;
   class_t      [NPORTS-1:0]             edge_class_q;
   port_mask_t                           edge_dropped_q;
   port_mask_t  [NPORTS-1:0]             fill_request_q;
@@ -298,60 +304,54 @@ module chx_commit
 
   assign edge_stage = slot_phase == EDGE_PHASE;
 
+  always_comb begin
+    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+      grant_from[output_port] = from_pointer(grant_pointer_q[output_port]);
+    end
+  end
+
   // Classes with an open VOQ and output credit per pair
-  // The fence is applied per row and per column further on, so the fence
-  // inputs do not fan out to every pair. The class of a fenced pair is never
-  // used, because only eligible pairs are granted.
+  // The class of an ineligible pair is never used, because only eligible
+  // pairs are granted.
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        pair_credit_ok[input_port][output_port] = voq_open_q[input_port][output_port]
+        pair_credit_ok[input_port][output_port] = voq_ready_q[input_port][output_port]
             & credit_available[output_port];
         pair_credit_any[input_port][output_port] = |pair_credit_ok[input_port][output_port];
-        pair_class[input_port][output_port] = pick_class(pair_credit_ok[input_port][output_port],
-                                                         voq_boost_q[input_port][output_port]);
+        pair_class[input_port][output_port] =
+            pair_credit_ok[input_port][output_port][CLASS_LO]
+            && (!pair_credit_ok[input_port][output_port][CLASS_HI]
+                || voq_low_first_q[input_port][output_port]) ?
+            class_t'(CLASS_LO) : class_t'(CLASS_HI);
       end
     end
   end
 
-  // Credit and fence of each edge output
+  // Keep the edge into each output while one of its open classes has credit
   always_comb begin
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      edge_output_ok[input_port] = '0;
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        edge_output_ok[input_port] = edge_output_ok[input_port]
-            | (credit_available[output_port]
-               & {NCLASSES{edge_onehot_q[input_port][output_port]
-                           && fence_scheduled[output_port]}});
-      end
+    for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+      output_class_ok[output_port] = edge_open_by_output_q[output_port]
+          & credit_available[output_port];
+      output_kept[output_port] = |output_class_ok[output_port];
+      output_class[output_port] =
+          pick_class(output_class_ok[output_port], edge_boost_by_output_q[output_port]);
     end
   end
 
-  // Matching edges kept
+  // Return the kept flag and class to each edge input
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      edge_class_ok[input_port] = edge_open_q[input_port] & edge_output_ok[input_port]
-          & {NCLASSES{fence_scheduled[input_port]}};
-      edge_kept[input_port] = |edge_class_ok[input_port];
-      edge_kept_onehot[input_port] = edge_onehot_q[input_port] & {NPORTS{edge_kept[input_port]}};
-      edge_class[input_port] = edge_kept[input_port] ?
-          pick_class(edge_class_ok[input_port], edge_boost_q[input_port]) : '0;
-    end
-  end
-
-  always_comb begin
-    output_taken = '0;
-    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        output_taken[output_port] = output_taken[output_port]
-            | edge_kept_onehot[input_port][output_port];
-      end
+      edge_kept[input_port] = edge_present_q[input_port]
+          && output_kept[match_output_q[input_port][PORT_SELECT_W-1:0]];
+      edge_class[input_port] = output_class[match_output_q[input_port][PORT_SELECT_W-1:0]];
     end
   end
 
   // Fill requests over idle ports, [input][output]
-  assign input_idle  = fence_scheduled & ~edge_kept;
-  assign output_idle = fence_scheduled & ~output_taken;
+  // The pair flags hold both scheduled bits, so a fenced port requests nothing.
+  assign input_idle  = ~edge_kept;
+  assign output_idle = ~output_kept;
 
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
@@ -361,8 +361,8 @@ module chx_commit
   end
 
   // First iteration, output grants
-  // A fenced or taken output has no request in its column, so its pick is
-  // masked afterwards to keep the output mask off the pick input.
+  // A taken output has no request in its column, so its pick is masked
+  // afterwards to keep the output mask off the pick input.
   always_comb begin
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
@@ -385,7 +385,7 @@ module chx_commit
         .NPORTS(NPORTS)
     ) u_pick (
         .pick_request     (fill_request_by_output[output_port]),
-        .pick_from_pointer(grant_from_q[output_port]),
+        .pick_from_pointer(grant_from[output_port]),
         .pick_onehot      (first_grant_by_output[output_port])
     );
   end
@@ -399,11 +399,11 @@ module chx_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edge_kept_onehot_q <= '0;
-      edge_dropped_q     <= '0;
+      edge_kept_q    <= '0;
+      edge_dropped_q <= '0;
     end else if (edge_stage) begin
-      edge_kept_onehot_q <= edge_kept_onehot;
-      edge_dropped_q     <= edge_present_q & ~edge_kept;
+      edge_kept_q    <= edge_kept;
+      edge_dropped_q <= edge_present_q & ~edge_kept;
     end
   end
 
@@ -420,7 +420,8 @@ module chx_commit
 
   // First accept and second grant
 
-  port_mask_t [NPORTS-1:0] accept_from_q;
+  pointer_t   [NPORTS-1:0] accept_pointer_q;
+  port_mask_t [NPORTS-1:0] accept_from;
   port_mask_t [NPORTS-1:0] first_accept;
   port_mask_t              output_matched_first;
   port_mask_t [NPORTS-1:0] second_request;
@@ -432,13 +433,19 @@ module chx_commit
   port_mask_t              output_matched_first_q;
   port_mask_t [NPORTS-1:0] second_grant_q;
 
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      accept_from[input_port] = from_pointer(accept_pointer_q[input_port]);
+    end
+  end
+
   // First iteration, input accepts
   for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_first_accept
     chx_commit_pick #(
         .NPORTS(NPORTS)
     ) u_pick (
         .pick_request     (first_offer_q[input_port]),
-        .pick_from_pointer(accept_from_q[input_port]),
+        .pick_from_pointer(accept_from[input_port]),
         .pick_onehot      (first_accept[input_port])
     );
   end
@@ -453,7 +460,8 @@ module chx_commit
   // Second iteration, output grants
   // An input that was offered an output in the first iteration accepted one,
   // so the offer flag is its matched flag without waiting for the accept tree.
-  // An output matched in the first iteration is masked after its pick.
+  // Outputs matched in the first iteration are masked in the next cycle, at
+  // the input accepts, so the accept tree stays off this path.
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       second_request[input_port] = fill_request_q[input_port]
@@ -469,8 +477,7 @@ module chx_commit
   always_comb begin
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        second_grant[input_port][output_port] = second_grant_by_output[output_port][input_port]
-            && !output_matched_first[output_port];
+        second_grant[input_port][output_port] = second_grant_by_output[output_port][input_port];
       end
     end
   end
@@ -480,7 +487,7 @@ module chx_commit
         .NPORTS(NPORTS)
     ) u_pick (
         .pick_request     (second_request_by_output[output_port]),
-        .pick_from_pointer(grant_from_q[output_port]),
+        .pick_from_pointer(grant_from[output_port]),
         .pick_onehot      (second_grant_by_output[output_port])
     );
   end
@@ -500,17 +507,23 @@ module chx_commit
 
   // Second accept and pointers
 
+  port_mask_t [NPORTS-1:0] second_offer;
   port_mask_t [NPORTS-1:0] second_accept;
   port_mask_t [NPORTS-1:0] first_accept_by_output;
 
-  // Second iteration, input accepts
+  // Second iteration, input accepts, on outputs left free by the first
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      second_offer[input_port] = second_grant_q[input_port] & ~output_matched_first_q;
+    end
+  end
 
   for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_second_accept
     chx_commit_pick #(
         .NPORTS(NPORTS)
     ) u_pick (
-        .pick_request     (second_grant_q[input_port]),
-        .pick_from_pointer(accept_from_q[input_port]),
+        .pick_request     (second_offer[input_port]),
+        .pick_from_pointer(accept_from[input_port]),
         .pick_onehot      (second_accept[input_port])
     );
   end
@@ -526,11 +539,11 @@ module chx_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_from_q <= {NPORTS{port_mask_t'('1)}};
+      accept_pointer_q <= '0;
     end else if (issue) begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
         if (|first_accept_q[input_port]) begin
-          accept_from_q[input_port] <= from_after(first_accept_q[input_port]);
+          accept_pointer_q[input_port] <= after_partner(first_accept_q[input_port]);
         end
       end
     end
@@ -538,11 +551,11 @@ module chx_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_from_q <= {NPORTS{port_mask_t'('1)}};
+      grant_pointer_q <= '0;
     end else if (issue) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
         if (output_matched_first_q[output_port]) begin
-          grant_from_q[output_port] <= from_after(first_accept_by_output[output_port]);
+          grant_pointer_q[output_port] <= after_partner(first_accept_by_output[output_port]);
         end
       end
     end
@@ -561,10 +574,10 @@ module chx_commit
     logic       fill_valid;
     class_t     fill_class;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      edge_granted[input_port] = fence_scheduled[input_port]
-          && |(edge_kept_onehot_q[input_port] & fence_scheduled);
+      edge_granted[input_port] = fence_scheduled[input_port] && edge_kept_q[input_port]
+          && fence_scheduled[match_output_q[input_port][PORT_SELECT_W-1:0]];
       dropped_edge[input_port] = edge_dropped_q[input_port]
-          || (|edge_kept_onehot_q[input_port] && !edge_granted[input_port]);
+          || (edge_kept_q[input_port] && !edge_granted[input_port]);
       fill_onehot = first_accept_q[input_port] | second_accept[input_port];
       fill_valid = fence_scheduled[input_port] && |(fill_onehot & fence_scheduled);
       fill_class = '0;
