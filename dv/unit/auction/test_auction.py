@@ -445,7 +445,12 @@ async def dominant_row(dut):
         weights[row] = [epoch.randint(4000, WEIGHT_MAX) for _ in range(n)]
         return weights, full_cells(n), epoch.choice([1, 8, 64]), all_ports(n)
 
-    await run_bench(dut, stimulus, SLOTS * SLOT_CYCLES, 3, "dominant_row", dict(matchings=SLOTS - 8, converged=1))
+    # At 32 ports the carried prices stay too far apart for four iterations to seat every input, and
+    # the model finds no converged matching either, so convergence is required of the 8-port build only
+    expect = dict(matchings=SLOTS - 8)
+    if nports_of(dut) <= 8:
+        expect.update(converged=1)
+    await run_bench(dut, stimulus, SLOTS * SLOT_CYCLES, 3, "dominant_row", expect)
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
