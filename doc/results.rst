@@ -116,16 +116,16 @@ Unit timing
      -
    * - auction
      - 32 ports, stage 2
-     - +246.9 ps
-     - 157,423
+     - +40.2 ps
+     - 121,629
      - ``timing-auction-stages``
-     - see `auction`_
+     - see `auction`_, +246.9 ps before the increment was formed in stage 2
    * - auction
      - 32 ports, stage 3
-     - -388.7 ps, missed
-     - 107,799
+     - -98.3 ps, missed
+     - 56,047
      - ``timing-auction-stages``
-     - see `auction`_
+     - see `auction`_, -388.7 ps before the increment was formed in stage 2
    * - auction
      - 32 ports, stage 4
      - +212.2 ps
@@ -172,9 +172,11 @@ The second-iteration logic was the same in the first form as in the committed de
 auction
 ~~~~~~~
 
-Stage 2 (``chx_auction_reduce``) forms no increment. Each row compares the groups' best keys pair by pair and each group's second key with every other group's best key, ranks the groups with ``chx_auction_rank``, and selects the winner's choice, weight and value and the second value. Stage 3 ranks two bidders that chose the same output by the sign of (2v_lo + pri_lo + 2u_hi) - (2v_hi + pri_hi + 2u_lo), in the way stage 1 ranks two outputs, so the increment v - u is never formed. Each row of stage 2 thereby loses 72 subtractors and an 80-way increment select. The stage 2 compares use a two-operand carry tree (``key_less`` in ``chx_auction_pkg``) in place of ``fold_negative`` with two zero operands. ``chx_auction_rank`` gives the winner and the runner-up, which is the member that beats every member but the winner, and stage 1 takes both from it as it did before the rank module was shared.
+Stage 2 (``chx_auction_reduce``) forms the increment v - u. Each row compares the groups' best keys pair by pair and decodes the winner, which loses no compare, and the runner-up, which loses exactly one. The runner-up is decoded from its own compares rather than from the winner's flags, because those flags drive every select of the row and their wire would lie ahead of the runner-up select. Two candidates for the second value u are then selected at once: the winner's own second key and the runner-up's best key (min(v, 0) for a lone candidate). Each is subtracted from the winner's value v by a 19-bit Kogge-Stone prefix, and one compare of the two candidate keys finds the larger in parallel. Stage 2 registers both candidates with their increments and the compare's result, and stage 3 takes the chosen candidate right after its flops. A row thereby has two subtractors and one compare in place of the 56 compares of each group's second key with every other group's best key. Stage 3 ranks two bidders that chose the same output by an unsigned compare of their increments with the priority bit below (``unsigned_less`` in ``chx_auction_pkg``), so each bidder sends 20 operand bits to its 31 compares where the folded compare took 39.
 
-The table below gives the forms that were timed. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target.
+The levels of each prefix are kept nets (``keep``). Without them synthesis maps the subtraction as a chain of about 13 gates, because it sees none of the wire delay ahead of the select. Stage 1 still ranks with ``chx_auction_rank``.
+
+The table below gives the forms that were timed. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target. The 32-port figures are from ``timing-auction-stages``.
 
 .. list-table::
    :header-rows: 1
@@ -184,15 +186,15 @@ The table below gives the forms that were timed. The stand-in is 8 rows of 8 gro
      - Stage 2 stand-in
      - Stage 3, 16 ports
      - 32 ports
-   * - Increments formed in stage 2 (before)
+   * - Increments formed in stage 2 by 72 subtractors a row
      - -318.2 ps
      - +675.2 ps (19,647 cells)
      - stage 2 -607.5 ps, stage 3 +202.8 ps
-   * - Folded compare in stage 3, folded compares in stage 2
+   * - No increment, folded compare in stage 3, folded compares in stage 2
      - +122.5 ps (66,776 cells)
      - +271.6 ps (33,077 cells)
      - stage 3 -388.7 ps (107,799 cells)
-   * - As above, two-operand compares in stage 2 (committed)
+   * - As above, two-operand compares in stage 2
      - +442.5 ps (39,164 cells)
      - as above
      - stage 1 +70.7 ps, stage 2 +246.9 ps (157,423 cells), stage 3 as above
@@ -200,10 +202,30 @@ The table below gives the forms that were timed. The stand-in is 8 rows of 8 gro
      - as above
      - +307.2 ps (21,775 cells)
      - stage 3 -455.8 ps (56,775 cells)
+   * - One subtractor a row after the second-value select, second-key compares kept, prefix left to synthesis
+     - -339.4 ps (41,128 cells)
+     - +667.1 ps (18,881 cells)
+     - not run
+   * - As above, prefix levels kept
+     - -11.4 ps (44,406 cells)
+     - as above
+     - not run
+   * - Two candidates subtracted, one compare of the candidate keys, candidate chosen in stage 2
+     - -124.4 ps (30,444 cells)
+     - as above
+     - not run
+   * - As above, candidate chosen in stage 3
+     - -73.3 ps (30,493 cells)
+     - +514.2 ps (22,384 cells)
+     - not run
+   * - As above, runner-up decoded from its own compares (committed)
+     - +191.0 ps (30,303 cells)
+     - as above
+     - stage 2 +40.2 ps (121,629 cells), stage 3 -98.3 ps (56,047 cells)
 
-Stage 2 gave +167.6 ps at 32 ports while its runner-up select still read the diagonal of the second-key compares, a difference of one masked AND term, so the placement alone moves the figure by about 80 ps.
+In the one-subtractor forms the subtraction lies after the runner-up select and adds about 430 ps to the stage 2 path, and the second-key compares put about 0.4 ns of wire between the compares and the selects. With the candidate chosen in stage 2, the compare of the candidate keys drives 38 select loads through a chain of 10 buffers (0.4 ns). With the runner-up taken from the winner's flags, the path crosses the winner decode, about 0.3 ns of wire, the runner-up decode and another 0.2 ns of wire before the select. The same logic with the prefix written as a loop in one procedure gave +231.0 ps on the stand-in, so placement alone moves that figure by about 40 ps.
 
-Stage 3 now misses at 32 ports. In the folded form its worst path runs from one bidder's operand flops through two gates and about 0.6 ns of wire buffers (18 in a chain) to a far pair compare, through the two carry-save levels and the carry tree of the compare, and then through an OR of the loss terms into a stage 4 register. Each bidder sends 39 operand bits to its 31 compares where it sent 20 before, so the stage has twice the cells and its operands travel further. Subtracting once per bidder halves the cells, but the subtraction sits on the same path and the result was worse. The increment is best formed where both its operands are one row's own data, which is stage 2, so the next step is to form it there without the 72 subtractors a row, and it is not built.
+At 32 ports stage 2 meets with +40.2 ps. Its worst path runs from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 misses by 98.3 ps. Its worst path starts at the stage 2 source flag (``s3_take_own``, 35 loads), runs through the candidate select and a pair compare that synthesis has mapped as a chain of eight OAI221 gates, then through the OR of the loss terms and 0.5 ns of wire buffers into a winner register. Stages 1 and 4 were not timed again, since their logic is unchanged.
 
 The whole 32-port auction has not been timed.
 

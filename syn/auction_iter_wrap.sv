@@ -46,8 +46,9 @@ module chx_auction_iter_wrap
   typedef struct packed {
     port_t [NPORTS-1:0] choice;
     weight_t [NPORTS-1:0] best_weight;
-    value_t [NPORTS-1:0] best_value;
-    value_t [NPORTS-1:0] second_value;
+    second_candidate_t [NPORTS-1:0] own_candidate;
+    second_candidate_t [NPORTS-1:0] runner_up_candidate;
+    logic [NPORTS-1:0] take_own;
     logic [NPORTS-1:0] bidder;
     price_t [NPORTS-1:0] price;
     logic [NPORTS-1:0] priority_input;
@@ -148,8 +149,9 @@ module chx_auction_iter_wrap
     reduce_operands_t operands;
     port_t [NPORTS-1:0] s3_choice;
     weight_t [NPORTS-1:0] s3_best_weight;
-    value_t [NPORTS-1:0] s3_best_value;
-    value_t [NPORTS-1:0] s3_second_value;
+    second_candidate_t [NPORTS-1:0] s3_own_candidate;
+    second_candidate_t [NPORTS-1:0] s3_runner_up_candidate;
+    logic [NPORTS-1:0] s3_take_own;
     logic [NPORTS-1:0] s3_bidder;
 
     always_comb begin
@@ -166,14 +168,23 @@ module chx_auction_iter_wrap
         .s2_lone(operands.lone),
         .s3_choice(s3_choice),
         .s3_best_weight(s3_best_weight),
-        .s3_best_value(s3_best_value),
-        .s3_second_value(s3_second_value),
+        .s3_own_candidate(s3_own_candidate),
+        .s3_runner_up_candidate(s3_runner_up_candidate),
+        .s3_take_own(s3_take_own),
         .s3_bidder(s3_bidder)
     );
 
     always_comb begin
       result_fold = fold(
-          RESULT_MAX_W'({s3_choice, s3_best_weight, s3_best_value, s3_second_value, s3_bidder}));
+        RESULT_MAX_W'({
+          s3_choice,
+          s3_best_weight,
+          s3_own_candidate,
+          s3_runner_up_candidate,
+          s3_take_own,
+          s3_bidder
+        })
+      );
     end
   end else if (STAGE == 3) begin : g_increment
     increment_operands_t operands;
@@ -199,8 +210,9 @@ module chx_auction_iter_wrap
         .clk(clk),
         .s3_choice(operands.choice),
         .s3_best_weight(operands.best_weight),
-        .s3_best_value(operands.best_value),
-        .s3_second_value(operands.second_value),
+        .s3_own_candidate(operands.own_candidate),
+        .s3_runner_up_candidate(operands.runner_up_candidate),
+        .s3_take_own(operands.take_own),
         .s3_bidder(operands.bidder),
         .s3_price(operands.price),
         .s3_priority(operands.priority_input),

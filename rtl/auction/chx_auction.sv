@@ -85,8 +85,9 @@ module chx_auction
   logic [NPORTS-1:0] s2_bidder;
   port_t [NPORTS-1:0] s3_choice;
   weight_t [NPORTS-1:0] s3_best_weight;
-  value_t [NPORTS-1:0] s3_best_value;
-  value_t [NPORTS-1:0] s3_second_value;
+  second_candidate_t [NPORTS-1:0] s3_own_candidate;
+  second_candidate_t [NPORTS-1:0] s3_runner_up_candidate;
+  logic [NPORTS-1:0] s3_take_own;
   logic [NPORTS-1:0] s3_bidder;
   price_t s3_renorm_price;
   price_t [NPORTS-1:0] s3_price_q;
@@ -497,8 +498,9 @@ module chx_auction
       .s2_lone(s2_row_lone_q),
       .s3_choice(s3_choice),
       .s3_best_weight(s3_best_weight),
-      .s3_best_value(s3_best_value),
-      .s3_second_value(s3_second_value),
+      .s3_own_candidate(s3_own_candidate),
+      .s3_runner_up_candidate(s3_runner_up_candidate),
+      .s3_take_own(s3_take_own),
       .s3_bidder(s3_bidder)
   );
 
@@ -549,8 +551,9 @@ module chx_auction
       .clk(clk),
       .s3_choice(s3_choice),
       .s3_best_weight(s3_best_weight),
-      .s3_best_value(s3_best_value),
-      .s3_second_value(s3_second_value),
+      .s3_own_candidate(s3_own_candidate),
+      .s3_runner_up_candidate(s3_runner_up_candidate),
+      .s3_take_own(s3_take_own),
       .s3_bidder(s3_bidder),
       .s3_price(s3_price_q),
       .s3_priority(s3_priority_q),

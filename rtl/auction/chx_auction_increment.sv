@@ -9,8 +9,9 @@ module chx_auction_increment
     input logic clk,
     input port_t [NPORTS-1:0] s3_choice,
     input weight_t [NPORTS-1:0] s3_best_weight,
-    input value_t [NPORTS-1:0] s3_best_value,
-    input value_t [NPORTS-1:0] s3_second_value,
+    input second_candidate_t [NPORTS-1:0] s3_own_candidate,
+    input second_candidate_t [NPORTS-1:0] s3_runner_up_candidate,
+    input logic [NPORTS-1:0] s3_take_own,
     input logic [NPORTS-1:0] s3_bidder,
     input price_t [NPORTS-1:0] s3_price,
     input logic [NPORTS-1:0] s3_priority,
@@ -38,6 +39,8 @@ module chx_auction_increment
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  increment_t [NPORTS-1:0] increment;
+  value_t [NPORTS-1:0] second_value;
   logic [NPORTS-1:0][NPORTS-1:0] choice_onehot;
   logic [NPORTS-1:0][NPORTS-1:0] pair_lower_wins;
   logic [NPORTS-1:0][NPORTS-1:0] loses;
@@ -55,6 +58,19 @@ module chx_auction_increment
     saturated_price = PRICE_MAX - s3_renorm_price;
   end
 
+  // Take the second value and the increment that stage 2 picked
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      if (s3_take_own[input_index]) begin
+        increment[input_index] = s3_own_candidate[input_index].increment;
+        second_value[input_index] = s3_own_candidate[input_index].second_value;
+      end else begin
+        increment[input_index] = s3_runner_up_candidate[input_index].increment;
+        second_value[input_index] = s3_runner_up_candidate[input_index].second_value;
+      end
+    end
+  end
+
   // Bid price per input
   // The bid p + (v - u + eps) equals w - u + eps, where w is the snapshot weight that the value
   // tree carries with its best key, so no price of the chosen output is looked up here. Since
@@ -62,11 +78,11 @@ module chx_auction_increment
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       saturated[input_index] = sum_t'({1'b0, s3_best_weight[input_index]})
-          - sum_t'(s3_second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
+          - sum_t'(second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
           > sum_t'({1'b0, PRICE_MAX});
       bid_price[input_index] = saturated[input_index] ? saturated_price
           : price_t'(sum_t'({1'b0, s3_best_weight[input_index]})
-          - sum_t'(s3_second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
+          - sum_t'(second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
           - sum_t'({1'b0, s3_renorm_price}));
     end
   end
@@ -105,27 +121,15 @@ module chx_auction_increment
   // Pairwise increment comparison
   // One comparison per input pair serves every output, because only inputs that chose the
   // same output compete. Epsilon is common to both increments and drops out, so the
-  // increments v - u, with the input's priority bit below, rank the pair. The sign of
-  // (2v_lo + pri_lo + 2u_hi) - (2v_hi + pri_hi + 2u_lo) ranks it without forming either
-  // increment. The lower input wins equal keys. Each compare is its own generate instance
-  // because the synthesis front end caps the loop iterations that one procedure may unroll.
+  // increments v - u, with the input's priority bit below, rank the pair. The lower input wins
+  // equal keys. Each compare is its own generate instance because the synthesis front end caps
+  // the loop iterations that one procedure may unroll.
   for (genvar lower = 0; lower < NPORTS; lower++) begin : g_lower
     assign pair_lower_wins[lower][lower] = 1'b1;
 
     for (genvar upper = lower + 1; upper < NPORTS; upper++) begin : g_upper
-      assign pair_lower_wins[lower][upper] = !fold_negative(
-          fold_t'(key_t'({
-            s3_best_value[lower], s3_priority[lower]
-          })),
-          fold_t'(key_t'({
-            s3_second_value[upper], 1'b0
-          })),
-          fold_t'(key_t'({
-            s3_best_value[upper], s3_priority[upper]
-          })),
-          fold_t'(key_t'({
-            s3_second_value[lower], 1'b0
-          }))
+      assign pair_lower_wins[lower][upper] = !unsigned_less(
+          {increment[lower], s3_priority[lower]}, {increment[upper], s3_priority[upper]}
       );
       assign pair_lower_wins[upper][lower] = 1'b0;
     end

@@ -6,39 +6,33 @@ module chx_auction_increment_checker
 #(
     parameter int unsigned NPORTS = 8
 ) (
-    input logic                            clk,
-    input value_t [NPORTS-1:0]             s3_best_value,
-    input value_t [NPORTS-1:0]             s3_second_value,
-    input logic   [NPORTS-1:0]             s3_bidder,
-    input logic   [NPORTS-1:0]             s3_priority,
+    input logic                                clk,
+    input increment_t [NPORTS-1:0]             increment,
+    input logic       [NPORTS-1:0]             s3_bidder,
+    input logic       [NPORTS-1:0]             s3_priority,
     // Only the pairs above the diagonal are ranked by a compare
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic   [NPORTS-1:0][NPORTS-1:0] pair_lower_wins
+    input logic       [NPORTS-1:0][NPORTS-1:0] pair_lower_wins
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Increment with the priority bit below it, formed at full width
-  localparam int unsigned RANK_W = VALUE_W + 2;
+  // Increment with the priority bit below it
+  localparam int unsigned RANK_W = VALUE_W + 1;
 
-  typedef logic signed [RANK_W-1:0] rank_t;
+  typedef logic [RANK_W-1:0] rank_t;
 
   rank_t rank_key[NPORTS];
 
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
-      rank_key[input_index] = (rank_t'(s3_best_value[input_index])
-          - rank_t'(s3_second_value[input_index])) <<< 1;
-      rank_key[input_index][0] = s3_priority[input_index];
+      rank_key[input_index] = {increment[input_index], s3_priority[input_index]};
     end
   end
 
-  // Rank two bidders by their increments, where the second value is not above the best
+  // Rank two bidders by their increments
   for (genvar lower = 0; lower < NPORTS; lower++) begin : g_lower
     for (genvar upper = lower + 1; upper < NPORTS; upper++) begin : g_upper
-      assert property (@(posedge clk)
-          s3_bidder[lower] && s3_bidder[upper]
-          && s3_second_value[lower] <= s3_best_value[lower]
-          && s3_second_value[upper] <= s3_best_value[upper]
+      assert property (@(posedge clk) s3_bidder[lower] && s3_bidder[upper]
           |-> pair_lower_wins[lower][upper] == (rank_key[lower] >= rank_key[upper]))
       else
         $error(
@@ -58,8 +52,7 @@ bind chx_auction_increment chx_auction_increment_checker #(
     .NPORTS(NPORTS)
 ) u_increment_checker (
     .clk            (clk),
-    .s3_best_value  (s3_best_value),
-    .s3_second_value(s3_second_value),
+    .increment      (increment),
     .s3_bidder      (s3_bidder),
     .s3_priority    (s3_priority),
     .pair_lower_wins(pair_lower_wins)

@@ -36,6 +36,7 @@ package chx_auction_pkg;
   typedef logic [PRICE_W:0] price_or_none_t;
   typedef logic [CLAIM_W-1:0] claim_t;
   typedef logic signed [FOLD_W-1:0] fold_t;
+  typedef logic [VALUE_W-1:0] increment_t;
 
   // A key is the value with the rotating-priority bit below it, so one signed compare ranks both
   // An unscheduled output carries this price and a zero weight, so its value -2^18 lies below
@@ -49,6 +50,12 @@ package chx_auction_pkg;
     weight_t weight;
     key_t    second;
   } top_two_t;
+
+  // One candidate for the second value u, with the increment v - u it gives
+  typedef struct packed {
+    increment_t increment;
+    value_t     second_value;
+  } second_candidate_t;
 
   // Stage control of one cycle
   typedef struct packed {
@@ -134,21 +141,25 @@ package chx_auction_pkg;
     return sum_second[FOLD_W-1] ^ carry_second[FOLD_W-1] ^ carry_group.generate_all;
   endfunction
 
-  // Whether one key ranks below another, a signed compare
-  // Flipping both sign bits turns it into an unsigned compare, and only the carry out of
-  // a + ~b + 1 is formed, by carry_tree as in fold_negative. It spares the two carry-save
-  // levels that fold_negative would spend on zero operands.
-  function automatic logic key_less(input key_t first, input key_t second);
-    logic         [KEY_W-1:0] first_unsigned;
-    logic         [KEY_W-1:0] second_inverted;
-    carry_group_t             carry_group;
+  // Whether one unsigned word lies below another
+  // Only the carry out of a + ~b + 1 is formed, by carry_tree as in fold_negative. It spares the
+  // two carry-save levels that fold_negative would spend on zero operands.
+  function automatic logic unsigned_less(input logic [KEY_W-1:0] first,
+                                         input logic [KEY_W-1:0] second);
+    carry_group_t carry_group;
 
-    first_unsigned = {~first[KEY_W-1], first[KEY_W-2:0]};
-    second_inverted = ~{~second[KEY_W-1], second[KEY_W-2:0]};
-    carry_group = carry_tree(first_unsigned & second_inverted, first_unsigned | second_inverted);
+    carry_group = carry_tree(first & ~second, first | ~second);
 
     // The +1 is the carry in, so the sum carries out unless first < second
     return !(carry_group.generate_all | carry_group.propagate_all);
+  endfunction
+
+  // Whether one key ranks below another, a signed compare
+  function automatic logic key_less(input key_t first, input key_t second);
+    // Flip both sign bits to turn it into an unsigned compare
+    return unsigned_less(
+        {~first[KEY_W-1], first[KEY_W-2:0]}, {~second[KEY_W-1], second[KEY_W-2:0]}
+    );
   endfunction
 
   // Control of the cycle with a given frame position
