@@ -491,6 +491,18 @@ Layout
      - 0
      - 53
      - 10.7
+   * - auction
+     - 4 ports
+     - 21,282
+     - 3,059.0
+     - +551.6
+     - +37.4
+     - +1,198.8
+     - +16.5
+     - 0
+     - 0
+     - 24
+     - 7.6
 
 Every row but xbar's is clean. xbar routed with no DRC violation, but one flop-to-flop path in an output (``group_word_s1_q`` to ``xbar_tx_word``) misses hold at BC by 0.016 ps, which ``report.py`` prints as -0.0 and fails. It was not run again. Every row was laid out on the RTL of this release except fence, which is unchanged since its layout and whose run time and memory were not recorded, and link_rx, which the package constants added since do not reach. link_rx's first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
 
@@ -521,7 +533,7 @@ A unit past 40,000 cells at 8 ports is laid out at 4 ports, as the requirements 
    * - auction
      - 67,190
      - synthesis
-     - 4 ports, not laid out
+     - 4 ports
    * - csr
      - 32,203
      - synthesis
@@ -536,7 +548,7 @@ A unit is limited by the memory of detailed routing, which holds the most of any
 
 Three units needed a second start. weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB beside slot_ctl's 13.3 GB, so weight was laid out at 4 ports instead. req_track's first detailed routing was ended half way through its first pass to leave memory for slot_ctl, and xbar's was ended by the kernel for lack of memory 30 minutes in, while other builds held about 10 GB. Both were taken on again from global routing, and their figures count only the final detailed routing.
 
-csr is laid out at 8 ports, because its 32,203 cells after synthesis are below the 40,000-cell limit. Its core is 10,952 um2, and its detailed routing took 39 minutes with three cores and 10.7 GB. The first detailed routing of csr was ended by the kernel for lack of memory at half of its first pass (9.3 GB), while xbar's router and a large simulator build ran beside it. It was taken on again from global routing, and its figures count only the final detailed routing. The auction at 4 ports (22,605 cells after synthesis) has not been laid out yet.
+csr is laid out at 8 ports, because its 32,203 cells after synthesis are below the 40,000-cell limit. Its core is 10,952 um2, and its detailed routing took 39 minutes with three cores and 10.7 GB. The first detailed routing of csr was ended by the kernel for lack of memory at half of its first pass (9.3 GB), while xbar's router and a large simulator build ran beside it. It was taken on again from global routing, and its figures count only the final detailed routing. The auction at 4 ports (21,580 cells after synthesis, 7,488 um2 of core) routed in 16 minutes with four cores and 7.6 GB. Its run was stopped once in detailed routing, to leave csr's router the memory, and was taken on from global routing.
 
 The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, credit 3,862 on 16,007, commit 2,791 on 9,369, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014 and xbar 3,858 on 20,923), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
