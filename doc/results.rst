@@ -267,9 +267,9 @@ Full-build synthesis
 
 ``make synth`` synthesizes each unit flat on its own and keeps one netlist per unit, which every instance of the unit shares. The crossbar is one netlist per output (``chx_xbar_output``), and the auction is one netlist per stage inside a netlist of its own logic. Each unit netlist is timed alone with ideal ports. OpenROAD then places a buffer on every port of the unit (``buffer_ports``) and repairs the nets on its ports with buffers only (``repair_design -pre_placement``), as a chip flow does when it closes a block. A fresh OpenSTA times the buffered unit again and writes its timing model, because OpenROAD's own report after the repair was found to differ (+850.6 against +736.6 ps on one req_track netlist). The glue of the top is read with the models of the units it instances, its nets are buffered the same way, and OpenSTA times the paths between units. All of it is unplaced and without wires at the slow ASAP7 corner, with an ideal clock and data pins only.
 
-Make decides what is rebuilt from each unit's RTL files and the synthesis steps (one Tcl file per step under ``syn/``). ``SYNTH_TOPS`` picks the builds and ``SYNTH_UNITS="UNIT..."`` builds and times only the named units, without the assembly. The 32-port build uses the ASAP7 register-file wrapper and its macros. You can run the 8-port build with ``-j2``. Run the 32-port build without ``-j``, because its largest OpenROAD steps take about 5 GB each.
+Make decides what is rebuilt from each unit's RTL files and the synthesis steps (one Tcl file per step under ``syn/``). ``SYNTH_TOPS`` picks the builds and ``SYNTH_UNITS="UNIT..."`` builds and times only the named units, without the assembly. The 32-port build uses the ASAP7 register-file wrapper and its macros. You can run the 8-port build with ``-j2``. Run the 32-port build without ``-j``, because its largest steps take up to 4 GB each.
 
-At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` took 4.1 minutes and at most 0.5 GB and passes:
+At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this release. From an empty build folder it took 4.5 minutes and at most 0.5 GB, and after the last commit and auction changes it rebuilt those netlists and the assembly in 1.8 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -330,16 +330,16 @@ At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` 
      - +921.8 ps
    * - weight
      - 1
-     - 31,069
-     - 4,220
-     - +992.7 ps
-     - +975.6 ps
+     - 30,880
+     - 4,130
+     - +967.4 ps
+     - +967.4 ps
    * - auction_value
      - 1
-     - 22,256
-     - 2,421
-     - +1,145.4 ps
-     - +1,115.5 ps
+     - 22,002
+     - 2,365
+     - +1,072.0 ps
+     - +1,072.0 ps
    * - auction_min_tree
      - 1
      - 851
@@ -348,16 +348,16 @@ At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` 
      - +1,110.3 ps
    * - auction_reduce
      - 1
-     - 2,849
-     - 1,400
-     - +1,442.9 ps
-     - +1,414.5 ps
+     - 7,501
+     - 1,711
+     - +1,102.9 ps
+     - +1,075.7 ps
    * - auction_increment
      - 1
-     - 8,461
-     - 1,363
-     - +962.2 ps
-     - +962.1 ps
+     - 5,812
+     - 1,755
+     - +883.5 ps
+     - +883.5 ps
    * - auction_assign
      - 1
      - 1,691
@@ -368,14 +368,14 @@ At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` 
      - 1
      - 26,649
      - 1,222
-     - +838.9 ps
-     - +838.9 ps
+     - +765.4 ps
+     - +765.4 ps
    * - commit
      - 1
-     - 6,769
-     - 2,013
-     - +1,267.7 ps
-     - +1,267.7 ps
+     - 6,256
+     - 2,027
+     - +1,283.0 ps
+     - +1,283.0 ps
    * - credit
      - 1
      - 11,865
@@ -387,17 +387,145 @@ At 8 ports on the RTL of this release, ``make -j2 synth SYNTH_TOPS=chx_top_8p`` 
      -
      -
      -
-     - +866.9 ps
+     - +845.0 ps
    * - chx_top_8p, assembled
      -
-     - 580,992 in all
+     - 582,610 in all
      -
      -
-     - +838.9 ps
+     - +765.4 ps
 
-The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. On the release before this one, with the auction's increments still formed in stage 2, the same build gave +829.9 ps assembled over 579,066 cells. A second run with nothing changed rebuilds nothing.
+The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. The worst path between units runs from credit's ``credit_available`` into weight. A second run with nothing changed rebuilds nothing.
 
-The 32-port build has not completed. Its elaboration found the 32 instances of each unit alike, and link_rx (19,438 cells), link_tx (11,334) and xbar_output (15,436) were synthesized before the run was stopped to leave memory for other builds. On earlier RTL and with the earlier script, the other 32-port units were built and some timed, and that account is not repeated because most of those units have changed since.
+At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. Its commit and auction netlists were built from the RTL before the last change of each (commit's registered-request kept flags, and the auction's increment formed in stage 2). Every other unit is the RTL of this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Port buffers each
+     - Worst slack alone
+     - With port buffers
+   * - link_rx
+     - 32
+     - 19,416
+     - 1,184
+     - +824.6 ps
+     - +824.6 ps
+   * - link_tx
+     - 32
+     - 11,738
+     - 1,127
+     - +1,520.8 ps
+     - +1,520.8 ps
+   * - xbar_output
+     - 32
+     - 15,313
+     - 17,018
+     - +1,549.2 ps
+     - +1,549.2 ps
+   * - xbar, around its outputs
+     - 1
+     - 0
+     - 66,406
+     - +1,835.5 ps
+     - +1,767.8 ps
+   * - slot_ctl
+     - 1
+     - 163,007
+     - 2,015
+     - +1,082.3 ps
+     - +1,052.3 ps
+   * - fence
+     - 1
+     - 1,583
+     - 579
+     - +1,683.5 ps
+     - +1,662.3 ps
+   * - csr
+     - 1
+     - 102,177
+     - 5,220
+     - +1,060.9 ps
+     - +1,060.9 ps
+   * - req_track
+     - 1
+     - 54,180
+     - 3,351
+     - +878.7 ps
+     - +878.7 ps
+   * - weight
+     - 1
+     - 468,465
+     - 66,036
+     - +889.2 ps
+     - +884.2 ps
+   * - auction_value
+     - 1
+     - 349,831
+     - 38,197
+     - +1,012.8 ps
+     - +1,012.8 ps
+   * - auction_min_tree
+     - 1
+     - 3,399
+     - 627
+     - +510.3 ps
+     - +510.3 ps
+   * - auction_reduce
+     - 1
+     - 122,600
+     - 16,475
+     - +1,076.6 ps
+     - +1,049.0 ps
+   * - auction_increment
+     - 1
+     - 102,684
+     - 6,064
+     - +856.0 ps
+     - +856.0 ps
+   * - auction_assign
+     - 1
+     - 19,668
+     - 4,710
+     - +814.0 ps
+     - +747.0 ps
+   * - auction, around its stages
+     - 1
+     - 328,119
+     - 17,117
+     - +563.0 ps
+     - +563.0 ps
+   * - commit
+     - 1
+     - 92,855
+     - 27,690
+     - +606.5 ps
+     - +569.5 ps
+   * - credit
+     - 1
+     - 55,118
+     - 6,488
+     - +911.5 ps
+     - +911.4 ps
+   * - paths between units (38 glue cells, 110 buffers)
+     -
+     -
+     -
+     -
+     - +368.4 ps
+   * - chx_top_32p, assembled
+     -
+     - 4,230,281 in all
+     -
+     -
+     - +368.4 ps
+
+The worst path between units runs from fence's ``fence_scheduled`` into commit. The 1,024-bit staged credit limit bus from csr to credit (``cfg_staged_credit_limit``) meets with +1,330.0 ps and the active limit bus beside it (``cfg_credit_limit``) with +1,316.4 ps. Both figures come from ``report_checks -through`` the pins of each bus, on the netlist and timing models that ``make synth`` wrote.
+
+Note that commit and auction stage 3 meet in this build although ``make timing-commit32`` and ``make timing-auction-stages`` miss. Most of each miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that either path closes.
 
 The unit timing models give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer.
 
