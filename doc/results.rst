@@ -269,7 +269,7 @@ Full-build synthesis
 
 Make decides what is rebuilt from each unit's RTL files and the synthesis steps (one Tcl file per step under ``syn/``). ``SYNTH_TOPS`` picks the builds and ``SYNTH_UNITS="UNIT..."`` builds and times only the named units, without the assembly. The 32-port build uses the ASAP7 register-file wrapper and its macros. You can run the 8-port build with ``-j2``. Run the 32-port build without ``-j``, because its largest steps take up to 4 GB each.
 
-At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this release. From an empty build folder it took 4.5 minutes and at most 0.5 GB, and after the last commit and auction changes it rebuilt those netlists and the assembly in 1.8 minutes.
+At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this release. From an empty build folder it took 4.5 minutes and at most 0.5 GB, and after the last commit and auction changes it rebuilt their netlists and the assembly in 1.7 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -336,10 +336,10 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - +967.4 ps
    * - auction_value
      - 1
-     - 22,002
-     - 2,365
-     - +1,072.0 ps
-     - +1,072.0 ps
+     - 22,158
+     - 2,400
+     - +1,152.5 ps
+     - +1,150.3 ps
    * - auction_min_tree
      - 1
      - 851
@@ -354,10 +354,10 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - +1,075.7 ps
    * - auction_increment
      - 1
-     - 5,812
-     - 1,755
-     - +883.5 ps
-     - +883.5 ps
+     - 5,969
+     - 1,763
+     - +889.2 ps
+     - +889.1 ps
    * - auction_assign
      - 1
      - 1,691
@@ -368,8 +368,8 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - 1
      - 26,649
      - 1,222
-     - +765.4 ps
-     - +765.4 ps
+     - +770.0 ps
+     - +770.0 ps
    * - commit
      - 1
      - 6,256
@@ -390,14 +390,14 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - +845.0 ps
    * - chx_top_8p, assembled
      -
-     - 582,610 in all
+     - 582,966 in all
      -
      -
-     - +765.4 ps
+     - +770.0 ps
 
 The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. The worst path between units runs from credit's ``credit_available`` into weight. A second run with nothing changed rebuilds nothing.
 
-At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. Its commit and auction netlists were built from the RTL before the last change of each (commit's registered-request kept flags, and the auction's increment formed in stage 2). Every other unit is the RTL of this release.
+At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. Its commit and auction netlists were built from the RTL before the last changes of those units (commit's registered-request kept flags, the auction's increment formed in stage 2 and its grouped stage 3 compare). Every other unit is the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -525,7 +525,7 @@ At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes
 
 The worst path between units runs from fence's ``fence_scheduled`` into commit. The 1,024-bit staged credit limit bus from csr to credit (``cfg_staged_credit_limit``) meets with +1,330.0 ps and the active limit bus beside it (``cfg_credit_limit``) with +1,316.4 ps. Both figures come from ``report_checks -through`` the pins of each bus, on the netlist and timing models that ``make synth`` wrote.
 
-Note that commit and auction stage 3 meet in this build although ``make timing-commit32`` and ``make timing-auction-stages`` miss. Most of each miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that either path closes.
+Note that commit meets in this build although ``make timing-commit32`` misses. Most of that miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that commit closes.
 
 The unit timing models give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer.
 
@@ -753,25 +753,31 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
      - Result
      - Target
    * - The 8-port netlist of this release, from unknown state in Icarus: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid known in the last 8 of 16 reset cycles and in each of 400 cycles after release
-     - passed, and the run without reset showed unknown outputs first. 7 minutes and 6.5 GB after a synthesis of 4 minutes
+     - passed, and the run without reset showed unknown outputs first. 3.8 minutes and 6.5 GB
      - ``make gate-reset``
    * - ``ports_come_up`` on the same netlist in Verilator
-     - passed: every port DOWN for 300 slots without the admin enable, then DOWN, RESYNC and UP. 6.1 us simulated in 10 s
+     - passed: every port DOWN for 300 slots without the admin enable, then DOWN, RESYNC and UP. 6.1 us simulated in 7 s
      - ``make gate-test``
    * - ``no_data_without_admin_enable``
-     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 6 s
+     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 4 s
      - ``make gate-test``
    * - ``forwarding_and_accounting``
-     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3 over 2,151 slots, each delivered once to its own output with the accounting held. 18.0 us simulated in 35 s
+     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3 over 2,151 slots, each delivered once to its own output with the accounting held. 18.0 us simulated in 21 s
+     - ``make gate-test``
+   * - ``shortest_loop_latency``
+     - passed: at L = 2 with the cards at phases 0 to 2, all 3,872 offered cells delivered with the accounting held. 7.9 us simulated in 10 s
+     - ``make gate-test``
+   * - ``longest_loop_latency``
+     - passed: at L = 64 with the cards at every phase, all 3,872 offered cells delivered with the accounting held. 8.9 us simulated in 11 s
      - ``make gate-test``
    * - ``credit_with_egress_held``
-     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.5 us simulated in 7 s
+     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.5 us simulated in 4 s
      - ``make gate-test``
    * - link_rx and link_tx unit tests on their own synthesized netlists in Verilator
-     - 11 of 11 and 5 of 5 passed, on the link_tx RTL with its registered transmit valid. 4 minutes and 1.5 GB
+     - 12 of 12 and 5 of 5 passed. 2.6 minutes and 1.5 GB
      - ``make gate-test-port``
 
-The four ``make gate-test`` cases took 8 minutes and 1.6 GB in all, most of it to build the twelve unit libraries.
+The six ``make gate-test`` cases took 3.6 minutes and 1.7 GB in all from an empty build folder, most of it to build the twelve unit libraries. On the final netlist, with the libraries of the unchanged units kept from the run before, they took 2.4 minutes.
 
 Scheduler findings
 ------------------
