@@ -122,8 +122,8 @@ Unit timing
      - see `auction`_, +246.9 ps before the increment was formed in stage 2
    * - auction
      - 32 ports, stage 3
-     - -98.3 ps, missed
-     - 56,047
+     - +26.0 ps
+     - 58,283
      - ``timing-auction-stages``
      - see `auction`_, -388.7 ps before the increment was formed in stage 2
    * - auction
@@ -172,9 +172,9 @@ The second-iteration logic was the same in the first form as in the committed de
 auction
 ~~~~~~~
 
-Stage 2 (``chx_auction_reduce``) forms the increment v - u. Each row compares the groups' best keys pair by pair and decodes the winner, which loses no compare, and the runner-up, which loses exactly one. The runner-up is decoded from its own compares rather than from the winner's flags, because those flags drive every select of the row and their wire would lie ahead of the runner-up select. Two candidates for the second value u are then selected at once: the winner's own second key and the runner-up's best key (min(v, 0) for a lone candidate). Each is subtracted from the winner's value v by a 19-bit Kogge-Stone prefix, and one compare of the two candidate keys finds the larger in parallel. Stage 2 registers both candidates with their increments and the compare's result, and stage 3 takes the chosen candidate right after its flops. A row thereby has two subtractors and one compare in place of the 56 compares of each group's second key with every other group's best key. Stage 3 ranks two bidders that chose the same output by an unsigned compare of their increments with the priority bit below (``unsigned_less`` in ``chx_auction_pkg``), so each bidder sends 20 operand bits to its 31 compares where the folded compare took 39.
+Stage 2 (``chx_auction_reduce``) forms the increment v - u. Each row compares the groups' best keys pair by pair and decodes the winner, which loses no compare, and the runner-up, which loses exactly one. The runner-up is decoded from its own compares rather than from the winner's flags, because those flags drive every select of the row and their wire would lie ahead of the runner-up select. Two candidates for the second value u are then selected at once: the winner's own second key and the runner-up's best key (min(v, 0) for a lone candidate). Each is subtracted from the winner's value v by a 19-bit Kogge-Stone prefix, and one compare of the two candidate keys finds the larger in parallel. Stage 2 registers both candidates with their increments and the compare's result, and stage 3 takes the chosen candidate right after its flops. A row thereby has two subtractors and one compare in place of the 56 compares of each group's second key with every other group's best key. Stage 3 ranks two bidders that chose the same output by an unsigned compare of their increments with the priority bit below, so each bidder sends 20 operand bits to its 31 compares where the folded compare took 39.
 
-The levels of each prefix are kept nets (``keep``). Without them synthesis maps the subtraction as a chain of about 13 gates, because it sees none of the wire delay ahead of the select. Stage 1 still ranks with ``chx_auction_rank``.
+The levels of each prefix are kept nets (``keep``), and so are the carry terms of each group of five bits in the stage 3 compares. Without them synthesis maps each subtraction and compare as a carry chain, because it sees none of the wire delay around them. Stage 1 still ranks with ``chx_auction_rank``.
 
 The table below gives the forms that were timed. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target. The 32-port figures are from ``timing-auction-stages``.
 
@@ -218,14 +218,18 @@ The table below gives the forms that were timed. The stand-in is 8 rows of 8 gro
      - -73.3 ps (30,493 cells)
      - +514.2 ps (22,384 cells)
      - not run
-   * - As above, runner-up decoded from its own compares (committed)
+   * - As above, runner-up decoded from its own compares
      - +191.0 ps (30,303 cells)
      - as above
      - stage 2 +40.2 ps (121,629 cells), stage 3 -98.3 ps (56,047 cells)
+   * - As above, stage 3 compares cut into groups of five bits with kept carry terms (committed)
+     - as above
+     - +627.8 ps (22,906 cells)
+     - stage 2 as above, stage 3 +26.0 ps (58,283 cells)
 
 In the one-subtractor forms the subtraction lies after the runner-up select and adds about 430 ps to the stage 2 path, and the second-key compares put about 0.4 ns of wire between the compares and the selects. With the candidate chosen in stage 2, the compare of the candidate keys drives 38 select loads through a chain of 10 buffers (0.4 ns). With the runner-up taken from the winner's flags, the path crosses the winner decode, about 0.3 ns of wire, the runner-up decode and another 0.2 ns of wire before the select. The same logic with the prefix written as a loop in one procedure gave +231.0 ps on the stand-in, so placement alone moves that figure by about 40 ps.
 
-At 32 ports stage 2 meets with +40.2 ps. Its worst path runs from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 misses by 98.3 ps. Its worst path starts at the stage 2 source flag (``s3_take_own``, 35 loads), runs through the candidate select and a pair compare that synthesis has mapped as a chain of eight OAI221 gates, then through the OR of the loss terms and 0.5 ns of wire buffers into a winner register. Stages 1 and 4 were not timed again, since their logic is unchanged.
+At 32 ports stage 2 meets with +40.2 ps. Its worst path runs from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 meets with +26.0 ps. Its worst path runs from a candidate flop (99 loads) through the candidate select, the grouped pair compare, the OR of the loss terms and about 0.65 ns of wire buffers into a winner register. With the pair compare left to synthesis, stage 3 missed by 98.3 ps, because the compare was mapped as a chain of eight OAI221 gates. Stages 1 and 4 were not timed again, since their logic is unchanged.
 
 The whole 32-port auction has not been timed.
 

@@ -36,6 +36,8 @@ module chx_auction_increment
 
   localparam int unsigned INDEX_W = $clog2(NPORTS);
   localparam int unsigned SUM_W = BID_W + 1;
+  localparam int unsigned RANK_GROUP_W = 5;
+  localparam int unsigned RANK_GROUPS = (KEY_W + RANK_GROUP_W - 1) / RANK_GROUP_W;
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
@@ -124,13 +126,58 @@ module chx_auction_increment
   // increments v - u, with the input's priority bit below, rank the pair. The lower input wins
   // equal keys. Each compare is its own generate instance because the synthesis front end caps
   // the loop iterations that one procedure may unroll.
+  // The compare is cut into groups of RANK_GROUP_W bits whose carry terms are kept nets, because
+  // synthesis otherwise maps it as one carry chain that sees none of the wire delay around it.
   for (genvar lower = 0; lower < NPORTS; lower++) begin : g_lower
     assign pair_lower_wins[lower][lower] = 1'b1;
 
     for (genvar upper = lower + 1; upper < NPORTS; upper++) begin : g_upper
-      assign pair_lower_wins[lower][upper] = !unsigned_less(
-          {increment[lower], s3_priority[lower]}, {increment[upper], s3_priority[upper]}
-      );
+      logic [KEY_W-1:0] lower_key;
+      logic [KEY_W-1:0] upper_inverted;
+      logic [KEY_W-1:0] bit_generate;
+      logic [KEY_W-1:0] bit_propagate;
+      (* keep *) logic [RANK_GROUPS-1:0] group_generate;
+      (* keep *) logic [RANK_GROUPS-1:1] group_propagate;
+
+      // Form the carry of lower + ~upper + 1, the +1 folded into bit 0
+      assign lower_key = {increment[lower], s3_priority[lower]};
+      assign upper_inverted = ~{increment[upper], s3_priority[upper]};
+      assign bit_generate = {
+        lower_key[KEY_W-1:1] & upper_inverted[KEY_W-1:1], lower_key[0] | upper_inverted[0]
+      };
+      assign bit_propagate = lower_key | upper_inverted;
+
+      // Reduce each group to its carry terms
+      always_comb begin
+        for (int unsigned group = 0; group < RANK_GROUPS; group++) begin
+          logic carry_generate;
+          logic carry_propagate;
+          carry_generate  = 1'b0;
+          carry_propagate = 1'b1;
+          for (
+              int unsigned bit_index = group * RANK_GROUP_W;
+              bit_index < (group + 1) * RANK_GROUP_W && bit_index < KEY_W;
+              bit_index++
+          ) begin
+            carry_generate  = bit_generate[bit_index] | bit_propagate[bit_index] & carry_generate;
+            carry_propagate = carry_propagate & bit_propagate[bit_index];
+          end
+          group_generate[group] = carry_generate;
+          if (group > 0) begin
+            group_propagate[group] = carry_propagate;
+          end
+        end
+      end
+
+      // Carry out of the whole key, set unless lower < upper
+      always_comb begin
+        pair_lower_wins[lower][upper] = group_generate[0];
+        for (int unsigned group = 1; group < RANK_GROUPS; group++) begin
+          pair_lower_wins[lower][upper] = group_generate[group]
+              | group_propagate[group] & pair_lower_wins[lower][upper];
+        end
+      end
+
       assign pair_lower_wins[upper][lower] = 1'b0;
     end
   end
