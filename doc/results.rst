@@ -104,10 +104,10 @@ Unit timing
      - worst path inside the Q* tree
    * - auction
      - 8 ports
-     - +208.3 ps
-     - 55,680
+     - +182.4 ps
+     - 57,539
      - ``timing-auction8``
-     - +278.2 ps before the shared rank module and the stage 2 and 3 changes
+     - +208.3 ps before the increment was formed in stage 2
    * - auction
      - 32 ports, stage 1
      - +70.7 ps
@@ -116,8 +116,8 @@ Unit timing
      -
    * - auction
      - 32 ports, stage 2
-     - +40.2 ps
-     - 121,629
+     - +94.8 ps
+     - 121,337
      - ``timing-auction-stages``
      - see `auction`_, +246.9 ps before the increment was formed in stage 2
    * - auction
@@ -131,7 +131,7 @@ Unit timing
      - +212.2 ps
      - 30,857
      - ``timing-auction-stages``
-     - inputs unchanged by the stage 2 and 3 redesign
+     - timed again after the increment was formed in stage 2
    * - auction
      - 32 ports, whole unit
      - not measured
@@ -225,11 +225,11 @@ The table below gives the forms that were timed. The stand-in is 8 rows of 8 gro
    * - As above, stage 3 compares cut into groups of five bits with kept carry terms (committed)
      - as above
      - +627.8 ps (22,906 cells)
-     - stage 2 as above, stage 3 +26.0 ps (58,283 cells)
+     - stage 2 +94.8 ps (121,337 cells), stage 3 +26.0 ps (58,283 cells)
 
 In the one-subtractor forms the subtraction lies after the runner-up select and adds about 430 ps to the stage 2 path, and the second-key compares put about 0.4 ns of wire between the compares and the selects. With the candidate chosen in stage 2, the compare of the candidate keys drives 38 select loads through a chain of 10 buffers (0.4 ns). With the runner-up taken from the winner's flags, the path crosses the winner decode, about 0.3 ns of wire, the runner-up decode and another 0.2 ns of wire before the select. The same logic with the prefix written as a loop in one procedure gave +231.0 ps on the stand-in, so placement alone moves that figure by about 40 ps.
 
-At 32 ports stage 2 meets with +40.2 ps. Its worst path runs from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 meets with +26.0 ps. Its worst path runs from a candidate flop (99 loads) through the candidate select, the grouped pair compare, the OR of the loss terms and about 0.65 ns of wire buffers into a winner register. With the pair compare left to synthesis, stage 3 missed by 98.3 ps, because the compare was mapped as a chain of eight OAI221 gates. Stages 1 and 4 were not timed again, since their logic is unchanged.
+At 32 ports stage 2 meets with +94.8 ps. In the run that gave +40.2 ps its worst path ran from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 meets with +26.0 ps. Its worst path runs from a candidate flop (99 loads) through the candidate select, the grouped pair compare, the OR of the loss terms and about 0.65 ns of wire buffers into a winner register. With the pair compare left to synthesis, stage 3 missed by 98.3 ps, because the compare was mapped as a chain of eight OAI221 gates. Stage 4 gives +212.2 ps as before, and stage 1 was not timed again, since its source is unchanged. Note that a rewrite of ``key_less`` through a shared unsigned compare, which gives the same function, moved the 8-port auction (``timing-auction8``) from +182.4 to -128.9 ps on a stage 1 path, so that function is kept in its original form.
 
 The whole 32-port auction has not been timed.
 

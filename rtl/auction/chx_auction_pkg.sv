@@ -141,25 +141,21 @@ package chx_auction_pkg;
     return sum_second[FOLD_W-1] ^ carry_second[FOLD_W-1] ^ carry_group.generate_all;
   endfunction
 
-  // Whether one unsigned word lies below another
-  // Only the carry out of a + ~b + 1 is formed, by carry_tree as in fold_negative. It spares the
-  // two carry-save levels that fold_negative would spend on zero operands.
-  function automatic logic unsigned_less(input logic [KEY_W-1:0] first,
-                                         input logic [KEY_W-1:0] second);
-    carry_group_t carry_group;
+  // Whether one key ranks below another, a signed compare
+  // Flipping both sign bits turns it into an unsigned compare, and only the carry out of
+  // a + ~b + 1 is formed, by carry_tree as in fold_negative. It spares the two carry-save
+  // levels that fold_negative would spend on zero operands.
+  function automatic logic key_less(input key_t first, input key_t second);
+    logic         [KEY_W-1:0] first_unsigned;
+    logic         [KEY_W-1:0] second_inverted;
+    carry_group_t             carry_group;
 
-    carry_group = carry_tree(first & ~second, first | ~second);
+    first_unsigned = {~first[KEY_W-1], first[KEY_W-2:0]};
+    second_inverted = ~{~second[KEY_W-1], second[KEY_W-2:0]};
+    carry_group = carry_tree(first_unsigned & second_inverted, first_unsigned | second_inverted);
 
     // The +1 is the carry in, so the sum carries out unless first < second
     return !(carry_group.generate_all | carry_group.propagate_all);
-  endfunction
-
-  // Whether one key ranks below another, a signed compare
-  function automatic logic key_less(input key_t first, input key_t second);
-    // Flip both sign bits to turn it into an unsigned compare
-    return unsigned_less(
-        {~first[KEY_W-1], first[KEY_W-2:0]}, {~second[KEY_W-1], second[KEY_W-2:0]}
-    );
   endfunction
 
   // Control of the cycle with a given frame position
