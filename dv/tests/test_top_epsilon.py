@@ -101,6 +101,10 @@ LARGEST_CELLS = 320
 OTHER_CELLS = 100
 OTHER_STEP = 8
 LARGEST_TRACE_SLOTS = 120
+# A VOQ loaded at a round's start is reported within one full report round. Report B of slot s reaches
+# epsilon by cycle 4s + 14, a latch within four cycles more, and the matching's trace in slot s + 9.
+REPORT_ROUND_SLOTS = {8: 16, 32: 32}
+REPORT_TO_TRACE_SLOTS = 9
 
 
 def largest_positions(nports):
@@ -114,8 +118,9 @@ async def epsilon_follows_largest_voq(dut):
     epsilon is the largest estimate. In each round the largest VOQ (320 cells) sits at a new pair, so over
     the rounds it takes every row and every column once, while every other input holds between 100 and 156
     cells for an output that no other VOQ of the round uses. Every VOQ is then granted in every slot. Each
-    traced epsilon must lie between the largest card occupancy less the grants in flight and the largest
-    occupancy of the last 24 slots, and a round that saw no matching fails."""
+    epsilon traced from one full report round and nine slots after the load must lie between the largest
+    card occupancy less the grants in flight and the largest occupancy of the last 24 slots, and a round
+    that saw no matching fails."""
     env = await start_env(dut, 1200 * len(dut.pcs_rx_valid))
     n = env.nports
     largest = {}
@@ -136,12 +141,13 @@ async def epsilon_follows_largest_voq(dut):
             cells = OTHER_CELLS + OTHER_STEP * ((offset + round_index) % (n - 1))
             env.cards[port].add_cells(outputs[(offset + round_index) % len(outputs)], 0, cells, start)
 
-        # Check every traced epsilon against the occupancy band
+        # Check every traced epsilon from the first that can follow the round's reports
         await env.wait_slots(LARGEST_TRACE_SLOTS)
+        first = start + REPORT_ROUND_SLOTS[n] + REPORT_TO_TRACE_SLOTS
         records = [
             record
             for record in env.trace
-            if 4 * (start + ESTIMATE_LAG_SLOTS) <= record.cycle < 4 * (start + LARGEST_TRACE_SLOTS)
+            if 4 * first <= record.cycle < 4 * (start + LARGEST_TRACE_SLOTS)
         ]
         for record in records:
             slot = record.cycle // 4
