@@ -264,7 +264,7 @@ Every port sends one cell in every slot. Word ``k`` of the cell of tx slot ``t``
 Receive and alignment
 ~~~~~~~~~~~~~~~~~~~~~
 
-A card may start its cells at any of the four phases, but it keeps its phase. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded. A discarded cell is not checked for a header error, so it counts only as a framing error. Every cut counts as one framing error, so a stray start-of-cell counts two when the words it opens are cut in turn by the next start-of-cell, and up to four framing errors can end in one slot. A framing error found after the cell's slot has begun (word 2 or 3 of a cell at phase 2, word 3 of a cell at phase 1) cannot stop the cell: its words from the cut on are sent as zero, and the cell is marked with a CRC error and a PCS error. It is counted as a framing error, and as a payload error if its header was good and it is a data cell. It is never counted as a header error.
+A card may start its cells at any of the four phases, but it keeps its phase. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. A card at phase ``p`` (0 to 3) puts word 0 of the cell for slot ``s`` in cycle ``4s-2-p``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded. A discarded cell is not checked for a header error, so it counts only as a framing error. Every cut counts as one framing error, so a stray start-of-cell counts two when the words it opens are cut in turn by the next start-of-cell, and up to four framing errors can end in one slot. A framing error found after the cell's slot has begun (word 2 or 3 of a cell at phase 0, word 3 of a cell at phase 1) cannot stop the cell: its words from the cut on are sent as zero, and the cell is marked with a CRC error and a PCS error. It is counted as a framing error, and as a payload error if its header was good and it is a data cell. It is never counted as a header error. When such a cell is the fragment that a stray start-of-cell opened, its header is not a real one, so its slot usually takes the fate of a header error (the grant is written off), and only ``FRAMING_ERRORS`` shows it. A cell cut late takes its slot, so it counts in ``CELLS_RX``, and a discarded cell does not. The marks that the fabric puts on a cell cut late are not PCS flags at the receive pins, so they do not count in ``PCS_ERRORS``.
 
 Loop contract
 ~~~~~~~~~~~~~
@@ -367,7 +367,7 @@ A class counts toward a pair's weight only while the output has credit for it. T
 
 The weight matrix shown in cycle ``x`` is computed from the live estimates and boost flags of cycle ``x - 1``, the credit and the scheduled mask of cycle ``x - 1``, and ``boost_add`` of cycle ``x - 1``. The capped pair cell counts shown in cycle ``x`` use the same live estimates and the same credit. An event therefore reaches the weight matrix four cycles after it is applied, one cycle after it reaches the live estimate. For example, the grant that commit issues in slot ``s`` is in the weight matrix from cycle ``4s + 9``.
 
-The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. It is recomputed in the cycle before a new high-class estimate of the pair becomes live, and in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 1`` cycles, and every weight uses the new shift after that.
+The high-class term, ``min(8191, q_hi << hi_shift)``, is held for every pair. Every tracker event on the pair's high-class VOQ recomputes it, in the cycle before the estimate that the event leaves becomes live. This includes an event that leaves the estimate unchanged, such as a forwarded answer or a report that repeats the estimate. An event on the low-class VOQ does not recompute it. In addition, in every cycle ``c`` a sweep recomputes it for output ``(c + i) mod NPORTS`` of row ``i``. A term recomputed in cycle ``c`` uses the ``hi_shift`` of cycle ``c`` and is used in the weight from cycle ``c + 2``. After ``hi_shift`` changes, a pair's weight can still be computed with the old shift for up to ``NPORTS + 1`` cycles, and every weight uses the new shift after that.
 
 ``Q*`` is the maximum of the weight matrix. In fraction mode epsilon is ``max(1, Q* >> eps_shift)``; in constant mode it is ``max(1, eps_const)``.
 
