@@ -116,16 +116,16 @@ Unit timing
      -
    * - auction
      - 32 ports, stage 2
-     - +246.9 ps
-     - 157,423
+     - +40.2 ps
+     - 121,629
      - ``timing-auction-stages``
-     - see `auction`_
+     - see `auction`_, +246.9 ps before the increment was formed in stage 2
    * - auction
      - 32 ports, stage 3
-     - -388.7 ps, missed
-     - 107,799
+     - +26.0 ps
+     - 58,283
      - ``timing-auction-stages``
-     - see `auction`_
+     - see `auction`_, -388.7 ps before the increment was formed in stage 2
    * - auction
      - 32 ports, stage 4
      - +212.2 ps
@@ -200,9 +200,11 @@ A pipeline cycle in the fill does not relax the edge cycle. Commit reads the cre
 auction
 ~~~~~~~
 
-Stage 2 (``chx_auction_reduce``) forms no increment. Each row compares the groups' best keys pair by pair and each group's second key with every other group's best key, ranks the groups with ``chx_auction_rank``, and selects the winner's choice, weight and value and the second value. Stage 3 ranks two bidders that chose the same output by the sign of (2v_lo + pri_lo + 2u_hi) - (2v_hi + pri_hi + 2u_lo), in the way stage 1 ranks two outputs, so the increment v - u is never formed. Each row of stage 2 thereby loses 72 subtractors and an 80-way increment select. The stage 2 compares use a two-operand carry tree (``key_less`` in ``chx_auction_pkg``) in place of ``fold_negative`` with two zero operands. ``chx_auction_rank`` gives the winner and the runner-up, which is the member that beats every member but the winner, and stage 1 takes both from it as it did before the rank module was shared.
+Stage 2 (``chx_auction_reduce``) forms the increment v - u. Each row compares the groups' best keys pair by pair and decodes the winner, which loses no compare, and the runner-up, which loses exactly one. The runner-up is decoded from its own compares rather than from the winner's flags, because those flags drive every select of the row and their wire would lie ahead of the runner-up select. Two candidates for the second value u are then selected at once: the winner's own second key and the runner-up's best key (min(v, 0) for a lone candidate). Each is subtracted from the winner's value v by a 19-bit Kogge-Stone prefix, and one compare of the two candidate keys finds the larger in parallel. Stage 2 registers both candidates with their increments and the compare's result, and stage 3 takes the chosen candidate right after its flops. A row thereby has two subtractors and one compare in place of the 56 compares of each group's second key with every other group's best key. Stage 3 ranks two bidders that chose the same output by an unsigned compare of their increments with the priority bit below, so each bidder sends 20 operand bits to its 31 compares where the folded compare took 39.
 
-The table below gives the forms that were timed. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target.
+The levels of each prefix are kept nets (``keep``), and so are the carry terms of each group of five bits in the stage 3 compares. Without them synthesis maps each subtraction and compare as a carry chain, because it sees none of the wire delay around them. Stage 1 still ranks with ``chx_auction_rank``.
+
+The table below gives the forms that were timed. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target. The 32-port figures are from ``timing-auction-stages``.
 
 .. list-table::
    :header-rows: 1
@@ -212,15 +214,15 @@ The table below gives the forms that were timed. The stand-in is 8 rows of 8 gro
      - Stage 2 stand-in
      - Stage 3, 16 ports
      - 32 ports
-   * - Increments formed in stage 2 (before)
+   * - Increments formed in stage 2 by 72 subtractors a row
      - -318.2 ps
      - +675.2 ps (19,647 cells)
      - stage 2 -607.5 ps, stage 3 +202.8 ps
-   * - Folded compare in stage 3, folded compares in stage 2
+   * - No increment, folded compare in stage 3, folded compares in stage 2
      - +122.5 ps (66,776 cells)
      - +271.6 ps (33,077 cells)
      - stage 3 -388.7 ps (107,799 cells)
-   * - As above, two-operand compares in stage 2 (committed)
+   * - As above, two-operand compares in stage 2
      - +442.5 ps (39,164 cells)
      - as above
      - stage 1 +70.7 ps, stage 2 +246.9 ps (157,423 cells), stage 3 as above
@@ -228,10 +230,34 @@ The table below gives the forms that were timed. The stand-in is 8 rows of 8 gro
      - as above
      - +307.2 ps (21,775 cells)
      - stage 3 -455.8 ps (56,775 cells)
+   * - One subtractor a row after the second-value select, second-key compares kept, prefix left to synthesis
+     - -339.4 ps (41,128 cells)
+     - +667.1 ps (18,881 cells)
+     - not run
+   * - As above, prefix levels kept
+     - -11.4 ps (44,406 cells)
+     - as above
+     - not run
+   * - Two candidates subtracted, one compare of the candidate keys, candidate chosen in stage 2
+     - -124.4 ps (30,444 cells)
+     - as above
+     - not run
+   * - As above, candidate chosen in stage 3
+     - -73.3 ps (30,493 cells)
+     - +514.2 ps (22,384 cells)
+     - not run
+   * - As above, runner-up decoded from its own compares
+     - +191.0 ps (30,303 cells)
+     - as above
+     - stage 2 +40.2 ps (121,629 cells), stage 3 -98.3 ps (56,047 cells)
+   * - As above, stage 3 compares cut into groups of five bits with kept carry terms (committed)
+     - as above
+     - +627.8 ps (22,906 cells)
+     - stage 2 as above, stage 3 +26.0 ps (58,283 cells)
 
-Stage 2 gave +167.6 ps at 32 ports while its runner-up select still read the diagonal of the second-key compares, a difference of one masked AND term, so the placement alone moves the figure by about 80 ps.
+In the one-subtractor forms the subtraction lies after the runner-up select and adds about 430 ps to the stage 2 path, and the second-key compares put about 0.4 ns of wire between the compares and the selects. With the candidate chosen in stage 2, the compare of the candidate keys drives 38 select loads through a chain of 10 buffers (0.4 ns). With the runner-up taken from the winner's flags, the path crosses the winner decode, about 0.3 ns of wire, the runner-up decode and another 0.2 ns of wire before the select. The same logic with the prefix written as a loop in one procedure gave +231.0 ps on the stand-in, so placement alone moves that figure by about 40 ps.
 
-Stage 3 now misses at 32 ports. In the folded form its worst path runs from one bidder's operand flops through two gates and about 0.6 ns of wire buffers (18 in a chain) to a far pair compare, through the two carry-save levels and the carry tree of the compare, and then through an OR of the loss terms into a stage 4 register. Each bidder sends 39 operand bits to its 31 compares where it sent 20 before, so the stage has twice the cells and its operands travel further. Subtracting once per bidder halves the cells, but the subtraction sits on the same path and the result was worse. The increment is best formed where both its operands are one row's own data, which is stage 2, so the next step is to form it there without the 72 subtractors a row, and it is not built.
+At 32 ports stage 2 meets with +40.2 ps. Its worst path runs from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 meets with +26.0 ps. Its worst path runs from a candidate flop (99 loads) through the candidate select, the grouped pair compare, the OR of the loss terms and about 0.65 ns of wire buffers into a winner register. With the pair compare left to synthesis, stage 3 missed by 98.3 ps, because the compare was mapped as a chain of eight OAI221 gates. Stages 1 and 4 were not timed again, since their logic is unchanged.
 
 The whole 32-port auction has not been timed.
 
@@ -382,7 +408,7 @@ The unit timing models give each input pin a setup time that does not depend on 
 Layout
 ------
 
-``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density and pin spacing. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
+``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
 .. list-table::
    :header-rows: 1
@@ -461,16 +487,16 @@ Layout
      - 5.5
    * - xbar
      - 4 ports
-     - 20,923
-     - 3,264.5
-     - +1,073.8
-     - +28.8
-     - +1,348.4
-     - -0.016
+     - 21,074
+     - 3,275.5
+     - +1,070.6
+     - +46.2
+     - +1,348.3
+     - +14.9
      - 0
      - 0
-     - 62
-     - 7.2
+     - 24
+     - 7.4
    * - commit
      - 8 ports
      - 9,369
@@ -507,8 +533,39 @@ Layout
      - 0
      - not recorded
      - not recorded
+   * - csr
+     - 8 ports
+     - 35,939
+     - 4,673.7
+     - +373.9
+     - +43.7
+     - +979.4
+     - +27.2
+     - 0
+     - 0
+     - 53
+     - 10.7
+   * - auction
+     - 4 ports
+     - 21,282
+     - 3,059.0
+     - +551.6
+     - +37.4
+     - +1,198.8
+     - +16.5
+     - 0
+     - 0
+     - 24
+     - 7.6
 
-Every row but xbar's is clean. xbar routed with no DRC violation, but one flop-to-flop path in an output (``group_word_s1_q`` to ``xbar_tx_word``) misses hold at BC by 0.016 ps, which ``report.py`` prints as -0.0 and fails. It was not run again. Every row was laid out on the RTL of this release except fence, which is unchanged since its layout and whose run time and memory were not recorded, and link_rx, which the package constants added since do not reach. link_rx's first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
+Every row is clean. Every row was laid out on the RTL of this release except fence, which is unchanged since its layout and whose run time and memory were not recorded, and link_rx, which the package constants added since do not reach. link_rx's first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
+
+Hold repair
+~~~~~~~~~~~
+
+The flow repairs hold after clock tree synthesis and again after global routing, on estimated parasitics, until every path has at least the unit's hold repair margin. Detailed routing then takes a few ps from some paths at BC, mostly through a slower clock leaf at the capture flop. This matters in xbar, whose output register takes the previous stage's Q with no logic between them (``group_word_s1_q`` to ``xbar_tx_word``), so its hold slack is set by clock skew alone.
+
+xbar repairs to 20 ps. With a margin of 0 ps, and again with 5 ps, no hold buffer was inserted and one of these paths missed BC hold by 0.016 ps after detailed routing. With 5 ps the worst of them had +5.1 ps after global routing, just above the margin. With 20 ps the repair inserted 151 hold buffers (99 after clock tree synthesis and 52 after global routing), and the worst BC hold slack after routing is +14.9 ps on the same kind of path. csr and the auction repair to 5 ps, which inserted no buffer in either, and the other units to 0 ps.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -537,24 +594,24 @@ A unit past 40,000 cells at 8 ports is laid out at 4 ports, as the requirements 
    * - auction
      - 67,190
      - synthesis
-     - 4 ports, not laid out
+     - 4 ports
    * - csr
      - 32,203
      - synthesis
-     - 8 ports, not laid out
+     - 8 ports
 
 At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 um a side. At 10% utilization that core was 76,000 um2, far more than the router can hold in memory. At 4 ports its 4,184 pins fit in the 7,352 pin slots of a 40% core when they are placed one track apart, so xbar's row in the unit table was changed from 10% utilization and two tracks to 40% and one track. The router connected them with no DRC violation.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area: 5.2 GB for link_tx (5,764 um2 of core), 9.0 GB for link_rx (10,317 um2) and 13.3 GB for slot_ctl (14,533 um2). Small cores need more per um2 (6.1 GB for weight at 4 ports, 3,112 um2). In these runs the thread count (two to four) changed the time more than the memory. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
+A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area: 5.2 GB for link_tx (5,764 um2 of core), 9.0 GB for link_rx (10,317 um2), 10.7 GB for csr (10,952 um2) and 13.3 GB for slot_ctl (14,533 um2). Small cores need more per um2 (6.1 GB for weight at 4 ports, 3,112 um2, and 7.4 GB for xbar at 4 ports, 7,303 um2). In these runs the thread count (two to four) changed the time more than the memory. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
 
-Three units needed a second start. weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB beside slot_ctl's 13.3 GB, so weight was laid out at 4 ports instead. req_track's first detailed routing was ended half way through its first pass to leave memory for slot_ctl, and xbar's was ended by the kernel for lack of memory 30 minutes in, while other builds held about 10 GB. Both were taken on again from global routing, and their figures count only the final detailed routing.
+weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB beside slot_ctl's 13.3 GB, so weight was laid out at 4 ports instead. req_track's first detailed routing was ended half way through its first pass to leave memory for slot_ctl. It was taken on again from global routing, and its figures count only the final detailed routing.
 
-csr and the auction have not been laid out. csr (32,203 cells at 8 ports, below the 40,000-cell limit) would need a core of about 11,000 um2 and a router of about 10 GB, and the auction at 4 ports (22,605 cells after synthesis) one of about 7 GB. Neither fitted beside the other layouts in memory and time.
+csr is laid out at 8 ports, because its 32,203 cells after synthesis are below the 40,000-cell limit. Its core is 10,952 um2, and its detailed routing took 39 minutes with three cores and 10.7 GB. The first detailed routing of csr was ended by the kernel for lack of memory at half of its first pass (9.3 GB), while xbar's router and a large simulator build ran beside it. It was taken on again from global routing, and its figures count only the final detailed routing. The auction at 4 ports (21,580 cells after synthesis, 7,488 um2 of core) routed in 16 minutes with four cores and 7.6 GB. Its run was stopped once in detailed routing, to leave csr's router the memory, and was taken on from global routing.
 
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, credit 3,862 on 16,007, commit 2,791 on 9,369, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014 and xbar 3,858 on 20,923), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, credit 3,862 on 16,007, commit 2,791 on 9,369, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,985 on 21,074 and the auction 6,193 on 21,282, and csr 9,646 on 35,939 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 

@@ -9,8 +9,9 @@ module chx_auction_increment
     input logic clk,
     input port_t [NPORTS-1:0] s3_choice,
     input weight_t [NPORTS-1:0] s3_best_weight,
-    input value_t [NPORTS-1:0] s3_best_value,
-    input value_t [NPORTS-1:0] s3_second_value,
+    input second_candidate_t [NPORTS-1:0] s3_own_candidate,
+    input second_candidate_t [NPORTS-1:0] s3_runner_up_candidate,
+    input logic [NPORTS-1:0] s3_take_own,
     input logic [NPORTS-1:0] s3_bidder,
     input price_t [NPORTS-1:0] s3_price,
     input logic [NPORTS-1:0] s3_priority,
@@ -35,9 +36,13 @@ module chx_auction_increment
 
   localparam int unsigned INDEX_W = $clog2(NPORTS);
   localparam int unsigned SUM_W = BID_W + 1;
+  localparam int unsigned RANK_GROUP_W = 5;
+  localparam int unsigned RANK_GROUPS = (KEY_W + RANK_GROUP_W - 1) / RANK_GROUP_W;
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  increment_t [NPORTS-1:0] increment;
+  value_t [NPORTS-1:0] second_value;
   logic [NPORTS-1:0][NPORTS-1:0] choice_onehot;
   logic [NPORTS-1:0][NPORTS-1:0] pair_lower_wins;
   logic [NPORTS-1:0][NPORTS-1:0] loses;
@@ -55,6 +60,19 @@ module chx_auction_increment
     saturated_price = PRICE_MAX - s3_renorm_price;
   end
 
+  // Take the second value and the increment that stage 2 picked
+  always_comb begin
+    for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
+      if (s3_take_own[input_index]) begin
+        increment[input_index] = s3_own_candidate[input_index].increment;
+        second_value[input_index] = s3_own_candidate[input_index].second_value;
+      end else begin
+        increment[input_index] = s3_runner_up_candidate[input_index].increment;
+        second_value[input_index] = s3_runner_up_candidate[input_index].second_value;
+      end
+    end
+  end
+
   // Bid price per input
   // The bid p + (v - u + eps) equals w - u + eps, where w is the snapshot weight that the value
   // tree carries with its best key, so no price of the chosen output is looked up here. Since
@@ -62,11 +80,11 @@ module chx_auction_increment
   always_comb begin
     for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
       saturated[input_index] = sum_t'({1'b0, s3_best_weight[input_index]})
-          - sum_t'(s3_second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
+          - sum_t'(second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
           > sum_t'({1'b0, PRICE_MAX});
       bid_price[input_index] = saturated[input_index] ? saturated_price
           : price_t'(sum_t'({1'b0, s3_best_weight[input_index]})
-          - sum_t'(s3_second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
+          - sum_t'(second_value[input_index]) + sum_t'({1'b0, s3_epsilon})
           - sum_t'({1'b0, s3_renorm_price}));
     end
   end
@@ -105,28 +123,61 @@ module chx_auction_increment
   // Pairwise increment comparison
   // One comparison per input pair serves every output, because only inputs that chose the
   // same output compete. Epsilon is common to both increments and drops out, so the
-  // increments v - u, with the input's priority bit below, rank the pair. The sign of
-  // (2v_lo + pri_lo + 2u_hi) - (2v_hi + pri_hi + 2u_lo) ranks it without forming either
-  // increment. The lower input wins equal keys. Each compare is its own generate instance
-  // because the synthesis front end caps the loop iterations that one procedure may unroll.
+  // increments v - u, with the input's priority bit below, rank the pair. The lower input wins
+  // equal keys. Each compare is its own generate instance because the synthesis front end caps
+  // the loop iterations that one procedure may unroll.
+  // The compare is cut into groups of RANK_GROUP_W bits whose carry terms are kept nets, because
+  // synthesis otherwise maps it as one carry chain that sees none of the wire delay around it.
   for (genvar lower = 0; lower < NPORTS; lower++) begin : g_lower
     assign pair_lower_wins[lower][lower] = 1'b1;
 
     for (genvar upper = lower + 1; upper < NPORTS; upper++) begin : g_upper
-      assign pair_lower_wins[lower][upper] = !fold_negative(
-          fold_t'(key_t'({
-            s3_best_value[lower], s3_priority[lower]
-          })),
-          fold_t'(key_t'({
-            s3_second_value[upper], 1'b0
-          })),
-          fold_t'(key_t'({
-            s3_best_value[upper], s3_priority[upper]
-          })),
-          fold_t'(key_t'({
-            s3_second_value[lower], 1'b0
-          }))
-      );
+      logic [KEY_W-1:0] lower_key;
+      logic [KEY_W-1:0] upper_inverted;
+      logic [KEY_W-1:0] bit_generate;
+      logic [KEY_W-1:0] bit_propagate;
+      (* keep *) logic [RANK_GROUPS-1:0] group_generate;
+      (* keep *) logic [RANK_GROUPS-1:1] group_propagate;
+
+      // Form the carry of lower + ~upper + 1, the +1 folded into bit 0
+      assign lower_key = {increment[lower], s3_priority[lower]};
+      assign upper_inverted = ~{increment[upper], s3_priority[upper]};
+      assign bit_generate = {
+        lower_key[KEY_W-1:1] & upper_inverted[KEY_W-1:1], lower_key[0] | upper_inverted[0]
+      };
+      assign bit_propagate = lower_key | upper_inverted;
+
+      // Reduce each group to its carry terms
+      always_comb begin
+        for (int unsigned group = 0; group < RANK_GROUPS; group++) begin
+          logic carry_generate;
+          logic carry_propagate;
+          carry_generate  = 1'b0;
+          carry_propagate = 1'b1;
+          for (
+              int unsigned bit_index = group * RANK_GROUP_W;
+              bit_index < (group + 1) * RANK_GROUP_W && bit_index < KEY_W;
+              bit_index++
+          ) begin
+            carry_generate  = bit_generate[bit_index] | bit_propagate[bit_index] & carry_generate;
+            carry_propagate = carry_propagate & bit_propagate[bit_index];
+          end
+          group_generate[group] = carry_generate;
+          if (group > 0) begin
+            group_propagate[group] = carry_propagate;
+          end
+        end
+      end
+
+      // Carry out of the whole key, set unless lower < upper
+      always_comb begin
+        pair_lower_wins[lower][upper] = group_generate[0];
+        for (int unsigned group = 1; group < RANK_GROUPS; group++) begin
+          pair_lower_wins[lower][upper] = group_generate[group]
+              | group_propagate[group] & pair_lower_wins[lower][upper];
+        end
+      end
+
       assign pair_lower_wins[upper][lower] = 1'b0;
     end
   end
