@@ -165,7 +165,7 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 
 Each line is a failing test, a missed target, a check not yet run or a weakness found by review, with its reason. Release 1.0 is not marked, because commit and auction stage 3 miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports, csr and the auction have no layout and xbar's misses BC hold by 0.016 ps, and a data cell cut late by a framing error is lost without a fate.
 
-- commit misses 2,083 ps at 32 ports by 612.7 ps (`make timing-commit32`), because its fill picks are limited by wire length across the 1,024 pairs. Four other restructures that keep the grant timing were worse (-867.9 to -1,320.2 ps), and a pipeline cycle in the fill is not built.
+- commit misses 2,083 ps at 32 ports by 554.8 ps (`make timing-commit32`), because its fill picks are limited by wire length across the 1,024 pairs. Registering each output's edge flags in the capture cycle took it from -612.7 ps, and six other restructures that keep the grant timing were worse (-867.9 to -1,320.2 ps). A pipeline cycle in the fill cannot help while credit is read in the edge-check cycle, because the edge check, both fill iterations and the grant encode must then fit in the three cycles before the grants are counted (doc/results.rst, commit).
 - Auction stage 3 misses at 32 ports by 388.7 ps (`make timing-auction-stages`), because the bidder-pair compares that stage 2 no longer needs now take 39 operand bits from each bidder to 31 far compares. Stages 1 and 2 meet since that change (they missed by 32.1 and 607.5 ps). Forming the increment in stage 2 without a subtractor per group is not built.
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because a run takes more than 95 minutes and 4 GB.
 - `make synth` has not completed at 32 ports, because its units need more time and memory than the shared machine had beside the other builds.
@@ -173,16 +173,13 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - Occupancy misses 1.5 times the max-weight reference at every load (3.21, 2.92 and 5.54 times, `make test-sched-long`), because the loop's delay alone costs more than that at loads 0.90 and 0.95. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 carries 99.27%, close to the 99% floor, with the highest occupancy of the three loads (950.7 cells), so a small change in scheduling could take it under the floor.
 - The 32-port auction case `dominant_row` (`make test-full`) converges in none of its 60 slots, because a matching from carried prices needs more than four iterations there, and the model agrees (doc/results.rst, Scheduler findings).
-- A data cell cut by a start-of-cell on word 2 at phase 2 is discarded, where the specification says it is forwarded with its words from the cut sent as zero and marked, and its granted slot gets no fate (FRAMING_ERRORS 2, PAYLOAD_ERRORS 0, no EMPTY_SLOTS), so the lost cell is not accounted for (`test_top_errors[8-late_cut_forwarded_marked]`, known failure). The cause in the RTL has not been found.
+- A granted slot whose cell is cut late and has a bad header (the fragment that a stray start-of-cell opens at card phase 1 or 2, or any cell cut late with a header error) takes the fate of a header error, which no fate counter and no `HEADER_ERRORS` count shows, only `FRAMING_ERRORS`. Where framing errors occur, the grants of a port can therefore not be reconciled from its fate counters alone (`test_top_framing`).
 - commit, the tracker and weight each have a second model inside their own unit test beside the one in `dv/model`, so a rule can be written twice and the two can drift apart.
-- The specification does not say whether an event that leaves a VOQ's estimate unchanged recomputes its held high-class term, so the hi_shift sweep test checks only pairs with no tracker event near the latch.
 - The staggered tie order converges on equal weights only when a context's prices are equal, because prices left apart by earlier unequal weights stay apart. `all_weights_equal` loads its cells before the ports come up.
 - Tracker events still wait for their phase, because moving every event one cycle earlier needs commit's scoreboard depth (`GRANT_EST_MAX`) cut from 6 to 4 in the same change.
 - A data cell lost after the card served it is granted again once a loop until its VOQ's next report, because only a report repairs the estimate. One late cell at L = 3 cost five empty slots at 32 ports (`test_top_loop[32-late_answer_reconciled_once]`).
-- `test_top_precedence[32-grant_against_latch]` fails, because at 32 ports its stimulus places no context latch on the cycle a write-off reaches the weights, so one offset is never checked (known failure, `make test-full`).
-- `test_top_sched_hi_shift[32-hi_shift_change_sweep]` fails: 48 row-0 pairs show the old shift at the first latch after a hi_shift change where the test expects the new one. By the specification's sweep timing those pairs may still hold the old shift, so the test's expectation is the likely fault (known failure, `make test-full`).
 - At 32 ports `test_top_sched_readmission` converges no matching and `test_top_sched_renormalization` 14, so Lemma 2 is checked there on few or no matchings.
-- The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it, because the monitor cannot date every update inside that window.
+- The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it, because the monitor cannot date every update inside that window. It also skips a latch up to `NPORTS + 1` cycles after a `hi_shift` change, where a pair can still hold the old shift.
 - PRICE_SATURATIONS stays zero at the top level of the 8-port build, because the auction model cannot drive a price past 245,730 there (15 bid steps of 16,382). It is checked against the model at 32 ports only (`test_top_sched_price_saturation[32]`, `make test-full`).
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs.
 - The credit proof assumes that no card moves its freed count back, so a lower count is checked in simulation only (`freed_moves_back`, `test_top_precedence[8-freed_count_moves_back]`). Such a count is taken, and a grant chosen from the earlier credit can then leave outstanding above the limit until the count moves on.
@@ -197,4 +194,7 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, so each copy needs an enable of its own to survive synthesis.
 - The auction's stage registers, the bidder flags among them, have no reset, against the rule that control state is reset. The context state that starts each matching is reset, and the auction's reset-in-mid-run unit case passes, but no check shows that a stale flag after reset is never used.
 - The 1,024-bit staged credit limit bus from csr to credit at 32 ports is timed only inside credit, because `make synth` has not completed at 32 ports.
+- For an unmapped offset, csr's read path indexes its array of 13 per-port counters past its end. The value is never selected onto the bus, so nothing is seen at the ports, but the index is not bounded in the RTL.
+- commit's fill reads the scheduled mask of the capture cycle, which the specification makes equal to that of the edge-check cycle. The commit proof leaves the fence free, so it does not show that reliance; the grant set is masked again in its issue cycle.
+- The auction unit test asks `dominant_row` for a converged matching on the 8-port build only, because at 32 ports neither the RTL nor the model converges there.
 - The scheduling, age and fence tests have no gate-level run, because they read the auction's context flops by name and synthesis does not keep those names.
