@@ -495,16 +495,16 @@ Layout
      - 7.4
    * - commit
      - 8 ports
-     - 9,369
-     - 1,164.0
-     - +627.6
-     - +25.9
-     - +1,106.1
-     - +27.0
+     - 9,078
+     - 1,049.6
+     - +758.0
+     - +34.2
+     - +1,175.8
+     - +27.2
      - 0
      - 0
-     - 42
-     - 3.3
+     - 16
+     - 3.4
    * - credit
      - 8 ports
      - 16,007
@@ -607,7 +607,7 @@ weight was first started at 8 ports and went as far as global routing (42,549 ce
 
 csr is laid out at 8 ports, because its 32,203 cells after synthesis are below the 40,000-cell limit. Its core is 10,952 um2, and its detailed routing took 39 minutes with three cores and 10.7 GB. The first detailed routing of csr was ended by the kernel for lack of memory at half of its first pass (9.3 GB), while xbar's router and a large simulator build ran beside it. It was taken on again from global routing, and its figures count only the final detailed routing. The auction at 4 ports (21,580 cells after synthesis, 7,488 um2 of core) routed in 16 minutes with four cores and 7.6 GB. Its run was stopped once in detailed routing, to leave csr's router the memory, and was taken on from global routing.
 
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, credit 3,862 on 16,007, commit 2,791 on 9,369, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,985 on 21,074 and the auction 6,193 on 21,282, and csr 9,646 on 35,939 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, credit 3,862 on 16,007, commit 2,884 on 9,078, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,985 on 21,074 and the auction 6,193 on 21,282, and csr 9,646 on 35,939 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 40 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 
