@@ -401,7 +401,7 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
 
 The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. The worst path between units runs from credit's ``credit_available`` into weight. A second run with nothing changed rebuilds nothing.
 
-At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. Its commit and auction netlists were built from the RTL before the last changes of those units (commit's registered-request kept flags, the auction's increment formed in stage 2 and its grouped stage 3 compare). Every other unit is the RTL of this release.
+At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes on the RTL of this release. From an empty build folder it took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. After the last changes of commit and the auction, the rebuild of those units, the glue and the assembly took 51 minutes and 3.1 GB, and the table gives that run.
 
 .. list-table::
    :header-rows: 1
@@ -468,10 +468,10 @@ At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes
      - +884.2 ps
    * - auction_value
      - 1
-     - 349,831
-     - 38,197
-     - +1,012.8 ps
-     - +1,012.8 ps
+     - 350,337
+     - 38,381
+     - +1,045.4 ps
+     - +1,032.5 ps
    * - auction_min_tree
      - 1
      - 3,399
@@ -480,16 +480,16 @@ At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes
      - +510.3 ps
    * - auction_reduce
      - 1
-     - 122,600
-     - 16,475
-     - +1,076.6 ps
-     - +1,049.0 ps
+     - 73,594
+     - 17,912
+     - +868.7 ps
+     - +839.1 ps
    * - auction_increment
      - 1
-     - 102,684
-     - 6,064
-     - +856.0 ps
-     - +856.0 ps
+     - 46,894
+     - 7,765
+     - +821.1 ps
+     - +821.1 ps
    * - auction_assign
      - 1
      - 19,668
@@ -499,15 +499,15 @@ At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes
    * - auction, around its stages
      - 1
      - 328,119
-     - 17,117
+     - 17,119
      - +563.0 ps
      - +563.0 ps
    * - commit
      - 1
-     - 92,855
-     - 27,690
-     - +606.5 ps
-     - +569.5 ps
+     - 87,268
+     - 27,801
+     - +715.3 ps
+     - +709.8 ps
    * - credit
      - 1
      - 55,118
@@ -519,17 +519,17 @@ At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes. It took 75 minutes
      -
      -
      -
-     - +368.4 ps
+     - +627.9 ps
    * - chx_top_32p, assembled
      -
-     - 4,230,281 in all
+     - 4,123,839 in all
      -
      -
-     - +368.4 ps
+     - +510.3 ps
 
-The worst path between units runs from fence's ``fence_scheduled`` into commit. The 1,024-bit staged credit limit bus from csr to credit (``cfg_staged_credit_limit``) meets with +1,330.0 ps and the active limit bus beside it (``cfg_credit_limit``) with +1,316.4 ps. Both figures come from ``report_checks -through`` the pins of each bus, on the netlist and timing models that ``make synth`` wrote.
+The assembled worst path lies inside the auction's min-tree stage. Before commit's last change the worst path between units ran from fence's ``fence_scheduled`` into commit (+368.4 ps), and commit no longer reads the fence in its edge-check cycle. The 1,024-bit staged credit limit bus from csr to credit (``cfg_staged_credit_limit``) meets with +1,330.0 ps and the active limit bus beside it (``cfg_credit_limit``) with +1,316.4 ps. Both figures come from ``report_checks -through`` the pins of each bus, on the netlist and timing models that ``make synth`` wrote before the last commit and auction changes, which touch neither csr nor credit.
 
-Note that commit meets in this build although ``make timing-commit32`` misses. Most of that miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that commit closes.
+Note that commit meets in this build (+709.8 ps) although ``make timing-commit32`` misses. Most of that miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that commit closes.
 
 The unit timing models give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer.
 

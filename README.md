@@ -1,6 +1,6 @@
 # Churu-XBAR
 
-Churu-XBAR is an input-queued cell crossbar with a pipelined auction scheduler, written in SystemVerilog. The large build has 32 ports and the small build 8. Each port is a full-duplex fabric link that a PCS presents as one 512-bit word a cycle. At 480 MHz a 256-byte cell takes one four-cycle slot, which gives 245.76 Gb/s per port raw and 230.4 Gb/s of payload.
+Churu-XBAR is an input-queued cell crossbar with a pipelined auction scheduler, written in SystemVerilog. The large build has 32 ports and the small build 8. Each port is a full-duplex fabric link that a PCS presents as one 512-bit word a cycle. At 480 MHz a 256-byte cell takes one four-cycle slot, which gives 245.76 Gb/s per port raw and 230.4 Gb/s of payload. This is release 1.0, and its missed targets are listed under Known issues.
 
 ```
              +----------------------- chx_port_datapath -----------------------+
@@ -49,7 +49,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On a clean clone of this release with an empty HOME, `bash .ci/run` on the 8-core machine, after the layouts of this release had ended, took 23 minutes: `make lint` 122 s, `make elab` 121 s, `make test` 459 s (196 passed, 2 known failures), `make formal` 39 s, `make mutants` 331 s and `make coverage` 309 s. `make test` is bound by the 32-port simulator build (112 s in Verilator and 262 s of C++ with four jobs). The landing before this release took 31 minutes in CI, so CI is at its half-hour aim.
+On a clean clone of this release with an empty HOME, `bash .ci/run` on the 8-core machine took 35 minutes while a 32-port `make synth` and a unit layout ran beside it: `make lint` 75 s, `make elab` 101 s, `make test` 1,309 s (231 passed, 1 known failure), `make formal` 42 s, `make mutants` 335 s and `make coverage` 245 s. `make test` is bound by the 32-port simulator build (195 s in Verilator and 1,003 s of C++ with four jobs on the loaded machine, against 112 s and 262 s on an idle one in the landing before), and the slowest 32-port cases ran behind it for up to 20 minutes.
 
 The simulators make public only the top module and the signals listed in `dv/tb/public.vlt`, so a test that reaches a signal below the top must add it there. `make test` ends by printing each build's Verilator and C++ times. `dv/formal/run.sh` runs the proofs and the planted faults of the proofs at the same time, up to half the core count, each with its own time limit.
 
@@ -75,7 +75,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 ## Measured results
 
-Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken on the release before this one, whose auction gave the same matchings as this one's (both equal the bit-exact model in every scheduling test), and `make test-sched-long` took 10 minutes on a shared machine. The 32-port long cases of `make test-full` ran on this release's RTL before its last two auction checkers were added, and the 8-port long cases on the release before. The rows that name `make test` were run on this release.
+Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken on this release's RTL before its last commit and auction changes, which leave every grant and every matching as they were (both units equal their bit-exact models in every scheduling test), and gave the figures of the release before to the last digit. `make test-sched-long` took 22 minutes for its build and 102 seconds a load on a shared machine. Every long 32-port case of `make test-full` (46) passed on this release's RTL, whose final auction change only put back the earlier text of one compare function with the same logic. The rows that name `make test` were run on this release.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
@@ -111,21 +111,22 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Boost across the 4,096-slot age wrap, AGE_THRESHOLD 200, VOQs held without low-class credit | boosted from age 200, not boosted from the wrap until the age reaches 200 again | passed on the 8-port build: snapshot weight 1,027 (3 cells plus boost_add) at ages 260, 4,070 and 4,386, and 3 at age 4,156 | `make test` (`test_top_age[age_wrap_drops_boost]`) |
 | Degraded mark at UP to DEGRADED and DEGRADED to UP | set exactly when the input was DEGRADED in cycle 4s + 4 of the cell's entry slot s | passed on the 8-port build: 17,168 forwarded cells checked, every port's cells from the two slots on either side of both transitions among them; a clean window lasted 1,024 slots | `make test` (`test_top_window[degraded_mark_at_boundaries]`) |
 | Error window with stray start-of-cell faults on idle cells, eight a window | 16 errored places a window (two framing errors a fault), window of 1,016 to 1,024 slots | passed on the 8-port build: every port went DEGRADED to UP at clear threshold 16 and UP to DEGRADED at degrade threshold 16, FRAMING_ERRORS 32 a port; windows of 1,016 slots on the ports whose cards put word 0 in cycle 4s - 2 (ports 0 and 4), where both errors of a fault end in one slot, and 1,024 on the others; a clean window lasted 1,024 slots | `make test` (`test_top_window[window_places_with_framing_errors]`) |
+| Framing errors and cut cells: a stray start-of-cell and a gap on words 1 to 3 at every card phase, the phase 2 fragment cut late, two and four cuts in one cell, cuts in consecutive slots, late cuts of idle, ungranted, mismatched and bad-header cells, and late cuts on both sides of a DEGRADED to DOWN window end | early cuts discarded, late cuts forwarded with zeroed words and both marks, one fate a granted slot, every counter as the specification | passed on both builds: every counter of every port exact, the fate and the output's next tx slot of every granted slot, and every cell sent | `make test` (`test_top_framing`) |
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run on both builds and of the 8-port auction unit test | `make test` |
-| Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports: 600 of 600 matchings equal to the model, 234 converged (222 in the permutation half), Lemma 2 held on all 234 with smallest margin 32, the same before and after this release's auction stage changes | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
+| Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports: 600 of 600 matchings equal to the model, 234 converged (222 in the permutation half), Lemma 2 held on all 234 with smallest margin 32, on the release before; on this release's RTL the case passed again, and its figures were not kept | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
 | Price renormalization, constant epsilon 8191, diagonal load 0.9 for 400 slots | carried prices and PRICE_SATURATIONS equal to the model | 8 ports: 562 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 1,000,286 to 1,122,955 per context, highest price after an iteration 24,581. 32 ports: 886 matchings, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 901,788 to 959,047 per context, highest price after an iteration 16,430 | `make test` (`test_top_sched_renormalization[8]`), `make test-full` (`test_top_sched_renormalization[32]`) |
 | Readmission with the snapshot weight check, uniform load 0.6, L = 8, port 5 held DOWN for 150 slots, then a second outage with 14 reclaimed answers in RESYNC | snapshot weights equal to the tracker and weight models, with the RESYNC rule of VOQ tracking | 8 ports: passed, 550 matchings, 19,172 exact weight checks, no mismatch, 15 of port 5's VOQs restarted their age; 32 ports: passed, 550 matchings, none converged, so Lemma 2 was not checked there | `make test` (`test_top_sched_readmission[8]`), `make test-full` (`[32]`) |
 | An APPLY against the cycle it takes effect | every field of one apply changes at the second slot boundary after the access, in every unit at one edge | passed on the 8-port build: a shadow write at the staging edge is not taken, applies in consecutive slots take effect a slot apart, a reset before and after staging cuts a pending apply, and the epsilon of every matching around an apply is the old or new value as that cycle says | `make test` (`test_top_precedence[8-applies_back_to_back]`, `test_top_reset_edges`, `test_top_csr`, `dv/unit/csr`) |
 | The auction model on the 32-port `dominant_row` case | converged matchings while weights hold still | 0 of 60 converge in the model as in the RTL; the prices neither cycle nor grow, and a matching needs 5 to 2,958 iterations from its carried prices (doc/results.rst, Scheduler findings) | `make test` (`test_model`) |
 | PRICE_SATURATIONS with ports joining the scheduled set one a matching, constant epsilon 8191 | equal to the auction model | 32 ports: 130 against the model's 130; 8 ports: 0 against 0, because the model cannot saturate a price there | `make test-full` (`test_top_sched_price_saturation[32]`), `make test` (`[8]`) |
-| Snapshot weights, scheduled mask and epsilon against the cycle of a report, grant, write-off, credit running out, a fence transition and a WEIGHT apply | the cycles of the interface specification | exact at every latch offset checked, 8 ports | `make test` (`test_top_precedence[8-*_against_latch]`, `test_top_sched_hi_shift[8-*]`) |
+| Snapshot weights, scheduled mask and epsilon against the cycle of a report, grant, write-off, credit running out, a fence transition and a WEIGHT apply | the cycles of the interface specification | exact at every latch offset checked on both builds; at 32 ports the write-off meets every latch offset of the frame, and 110,592 high-class terms around `hi_shift` changes were exact, 5,572 of them taken from an event's recompute before the sweep | `make test` (`test_top_precedence[8-*_against_latch]`, `test_top_sched_hi_shift[8-*]`), `make test-full` (`[32-grant_against_latch]`, `[32-hi_shift_change_sweep]`) |
 | Random admin-enable toggles under load, with and without header faults | every matching, weight, grant and PRICE_SATURATIONS equal to the models, every cell delivered once or counted | passed on the 8-port build | `make test` (`test_top_sched_random_toggles`) |
 | CREDIT_LIMIT raised and lowered at an APPLY boundary | the new limit read by commit from the first cycle it is live, no grant past it | passed on the 8-port build | `make test` (`test_top_precedence[8-credit_limit_at_boundary]`, `[8-credit_limit_lowered_at_boundary]`) |
 | Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data, all run on this release: 49 caught and row 48 waived. One row whose line this release removed (an increment select of auction stage 2) left the table, and one was drawn from the changed lines (credit). Row 48 survives its test and is waived: eqy proves the mutated stage-2 module equal to the RTL at 8 ports, because the bit it sets is masked | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on this release: 99.8% of source lines, 99.9% of line points and 99.2% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40); 26 of 26 cover properties and 30 of 30 functional bins hit; 309 s with 8 jobs | `make coverage` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data, all run on this release and all caught, none waived. Three rows whose lines this release removed (commit's edge flags, and auction stage 2's diagonal and source flags, row 48 with its waiver) left the table, and three were drawn from the changed lines of those units | `make mutants` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on this release: 99.8% of source lines, 99.9% of line points and 99.2% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40); 26 of 26 cover properties and 30 of 30 functional bins hit; 245 s with 8 jobs | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 14 planted faults of `dv/formal/faults.txt` give a counterexample.
 
@@ -142,34 +143,32 @@ The slot_ctl proof keeps a reference table with one row per answer slot, written
 
 ## Timing, synthesis and layout
 
-Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every unit meets but commit and auction stage 3. `doc/results.rst` gives each unit's figure, the synthesis of both builds, the layouts and the gate-level checks.
+Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every unit meets but commit. `doc/results.rst` gives each unit's figure, the synthesis of both builds, the layouts and the gate-level checks.
 
 | unit | 32 ports, `make timing` | layout, `make pnr` |
 |---|---|---|
 | link_rx, link_tx (per port) | +533.2 ps, +1,247.8 ps | both clean at both corners |
-| xbar (one output) | +1,087.6 ps | 4 ports: routed with no DRC violation, BC hold missed by 0.016 ps |
+| xbar (one output) | +1,087.6 ps | clean at both corners (4 ports, hold repaired to 20 ps) |
 | slot_ctl | +513.0 ps | clean at both corners (8 ports) |
 | req_track | +477.8 ps, records in register-file macros | clean at both corners (4 ports) |
 | weight | +448.7 ps | clean at both corners (4 ports) |
-| auction | stages 1 and 2 +70.7 and +246.9 ps, stage 3 -388.7 ps (missed), stage 4 +212.2 ps, the whole unit not timed | not laid out |
-| commit | -612.7 ps, missed | clean at both corners (8 ports) |
+| auction | stages 1 to 4 +70.7, +94.8, +26.0 and +212.2 ps, the whole unit not timed | clean at both corners (4 ports) |
+| commit | -554.8 ps, missed | clean at both corners (8 ports) |
 | credit | +440.5 ps | clean at both corners (8 ports) |
 | fence | +1,628.6 ps | clean at both corners (8 ports) |
-| csr | +458.2 ps | not laid out |
+| csr | +458.2 ps | clean at both corners (8 ports) |
 
-`make pnr` lays out link_rx and link_tx per port, and the other units at 8 ports except xbar, req_track, weight and the auction, which pass 40,000 cells at 8 ports in the layout flow's own synthesis and are laid out at 4 ports (doc/results.rst, Layout sizes).
+`make pnr` lays out link_rx and link_tx per port, and the other units at 8 ports except xbar, req_track, weight and the auction, which pass 40,000 cells at 8 ports in the layout flow's own synthesis and are laid out at 4 ports (doc/results.rst, Layout sizes). Every unit has a clean layout on this release's RTL: every net routed, no router DRC violation and no negative setup or hold slack at WC and BC. xbar, csr and the auction repair hold past zero by a margin in the unit table (20 ps for xbar, whose one output path moved by more than 5 ps between global and detailed routing, and 5 ps for the other two).
 
-`make synth` passes at 8 ports, +838.9 ps assembled over 580,992 cells with the worst path inside the auction, and has not completed at 32 ports.
+`make synth` passes on both builds on this release's RTL: at 8 ports +770.0 ps assembled over 583,096 cells, and at 32 ports +510.3 ps assembled over 4,123,839 cells, both with the worst path inside the auction. Neither places anything, so commit's 32-port pass there (+709.8 ps) does not show that it closes after placement.
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review, with its reason. Release 1.0 is not marked, because commit and auction stage 3 miss 2,083 ps at 32 ports, `make synth` has not completed at 32 ports, csr and the auction have no layout and xbar's misses BC hold by 0.016 ps, and a data cell cut late by a framing error is lost without a fate.
+Each line is a failing test, a missed target, a check not yet run or a weakness found by review, with its reason. Release 1.0 has every unit laid out clean, `make synth` passing on both builds and no known data corruption or hang, and it ships with the missed targets below: commit at 32 ports and the occupancy ratio of use case 1.
 
 - commit misses 2,083 ps at 32 ports by 554.8 ps (`make timing-commit32`), because its fill picks are limited by wire length across the 1,024 pairs. Registering each output's edge flags in the capture cycle took it from -612.7 ps, and six other restructures that keep the grant timing were worse (-867.9 to -1,320.2 ps). A pipeline cycle in the fill cannot help while credit is read in the edge-check cycle, because the edge check, both fill iterations and the grant encode must then fit in the three cycles before the grants are counted (doc/results.rst, commit).
-- Auction stage 3 misses at 32 ports by 388.7 ps (`make timing-auction-stages`), because the bidder-pair compares that stage 2 no longer needs now take 39 operand bits from each bidder to 31 far compares. Stages 1 and 2 meet since that change (they missed by 32.1 and 607.5 ps). Forming the increment in stage 2 without a subtractor per group is not built.
+- Auction stage 3 meets at 32 ports by only 26.0 ps (`make timing-auction-stages`), and two texts of the same compare logic differed by about 55 ps in synthesis, so placement alone could take it under. It meets because stage 2 now forms each bidder's increment and stage 3 compares the increments in groups of five bits kept apart in synthesis (it missed by 388.7 ps before).
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because a run takes more than 95 minutes and 4 GB.
-- `make synth` has not completed at 32 ports, because its units need more time and memory than the shared machine had beside the other builds.
-- csr and the auction have no layout, because the other units' routers held most of the shared machine's memory until the end of the round, and csr (32,203 cells at 8 ports) would have needed about two hours. xbar's layout at 4 ports misses BC hold by 0.016 ps on one flop-to-flop path in an output (`make pnr`), and it was not run again.
 - Occupancy misses 1.5 times the max-weight reference at every load (3.21, 2.92 and 5.54 times, `make test-sched-long`), because the loop's delay alone costs more than that at loads 0.90 and 0.95. `test_top_sched_occupancy` is marked as a known failure.
 - Load 0.98 carries 99.27%, close to the 99% floor, with the highest occupancy of the three loads (950.7 cells), so a small change in scheduling could take it under the floor.
 - The 32-port auction case `dominant_row` (`make test-full`) converges in none of its 60 slots, because a matching from carried prices needs more than four iterations there, and the model agrees (doc/results.rst, Scheduler findings).
@@ -193,8 +192,8 @@ Each line is a failing test, a missed target, a check not yet run or a weakness 
 - The unit SDC times every port against one clock leaf of the unit's own tree, which assumes a balanced chip-level clock tree.
 - Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, so each copy needs an enable of its own to survive synthesis.
 - The auction's stage registers, the bidder flags among them, have no reset, against the rule that control state is reset. The context state that starts each matching is reset, and the auction's reset-in-mid-run unit case passes, but no check shows that a stale flag after reset is never used.
-- The 1,024-bit staged credit limit bus from csr to credit at 32 ports is timed only inside credit, because `make synth` has not completed at 32 ports.
 - For an unmapped offset, csr's read path indexes its array of 13 per-port counters past its end. The value is never selected onto the bus, so nothing is seen at the ports, but the index is not bounded in the RTL.
-- commit's fill reads the scheduled mask of the capture cycle, which the specification makes equal to that of the edge-check cycle. The commit proof leaves the fence free, so it does not show that reliance; the grant set is masked again in its issue cycle.
+- commit's fill reads the scheduled mask of the capture cycle, which the specification makes equal to that of the edge-check cycle. The commit proof leaves the fence free, so it does not show that reliance. The grant set is masked again in its issue cycle.
+- At 32 ports `test_top_epsilon_largest[32]` loads its other VOQs with up to 340 cells, above the 320 cells of the VOQ that is meant to be the largest, so the largest VOQ does not move through every row and column there.
 - The auction unit test asks `dominant_row` for a converged matching on the 8-port build only, because at 32 ports neither the RTL nor the model converges there.
 - The scheduling, age and fence tests have no gate-level run, because they read the auction's context flops by name and synthesis does not keep those names.
