@@ -32,7 +32,7 @@ module chx_commit
 );
 
   localparam int unsigned SLOT_CYCLES = 2 ** PHASE_W;
-  localparam int unsigned TX_SLOT_AHEAD = 2;
+  localparam int unsigned TX_SLOT_AHEAD = COMMIT_TX_SLOT_AHEAD;
   localparam int unsigned PORT_SELECT_W = $clog2(NPORTS);
 
   // Every grant set strobed less than GRANT_EST_MAX cycles ago may still be

@@ -50,12 +50,26 @@ package chx_pkg;
   // Fixed fabric delays
   localparam int unsigned TX_PHASE = 3;
   localparam int unsigned GRANT_EST_MAX = 6;
+  // Commit: cycles from a matching's strobe (phase 3 of slot m) to its grant strobe, and the tx slot
+  // of those grants counted from m
+  localparam int unsigned COMMIT_CYCLES = 4;
+  localparam int unsigned COMMIT_TX_SLOT_AHEAD = 2;
 
   // Auction
   localparam int unsigned NCONTEXTS = 4;
   localparam int unsigned CTX_W = 2;
   localparam int unsigned NITER = 4;
   localparam int unsigned STAGES = 4;
+
+  // Multicast: sequence numbers, groups, known range and active window per input and class
+  localparam int unsigned MC_SEQ_W = 8;
+  localparam int unsigned MC_SEQ_CHECK_W = PORT_W;
+  localparam int unsigned MC_GROUPS = 128;
+  localparam int unsigned MC_GROUP_W = 7;
+  localparam int unsigned MC_KNOWN = 64;
+  localparam int unsigned MC_KNOWN_W = 6;
+  localparam int unsigned MC_WINDOW = 4;
+  localparam int unsigned MC_WINDOW_W = 2;
 
   // Error window
   localparam int unsigned WINDOW_CELLS = 1024;
@@ -86,6 +100,8 @@ package chx_pkg;
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic [CTX_W-1:0] ctx_t;
   typedef logic [MATCH_WEIGHT_W-1:0] match_weight_t;
+  typedef logic [MC_SEQ_W-1:0] mc_seq_t;
+  typedef logic [MC_GROUP_W-1:0] mc_group_t;
 
   typedef enum logic [1:0] {
     CELL_IDLE  = 2'd0,
@@ -123,6 +139,14 @@ package chx_pkg;
     occ_t   occupancy;
     occ_t   grant_count;
   } report_t;
+
+  // MC report of one unreleased MC cell of the card
+  typedef struct packed {
+    logic      valid;
+    class_t    cls;
+    mc_seq_t   seq;
+    mc_group_t group;
+  } mc_report_t;
 
   typedef struct packed {
     logic [1:0] reserved;
