@@ -1,0 +1,465 @@
+"""Multicast model tests: the fabric's MC state and the cards' MC queues driven together."""
+
+import random
+
+import pytest
+
+from model.credit_model import CreditModel, ahead
+from model.mc_model import (
+    CELL_DATA,
+    CELL_IDLE,
+    CELL_MC,
+    DEGRADED,
+    DELIVERED,
+    DOWN,
+    EMPTY,
+    FENCED,
+    GROUP_CONFLICT,
+    HEADER_ERROR,
+    LEARNED,
+    LOST_REASONS,
+    MC_KNOWN,
+    MISMATCH,
+    NOT_JUDGED,
+    PASS_DECIDED,
+    PASS_GRANTED,
+    PASS_TRACK,
+    PAST_RANGE,
+    PAST_SPAN_PROTO,
+    PAST_SPAN_TRACK,
+    REPEATED,
+    RESYNC,
+    SEQ_CHECK_MASK,
+    STALE,
+    UP,
+    McGrantError,
+    McTrackCycles,
+    McTrackModel,
+    UplinkCell,
+    bits,
+    scheduled_mask,
+)
+from tb import crc
+from tb.mc_card import McCardQueues
+from tb.mc_header import McDownHeader, McReport, McUpHeader
+
+ALL_CLASSES = (0, 1)
+PHASES = 4
+
+
+def expect(label, seen, expected):
+    """Fail with the label, the expected and the seen values."""
+    assert seen == expected, f"{label}: expected {expected}, seen {seen}"
+
+
+class McLoop:
+    """Fabric MC model with its cycle timing, credit, and one MC card per port, run slot by slot.
+
+    Every copy is checked as its fate is decided: one fate per copy, the cell forwarded is the cell
+    granted, order per output and source class, and only outputs of the cell's group. finish() drains
+    the loop and checks that every cell the card did not lose in a reset has one fate per output of
+    its group, and that the counters, credit and released counts agree.
+
+    released_cycle: the phase of slot t whose released count (B after the cycle before) the header of
+    tx slot t carries; 1 is the specification's cycle 4t + 1."""
+
+    def __init__(self, nports=4, latency=5, seed=1, mc_rate=0.5, credit_limit=16, report_loss=0.0,
+                 up_header_error=0.0, down_header_error=0.0, answer_mismatch=0.0, busy_rate=0.2,
+                 partial_rate=0.2, known_range=MC_KNOWN, pass_rule=PASS_DECIDED, learn_in_down=False,
+                 renumber_from_any_header=False, released_cycle=1, groups=None, queue_cap=48, sources=None):
+        self.nports = nports
+        self.latency = latency
+        self.rng = random.Random(seed)
+        self.mc_rate = mc_rate
+        self.report_loss = report_loss
+        self.up_header_error = up_header_error
+        self.down_header_error = down_header_error
+        self.answer_mismatch = answer_mismatch
+        self.busy_rate = busy_rate
+        self.partial_rate = partial_rate
+        self.queue_cap = queue_cap
+        self.released_cycle = released_cycle
+        self.credit = CreditModel(nports, credit_limit)
+        self.model = McTrackModel(nports, latency, credit=self.credit, known_range=known_range,
+                                  pass_rule=pass_rule, learn_in_down=learn_in_down)
+        self.cycles = McTrackCycles(self.model)
+        self.cards = [
+            McCardQueues(p, latency, fail=self.fail, known_range=known_range,
+                         renumber_from_any_header=renumber_from_any_header)
+            for p in range(nports)
+        ]
+        all_ports = (1 << nports) - 1
+        self.groups = dict(groups) if groups else {g: self.rng.randrange(1, all_ports + 1) for g in range(8)}
+        for group, outputs in self.groups.items():
+            self.model.write_group(group, outputs)
+        self.sources = list(range(nports)) if sources is None else list(sources)
+        self.state = [DOWN] * nports
+        self.slot = 0
+        self.uid = 0
+        self.cells = {}
+        self.fates = {}
+        self.last_delivered = {}
+        self.fate_position = 0
+        self.delivered_read = [[0, 0] for _ in range(nports)]
+        self.events = {}
+        self.silent_until = [0] * nports
+        self.deaf_until = [0] * nports
+        self.readmit_at = {}
+        self.arrivals_on = [True] * nports
+        self.outcomes = {}
+        self.released_log = []
+        self.checks = dict(copies=0, orders=0, answers=0)
+
+    def fail(self, message):
+        raise AssertionError(f"slot {self.slot}: {message}")
+
+    # Scenario
+
+    def at(self, slot, action, *args):
+        """Schedule a fence transition ("fence", port, state) or a card reset ("reset", port) at `slot`."""
+        self.events.setdefault(slot, []).append((action,) + args)
+
+    def bring_up(self, ports, slot=0):
+        """Take ports through RESYNC to UP from `slot`."""
+        for port in ports:
+            self.at(slot, "fence", port, RESYNC)
+            self.at(slot + 1, "fence", port, UP)
+
+    def readmit(self, port, slot):
+        """Take a RESYNC port to UP at `slot` or once nothing is in flight to or from it."""
+        self.readmit_at[port] = slot
+
+    # Slot
+
+    def step(self):
+        slot = self.slot
+        model = self.model
+        first = slot * PHASES
+        self._arrivals(slot)
+
+        # Judge the answers with the fence states of cycle 4s
+        uplinks = {}
+        for port in range(self.nports):
+            if slot < self.silent_until[port]:
+                model.answer(port, slot, None, scheduled_mask(self.state))
+                continue
+            uplink = self.cards[port].uplink(slot)
+            header_ok = self.rng.random() >= self.up_header_error
+            cell = UplinkCell(header_ok=header_ok)
+            if uplink.cell is not None:
+                cell.cell_type = CELL_MC
+                cell.dest = uplink.cell.seq & SEQ_CHECK_MASK
+                cell.cls = uplink.cell.cls
+                cell.stamp = uplink.stamp
+                if self.rng.random() < self.answer_mismatch:
+                    cell.stamp ^= 1
+            position = len(model.fates)
+            model.answer(port, slot, cell, scheduled_mask(self.state))
+            for fate in model.fates[position:]:
+                self.checks["answers"] += 1
+                if fate.reason == DELIVERED and (uplink.cell is None or fate.tag != uplink.cell.uid):
+                    self.fail(f"input {port} forwarded cell {fate.tag} of the grant, but sent "
+                              f"{None if uplink.cell is None else uplink.cell.uid}")
+            uplinks[port] = (uplink, header_ok)
+            if header_ok:
+                self._freed(port, uplink.freed_cls, self.delivered_read[port][uplink.freed_cls])
+
+        # Apply the slot's fence transitions and card resets, shown from cycle 4s + 1
+        old_state = list(self.state)
+        for event in self.events.pop(slot, []):
+            if event[0] == "fence":
+                self.state[event[1]] = event[2]
+            elif event[0] == "reset":
+                self._card_reset(event[1], slot)
+        for port, when in list(self.readmit_at.items()):
+            if slot >= when and self.state[port] == RESYNC and model.in_flight(port) == (0, 0):
+                self.state[port] = UP
+                del self.readmit_at[port]
+        self.cycles.clock(old_state)
+        outputs = self.cycles.clock(self.state)
+
+        # Send each downlink header with the released counts of its cycle
+        if self.released_cycle == 1:
+            self._send_headers(slot, outputs.released)
+        reports = [None] * self.nports
+        for port, (uplink, header_ok) in uplinks.items():
+            report = uplink.report
+            if header_ok and report.valid and self.rng.random() >= self.report_loss:
+                reports[port] = (report.cls, report.seq, report.group, uplink.report_uid)
+        outputs = self.cycles.clock(self.state, reports=reports)
+
+        # Grant from the flags that commit reads, masked with the fence states of this slot
+        grants = self._schedule(outputs)
+        outputs = self.cycles.clock(self.state, grants=grants)
+        if self.released_cycle == 3:
+            self._send_headers(slot, outputs.released)
+        self._check_fates()
+        for port, card in enumerate(self.cards):
+            if card.needs_down and slot >= self.silent_until[port]:
+                card.needs_down = False
+                self._silence(port, slot + 1)
+        self.slot += 1
+
+    def _send_headers(self, slot, released):
+        issued = self.model.issued.get(slot, {})
+        for port in range(self.nports):
+            readable = slot >= self.deaf_until[port] and self.rng.random() >= self.down_header_error
+            record = issued.get(port)
+            grant = None if record is None else (record.cls, record.seq, record.stamp)
+            self.cards[port].downlink(slot, readable, self.state[port], tuple(released[port]), grant)
+            if readable:
+                self.delivered_read[port] = list(self.credit.delivered[port])
+        self.released_log.append((slot, [tuple(r) for r in released]))
+
+    def _arrivals(self, slot):
+        for port in self.sources:
+            card = self.cards[port]
+            if not self.arrivals_on[port] or card.held() >= self.queue_cap:
+                continue
+            if self.rng.random() >= self.mc_rate:
+                continue
+            cls = self.rng.choice(ALL_CLASSES)
+            group = self.rng.choice(sorted(self.groups))
+            self.add_cell(port, cls, group)
+
+    def add_cell(self, port, cls, group):
+        """Queue one MC cell at a card and return its id."""
+        uid = self.uid
+        self.cells[uid] = (port, cls, group, self.groups[group])
+        self.cards[port].arrive(cls, group, self.slot, uid)
+        self.uid += 1
+        return uid
+
+    def _freed(self, port, cls, count):
+        """Take a freed count of one class unless it is ahead of granted."""
+        if not ahead(count, self.credit.granted[port][cls]):
+            self.credit.freed[port][cls] = count
+
+    def _card_reset(self, port, slot):
+        """Reset the card: it loses its MC queue and reads headers again from the next slot."""
+        self.cards[port].reset()
+        self.deaf_until[port] = slot + 1
+        self._silence(port, slot)
+
+    def _silence(self, port, slot):
+        """Send no cell for three slots, so that the port goes DOWN two slots on."""
+        self.silent_until[port] = slot + 3
+        if self.state[port] != DOWN:
+            self.at(slot + 2, "fence", port, DOWN)
+
+    def _schedule(self, outputs):
+        """Grant MC cells from the grantable flags: each input its oldest grantable cell, high class
+        first, to the free outputs with credit; some outputs are busy with unicast and some grants
+        take one output of the set."""
+        scheduled = scheduled_mask(self.state)
+        busy = sum(1 << j for j in range(self.nports) if self.rng.random() < self.busy_rate)
+        grants = [None] * self.nports
+        inputs = list(range(self.nports))
+        self.rng.shuffle(inputs)
+        for port in inputs:
+            if not scheduled >> port & 1:
+                continue
+            for cls in ALL_CLASSES:
+                flags = outputs.grantable[port][cls]
+                credit = sum(1 << j for j in range(self.nports) if self.credit.has_credit(j, cls))
+                free = sum(1 << j for j in range(self.nports) if flags[j]) & credit & scheduled & ~busy
+                if not free:
+                    continue
+                windows = {outputs.window[port][cls][j] for j in bits(free)}
+                oldest = min(windows, key=lambda w: (w - self.model.queue(port, cls).base) % PHASES)
+                seq = outputs.cells[port][cls][oldest][1]
+                free &= sum(1 << j for j in bits(free) if outputs.window[port][cls][j] == oldest)
+                if self.rng.random() < self.partial_rate and len(bits(free)) > 1:
+                    free = 1 << self.rng.choice(bits(free))
+                grants[port] = (cls, seq, free)
+                busy |= free
+                break
+        return grants
+
+    def _check_fates(self):
+        for fate in self.model.fates[self.fate_position:]:
+            key = (fate.tag, fate.output)
+            port, cls, group, outputs = self.cells[fate.tag]
+            self.checks["copies"] += 1
+            if key in self.fates:
+                self.fail(f"copy of cell {fate.tag} to output {fate.output}: {fate.reason} after {self.fates[key]}")
+            if (port, cls) != (fate.port, fate.cls) or not outputs >> fate.output & 1:
+                self.fail(f"copy of cell {fate.tag} (input {port} class {cls} group {group} outputs {outputs:#x}) "
+                          f"to output {fate.output} from input {fate.port} class {fate.cls}")
+            self.fates[key] = fate.reason
+            if fate.reason == DELIVERED:
+                order = (fate.output, fate.port, fate.cls)
+                last = self.last_delivered.get(order)
+                self.checks["orders"] += 1
+                if last is not None and last > fate.tag:
+                    self.fail(f"output {fate.output} got cell {fate.tag} of input {fate.port} class {fate.cls} "
+                              f"after cell {last}")
+                self.last_delivered[order] = fate.tag
+        self.fate_position = len(self.model.fates)
+
+    # Runs
+
+    def run(self, slots):
+        for _ in range(slots):
+            self.step()
+
+    def drain(self, limit=4000):
+        """Stop arrivals and errors, bring every port UP and run until every card is empty and
+        nothing is in flight."""
+        self.arrivals_on = [False] * self.nports
+        self.down_header_error = 0.0
+        self.up_header_error = 0.0
+        self.report_loss = 0.0
+        self.answer_mismatch = 0.0
+        pending = set(range(self.nports))
+        for _ in range(limit):
+            for port in list(pending):
+                if self.slot < self.silent_until[port] or any(
+                    e[1] == port for events in self.events.values() for e in events
+                ):
+                    continue
+                if self.state[port] == DOWN:
+                    self.at(self.slot + 1, "fence", port, RESYNC)
+                    self.readmit(port, self.slot + 4)
+                elif self.state[port] == RESYNC and port not in self.readmit_at:
+                    self.readmit(port, self.slot)
+                elif self.state[port] == DEGRADED:
+                    self.at(self.slot + 1, "fence", port, UP)
+                else:
+                    pending.discard(port)
+            if not pending and self._empty():
+                return
+            self.step()
+        held = [card.held() for card in self.cards]
+        self.fail(f"MC loop did not drain in {limit} slots: cards hold {held}, states {self.state}, "
+                  f"grants in flight {[self.model.in_flight(p) for p in range(self.nports)]}")
+
+    def _empty(self):
+        return all(card.held() == 0 for card in self.cards) and not self.model.history and not self.events
+
+    def finish(self):
+        """Drain, then check every cell's copies, the counters, credit and the released counts."""
+        self.drain()
+        self.run(4)
+        model = self.model
+        lost_by_card = set()
+        for card in self.cards:
+            lost_by_card.update(card.lost)
+        for uid, (port, cls, group, outputs) in self.cells.items():
+            if uid in lost_by_card:
+                continue
+            fated = sum(1 << j for j in range(self.nports) if (uid, j) in self.fates)
+            if fated != outputs:
+                self.fail(f"cell {uid} of input {port} class {cls} group {group}: copies to {outputs:#x}, "
+                          f"fates for {fated:#x}")
+        delivered = sum(1 for reason in self.fates.values() if reason == DELIVERED)
+        expect("copies forwarded", sum(c.copies_forwarded for c in model.counters), delivered)
+        expect("copies delivered", sum(c.copies_delivered for c in model.counters), delivered)
+        for reason in LOST_REASONS:
+            counted = sum(c.copies_lost[reason] for c in model.counters)
+            expect(f"copies lost ({reason})", counted, sum(1 for r in self.fates.values() if r == reason))
+        expect("conflicts", sum(c.conflicts for c in model.counters), 0)
+        expect("reports past the range", sum(c.past_range for c in model.counters), 0)
+        for output in range(self.nports):
+            expect(f"output {output} granted minus delivered", self.credit.granted[output], self.credit.delivered[output])
+        for port, card in enumerate(self.cards):
+            for cls in ALL_CLASSES:
+                base = model.queue(port, cls).base
+                expect(f"port {port} class {cls} released count at the card", card.released_index[cls] % 256, base)
+                expect(f"port {port} class {cls} released count read", card.read_released[cls], base)
+        stale_deepest = max(c.stale_deepest for c in model.counters)
+        assert stale_deepest <= MC_KNOWN, f"a stale report lay {stale_deepest} below the base"
+        return dict(cells=len(self.cells), delivered=delivered, lost=len(self.fates) - delivered,
+                    lost_by_card=len(lost_by_card), slots=self.slot, stale_deepest=stale_deepest, **self.checks)
+
+
+def lost_counts(loop):
+    """Return the lost copies per reason."""
+    return {reason: sum(1 for r in loop.fates.values() if r == reason) for reason in LOST_REASONS}
+
+
+# Loop runs
+
+
+def test_clean_loop_delivers_every_copy():
+    """Every port UP, no errors: every copy of every cell is delivered, none lost."""
+    print("MC loop, 4 ports, no errors, 3,000 slots")
+    loop = McLoop(seed=1)
+    loop.bring_up(range(4))
+    loop.run(3000)
+    result = loop.finish()
+    print(result)
+    expect("lost copies", result["lost"], 0)
+    assert result["delivered"] > 3000, result
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3, 4])
+def test_errors_keep_order_and_count_every_copy(seed):
+    """Lost reports, uplink and downlink header errors and mismatched answers: no copy is delivered
+    twice or out of order, and every copy is delivered or counted with its reason."""
+    print(f"MC loop with errors, seed {seed}")
+    loop = McLoop(seed=seed, report_loss=0.05, up_header_error=0.02, down_header_error=0.02, answer_mismatch=0.02)
+    loop.bring_up(range(4))
+    loop.run(4000)
+    result = loop.finish()
+    lost = lost_counts(loop)
+    print(result, lost)
+    for reason in (EMPTY, HEADER_ERROR, MISMATCH):
+        assert lost[reason] > 0, f"no copy lost as {reason}: the run does not reach that fate"
+
+
+def fence_scenario(loop, seed, nports, first, last, kinds):
+    """Schedule one fence or card reset event every 350 slots on a random port."""
+    rng = random.Random(seed)
+    for start in range(first, last, 350):
+        port = rng.randrange(nports)
+        kind = rng.choice(kinds)
+        if kind == "down":
+            loop.at(start, "fence", port, DOWN)
+            loop.at(start + 30, "fence", port, RESYNC)
+            loop.readmit(port, start + 60)
+        elif kind == "degraded":
+            loop.at(start, "fence", port, DEGRADED)
+            loop.at(start + 50, "fence", port, UP)
+        elif kind == "reset":
+            loop.at(start, "reset", port)
+            loop.at(start + 20, "fence", port, RESYNC)
+            loop.readmit(port, start + 50)
+        else:
+            loop.at(start, "fence", port, DOWN)
+            loop.at(start + 10, "reset", port)
+            loop.at(start + 40, "fence", port, RESYNC)
+            loop.readmit(port, start + 70)
+
+
+@pytest.mark.parametrize("seed", [5, 6, 7])
+def test_fences_and_card_resets_under_errors(seed):
+    """Ports flap through DOWN, DEGRADED and back, and cards reset, all under errors. The headers carry
+    the released count after the slot's input fence (see the known failure below for cycle 4t + 1)."""
+    print(f"MC loop with fences and card resets, seed {seed}")
+    loop = McLoop(nports=6, seed=seed, report_loss=0.03, up_header_error=0.01, down_header_error=0.01,
+                  answer_mismatch=0.01, released_cycle=3)
+    loop.bring_up(range(6))
+    fence_scenario(loop, seed, 6, 200, 5000, ["down", "degraded", "reset", "reset_down"])
+    loop.run(5200)
+    result = loop.finish()
+    lost = lost_counts(loop)
+    print(result, lost)
+    assert lost[FENCED] > 0, "no copy lost as fenced"
+    assert result["lost_by_card"] > 0, "no cell lost in a card reset"
+
+
+@pytest.mark.xfail(strict=True, reason="The first header that shows DOWN carries B from before the input fence "
+                   "moves it, and the card numbers its kept cells from that B, so the next header drops them unsent")
+@pytest.mark.parametrize("seed", [5, 6, 7])
+def test_fences_without_card_resets_at_specified_header_cycle(seed):
+    """Fences under errors with the released count of cycle 4t + 1 in the header of tx slot t."""
+    print(f"MC loop with fences, released count of cycle 4t + 1, seed {seed}")
+    loop = McLoop(nports=6, seed=seed, report_loss=0.03, up_header_error=0.01, down_header_error=0.01,
+                  answer_mismatch=0.01)
+    loop.bring_up(range(6))
+    fence_scenario(loop, seed, 6, 200, 5000, ["down", "degraded"])
+    loop.run(5200)
+    result = loop.finish()
+    print(result, lost_counts(loop))
+    assert lost_counts(loop)[FENCED] > 0, "no copy lost as fenced"
