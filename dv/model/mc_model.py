@@ -23,10 +23,10 @@ from dataclasses import dataclass, field
 # Import as part of the model package or as a flat module on the path
 try:
     from . import params
-    from .params import CLASS_HI, NCLASSES, PORT_W, STAMP_W
+    from .params import CLASS_LO, NCLASSES, PORT_W, STAMP_W
 except ImportError:
     import params
-    from params import CLASS_HI, NCLASSES, PORT_W, STAMP_W
+    from params import CLASS_LO, NCLASSES, PORT_W, STAMP_W
 
 MC_SEQ_W = params._PKG["MC_SEQ_W"]
 MC_GROUPS = params._PKG["MC_GROUPS"]
@@ -204,7 +204,8 @@ class McTrackModel:
         self.strict = strict
         self.groups = [0] * MC_GROUPS
         self.queues = [[McQueueState() for _ in range(NCLASSES)] for _ in range(nports)]
-        self.last_class = [CLASS_HI] * nports
+        # Start as if the low class went last, so the first choice between both is the high class
+        self.last_class = [CLASS_LO] * nports
         self.history = {}
         self.issued = {}
         self.counters = [McCounters() for _ in range(nports)]

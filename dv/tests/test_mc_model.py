@@ -61,14 +61,19 @@ class McLoop:
     its group, and that the counters, credit and released counts agree.
 
     released_cycle: the phase of slot t whose released count (B after the cycle before) the header of
-    tx slot t carries; 1 is the specification's cycle 4t + 1."""
+    tx slot t carries; 1 is the specification's cycle 4t + 1. link_delay: slots from the fabric to the
+    card and back each way, so the card builds the uplink cell of slot s in slot s - link_delay and reads
+    the header of tx slot t in slot t + link_delay."""
 
     def __init__(self, nports=4, latency=5, seed=1, mc_rate=0.5, credit_limit=16, report_loss=0.0,
                  up_header_error=0.0, down_header_error=0.0, answer_mismatch=0.0, busy_rate=0.2,
                  partial_rate=0.2, known_range=MC_KNOWN, pass_rule=PASS_DECIDED, learn_in_down=False,
-                 renumber_from_any_header=False, released_cycle=1, groups=None, queue_cap=48, sources=None):
+                 renumber_from_any_header=False, released_cycle=1, groups=None, queue_cap=48, sources=None,
+                 link_delay=0, classes=ALL_CLASSES):
+        assert 2 * link_delay < latency, "the card needs a slot to answer"
         self.nports = nports
         self.latency = latency
+        self.link_delay = link_delay
         self.rng = random.Random(seed)
         self.mc_rate = mc_rate
         self.report_loss = report_loss
@@ -109,6 +114,9 @@ class McLoop:
         self.outcomes = {}
         self.released_log = []
         self.checks = dict(copies=0, orders=0, answers=0)
+        self.uplink_pipe = {}
+        self.header_pipe = {}
+        self.classes = classes
 
     def fail(self, message):
         raise AssertionError(f"slot {self.slot}: {message}")
@@ -137,15 +145,14 @@ class McLoop:
         first = slot * PHASES
         self._arrivals(slot)
 
-        # Judge the answers with the fence states of cycle 4s
-        uplinks = {}
+        # Build each card's uplink cell for the slot it enters in
+        entering = slot + self.link_delay
+        pipe = self.uplink_pipe.setdefault(entering, {})
         for port in range(self.nports):
             if slot < self.silent_until[port]:
-                model.answer(port, slot, None, scheduled_mask(self.state))
                 continue
-            uplink = self.cards[port].uplink(slot)
-            header_ok = self.rng.random() >= self.up_header_error
-            cell = UplinkCell(header_ok=header_ok)
+            uplink = self.cards[port].uplink(entering)
+            cell = UplinkCell(header_ok=self.rng.random() >= self.up_header_error)
             if uplink.cell is not None:
                 cell.cell_type = CELL_MC
                 cell.dest = uplink.cell.seq & SEQ_CHECK_MASK
@@ -153,6 +160,11 @@ class McLoop:
                 cell.stamp = uplink.stamp
                 if self.rng.random() < self.answer_mismatch:
                     cell.stamp ^= 1
+            pipe[port] = (uplink, cell)
+
+        # Judge the answers with the fence states of cycle 4s
+        uplinks = {}
+        for port, (uplink, cell) in self.uplink_pipe.pop(slot, {}).items():
             position = len(model.fates)
             model.answer(port, slot, cell, scheduled_mask(self.state))
             for fate in model.fates[position:]:
@@ -160,9 +172,12 @@ class McLoop:
                 if fate.reason == DELIVERED and (uplink.cell is None or fate.tag != uplink.cell.uid):
                     self.fail(f"input {port} forwarded cell {fate.tag} of the grant, but sent "
                               f"{None if uplink.cell is None else uplink.cell.uid}")
-            uplinks[port] = (uplink, header_ok)
-            if header_ok:
+            uplinks[port] = (uplink, cell.header_ok)
+            if cell.header_ok:
                 self._freed(port, uplink.freed_cls, self.delivered_read[port][uplink.freed_cls])
+        for port in range(self.nports):
+            if port not in uplinks:
+                model.answer(port, slot, None, scheduled_mask(self.state))
 
         # Apply the slot's fence transitions and card resets, shown from cycle 4s + 1
         old_state = list(self.state)
@@ -194,6 +209,13 @@ class McLoop:
         if self.released_cycle == 3:
             self._send_headers(slot, outputs.released)
         self._check_fates()
+
+        # Deliver the headers that reach the cards in this slot
+        for port, args in self.header_pipe.pop(slot, []):
+            readable = slot >= self.deaf_until[port] and self.rng.random() >= self.down_header_error
+            self.cards[port].downlink(args[0], readable, *args[1:4])
+            if readable:
+                self.delivered_read[port] = list(args[-1])
         for port, card in enumerate(self.cards):
             if card.needs_down and slot >= self.silent_until[port]:
                 card.needs_down = False
@@ -202,13 +224,12 @@ class McLoop:
 
     def _send_headers(self, slot, released):
         issued = self.model.issued.get(slot, {})
+        arrival = self.header_pipe.setdefault(slot + self.link_delay, [])
         for port in range(self.nports):
-            readable = slot >= self.deaf_until[port] and self.rng.random() >= self.down_header_error
             record = issued.get(port)
             grant = None if record is None else (record.cls, record.seq, record.stamp)
-            self.cards[port].downlink(slot, readable, self.state[port], tuple(released[port]), grant)
-            if readable:
-                self.delivered_read[port] = list(self.credit.delivered[port])
+            arrival.append((port, (slot, self.state[port], tuple(released[port]), grant,
+                                   tuple(self.credit.delivered[port]))))
         self.released_log.append((slot, [tuple(r) for r in released]))
 
     def _arrivals(self, slot):
@@ -218,7 +239,7 @@ class McLoop:
                 continue
             if self.rng.random() >= self.mc_rate:
                 continue
-            cls = self.rng.choice(ALL_CLASSES)
+            cls = self.rng.choice(self.classes)
             group = self.rng.choice(sorted(self.groups))
             self.add_cell(port, cls, group)
 
@@ -242,10 +263,10 @@ class McLoop:
         self._silence(port, slot)
 
     def _silence(self, port, slot):
-        """Send no cell for three slots, so that the port goes DOWN two slots on."""
+        """Send no cell for three slots, so that the port goes DOWN two slots after the first gap."""
         self.silent_until[port] = slot + 3
         if self.state[port] != DOWN:
-            self.at(slot + 2, "fence", port, DOWN)
+            self.at(slot + self.link_delay + 2, "fence", port, DOWN)
 
     def _schedule(self, outputs):
         """Grant MC cells from the grantable flags: each input its oldest grantable cell, high class
@@ -335,12 +356,13 @@ class McLoop:
                   f"grants in flight {[self.model.in_flight(p) for p in range(self.nports)]}")
 
     def _empty(self):
-        return all(card.held() == 0 for card in self.cards) and not self.model.history and not self.events
+        return (all(card.held() == 0 for card in self.cards) and not self.model.history and not self.events
+                and not any(self.uplink_pipe.values()))
 
     def finish(self):
         """Drain, then check every cell's copies, the counters, credit and the released counts."""
         self.drain()
-        self.run(4)
+        self.run(self.link_delay + 4)
         model = self.model
         lost_by_card = set()
         for card in self.cards:
@@ -463,3 +485,218 @@ def test_fences_without_card_resets_at_specified_header_cycle(seed):
     result = loop.finish()
     print(result, lost_counts(loop))
     assert lost_counts(loop)[FENCED] > 0, "no copy lost as fenced"
+
+
+# Tracker timing
+
+
+class CycleBench:
+    """McTrackCycles on 4 ports, every port UP unless set, one call a cycle."""
+
+    def __init__(self, groups, nports=4, **options):
+        self.model = McTrackModel(nports, latency=5, **options)
+        for group, outputs in groups.items():
+            self.model.write_group(group, outputs)
+        self.cycles = McTrackCycles(self.model)
+        self.state = [UP] * nports
+        self.trace = []
+
+    def run_to(self, cycle, reports=None, grants=None):
+        """Clock up to and including `cycle`; reports go in at phase 2 and grants at phase 3 of it."""
+        while self.cycles.cycle < cycle:
+            x = self.cycles.cycle + 1
+            last = x == cycle
+            outputs = self.cycles.clock(self.state, reports=reports if last else None,
+                                        grants=grants if last else None)
+            self.trace.append(outputs)
+        return self.trace[-1]
+
+
+def entry(outputs, port, cls, seq):
+    """Return the window entry (active, seq, age) of cell `seq`."""
+    return outputs.cells[port][cls][seq % 4]
+
+
+def test_cycles_learn_activate_grant_release():
+    """One cell of group {1, 2} at input 0: learned in cycle 3, chosen in 6, activated in 8 and shown from
+    10; grants strobed in 11 and 15 are seen from 14 and 18, and the release in 17 shows from 18."""
+    print("MC tracker timing: learn, activate, grant, release")
+    bench = CycleBench({1: 0b0110})
+    report = [(0, 0, 1, "cell 0"), None, None, None]
+    out = bench.run_to(2, reports=report)
+    out = bench.run_to(4)
+    expect("conflict pulse", out.conflict, [False] * 4)
+    expect("learned", bench.model.queue(0, 0).known[0].group, 1)
+    out = bench.run_to(9)
+    expect("entry in cycle 9", entry(out, 0, 0, 0), (False, 0, 0))
+    out = bench.run_to(10)
+    expect("entry in cycle 10", entry(out, 0, 0, 0), (True, 0, 0))
+    expect("grantable in cycle 10", out.grantable[0][0], [False, True, True, False])
+    out = bench.run_to(11, grants=[(0, 0, 0b0010), None, None, None])
+    out = bench.run_to(13)
+    expect("grantable in cycle 13", out.grantable[0][0], [False, True, True, False])
+    out = bench.run_to(14)
+    expect("grantable in cycle 14", out.grantable[0][0], [False, False, True, False])
+    expect("age in cycle 14", entry(out, 0, 0, 0), (True, 0, 1))
+    expect("grant history", [(g.tx_slot, g.answer_slot, g.stamp, g.outputs) for g in bench.model.history[8].values()],
+           [(3, 8, 8, 0b0010)])
+    out = bench.run_to(15, grants=[(0, 0, 0b0100), None, None, None])
+    out = bench.run_to(17)
+    expect("released in cycle 17", out.released[0], [0, 0])
+    out = bench.run_to(18)
+    expect("released in cycle 18", out.released[0], [1, 0])
+    expect("entry in cycle 18", entry(out, 0, 0, 0), (True, 0, 2))
+    expect("grantable in cycle 18", out.grantable[0][0], [False] * 4)
+    out = bench.run_to(19)
+    expect("entry 0 in cycle 19", out.cells[0][0][0], (False, 4, 0))
+
+
+def test_cycles_activation_phase_and_class_turns():
+    """Input 2 learns two cells of each class in RESYNC (cycles 3 to 15) and is UP from cycle 17. It
+    activates one cell a slot at phase 2 from cycle 18, the high class first and then the classes in
+    turn, each candidate chosen from the state two cycles before."""
+    print("MC tracker timing: activation phase and class turns")
+    bench = CycleBench({3: 0b1000})
+    bench.state[2] = RESYNC
+    for slot, (cls, seq) in enumerate([(1, 0), (0, 0), (0, 1), (1, 1)]):
+        bench.run_to(4 * slot + 2, reports=[None, None, (cls, seq, 3, f"{cls}.{seq}"), None])
+    bench.run_to(16)
+    expect("active cells in RESYNC", [bench.model.queue(2, c).active_count() for c in ALL_CLASSES], [0, 0])
+    bench.state[2] = UP
+    activations = []
+    seen = {0: 0, 1: 0}
+    for cycle in range(17, 40):
+        bench.run_to(cycle)
+        for cls in ALL_CLASSES:
+            count = bench.model.queue(2, cls).active_count()
+            if count > seen[cls]:
+                activations.append((cycle, cls))
+                seen[cls] = count
+    expect("activations (cycle, class)", activations, [(18, 0), (22, 1), (26, 0), (30, 1)])
+
+
+def test_cycles_fence_masks_and_lost_pulse():
+    """Output 2 leaving at the start of slot 5 is taken in cycle 22, masks the flags from cycle 23 and
+    shows its lost copies in mc_csr_lost in cycle 24."""
+    print("MC tracker timing: output fence")
+    bench = CycleBench({1: 0b0110})
+    bench.run_to(2, reports=[(0, 0, 1, "cell 0"), None, None, None])
+    out = bench.run_to(20)
+    expect("grantable before the fence", out.grantable[0][0], [False, True, True, False])
+    bench.state[2] = DOWN
+    out = bench.run_to(21)
+    out = bench.run_to(22)
+    expect("grantable in cycle 22", out.grantable[0][0], [False, True, True, False])
+    out = bench.run_to(23)
+    expect("grantable in cycle 23", out.grantable[0][0], [False, True, False, False])
+    expect("lost pulse in cycle 23", out.lost, [0, 0, 0, 0])
+    out = bench.run_to(24)
+    expect("lost pulse in cycle 24", out.lost, [1, 0, 0, 0])
+    expect("fate", [(f.cycle, f.output, f.reason) for f in bench.model.fates], [(22, 2, FENCED)])
+
+
+# Learning
+
+
+def model_with_base(base, **options):
+    """Return a 4-port model whose input 0 class 0 has released `base` cells."""
+    model = McTrackModel(4, latency=5, **options)
+    queue = model.queue(0, 0)
+    queue.base = base % 256
+    queue.released_total = base
+    return model
+
+
+def test_mr6_stale_report_140_below_base_is_ignored():
+    """MR-6: B = 150. A report 140 below B is stale: no count, no group stored, the known range unchanged.
+    Offsets 0 and 63 are learned, 64 and 95 are past the range and 96 is stale."""
+    print("MC learning by offset from the base")
+    model = model_with_base(150)
+    queue = model.queue(0, 0)
+    counters = model.counters[0]
+    expect("offset 0", model.learn(0, 0, 150, 5), LEARNED)
+    expect("offset 63", model.learn(0, 0, (150 + 63) % 256, 6), LEARNED)
+    known = dict((seq, cell.group) for seq, cell in queue.known.items())
+    expect("140 below", model.learn(0, 0, 10, 9), STALE)
+    expect("known after the stale report", dict((s, c.group) for s, c in queue.known.items()), known)
+    expect("protocol errors after the stale report", (counters.conflicts, counters.past_range), (0, 0))
+    expect("offset 64", model.learn(0, 0, (150 + 64) % 256, 1), PAST_RANGE)
+    expect("offset 95", model.learn(0, 0, (150 + 95) % 256, 1), PAST_RANGE)
+    expect("offset 96", model.learn(0, 0, (150 + 96) % 256, 1), STALE)
+    expect("reports past the range", counters.past_range, 2)
+    expect("stale reports", counters.stale, 2)
+    expect("known", dict((s, c.group) for s, c in queue.known.items()), known)
+
+
+def test_mr6_stale_split_of_the_loop_rules():
+    """With the loop rules' split (64 to 127 past the range), a report 140 below B counts as past the
+    range, so the two specification sections disagree on that report; a report 128 below is stale."""
+    model = model_with_base(150, past_span=PAST_SPAN_PROTO)
+    expect("140 below", model.learn(0, 0, 10, 9), PAST_RANGE)
+    expect("128 below", model.learn(0, 0, 22, 9), STALE)
+
+
+def test_learning_repeat_conflict_and_down():
+    """A repeat changes nothing, another group is a conflict that keeps the stored group, and a report
+    while the input shows DOWN is not judged."""
+    model = model_with_base(0)
+    expect("first", model.learn(0, 0, 3, 7), LEARNED)
+    expect("repeat", model.learn(0, 0, 3, 7), REPEATED)
+    expect("conflict", model.learn(0, 0, 3, 8), GROUP_CONFLICT)
+    expect("stored group", model.queue(0, 0).known[3].group, 7)
+    expect("conflicts", model.counters[0].conflicts, 1)
+    expect("DOWN", model.learn(0, 0, 4, 7, state=DOWN), NOT_JUDGED)
+    expect("known after DOWN report", sorted(model.queue(0, 0).known), [3])
+    expect("RESYNC", model.learn(0, 0, 4, 7, state=RESYNC), LEARNED)
+
+
+# Grants
+
+
+def test_mr1_copy_granted_once():
+    """MR-1: input 3 holds cell 9 with residue {5, 6}. A grant of {5} and then {6} empties it; a second
+    grant of {6} is refused, and so is a grant of a younger cell to an output the older cell still needs."""
+    print("MC grants: no copy twice, order per output")
+    model = McTrackModel(8, latency=5)
+    model.queue(3, 0).base = 9
+    model.queue(3, 0).released_total = 9
+    model.write_group(1, 0b0110_0000)
+    model.learn(3, 0, 9, 1)
+    model.learn(3, 0, 10, 1)
+    every = 0xFF
+    model.activate(3, (0, 9), every)
+    model.activate(3, (0, 10), every)
+    expect("eligible", model.eligible(3, 0, every), {9: 0b0110_0000})
+    with pytest.raises(McGrantError):
+        model.grant(3, 0, 10, 0b0100_0000, tx_slot=1)
+    model.grant(3, 0, 9, 0b0010_0000, tx_slot=1)
+    expect("eligible after {5}", model.eligible(3, 0, every), {9: 0b0100_0000, 10: 0b0010_0000})
+    model.grant(3, 0, 9, 0b0100_0000, tx_slot=2)
+    with pytest.raises(McGrantError):
+        model.grant(3, 0, 9, 0b0100_0000, tx_slot=3)
+    expect("released", model.release(), [(3, 0)])
+    expect("base", model.queue(3, 0).base, 10)
+
+
+def release_rate(latency, known_range, slots=2400, warmup=800):
+    """Run one input's class 0 MC stream at 0.7 cells a slot to output 1, with half the loop latency on
+    each link, and return the cells released a slot."""
+    loop = McLoop(latency=latency, known_range=known_range, mc_rate=0.7, busy_rate=0.0, partial_rate=0.0,
+                  groups={0: 0b0010}, sources=[0], classes=(0,), queue_cap=120, credit_limit=4 * latency,
+                  link_delay=(latency - 1) // 2)
+    loop.bring_up(range(4))
+    loop.run(warmup)
+    before = loop.model.counters[0].released
+    loop.run(slots)
+    return (loop.model.counters[0].released - before) / slots, loop.link_delay
+
+
+@pytest.mark.parametrize("latency", [32, 64])
+def test_mr2_known_range_keeps_the_input_fed(latency):
+    """MR-2: with 64 known cells one queue releases its 0.7 cells a slot at L = 32 and L = 64; with 16
+    known cells it is held to 16 cells in each round trip of the released count and the report."""
+    rate_64, delay = release_rate(latency, 64)
+    rate_16, _ = release_rate(latency, 16)
+    print(f"L = {latency}: {rate_64:.3f} cells a slot with 64 known, {rate_16:.3f} with 16")
+    assert rate_64 >= 0.66, f"L = {latency}: {rate_64:.3f} cells a slot with 64 known cells"
+    assert rate_16 <= 17 / (2 * delay), f"L = {latency}: {rate_16:.3f} cells a slot with 16 known cells"
