@@ -117,6 +117,8 @@ class McLoop:
         self.uplink_pipe = {}
         self.header_pipe = {}
         self.classes = classes
+        self.arrival_groups = {}
+        self.report_filter = None
 
     def fail(self, message):
         raise AssertionError(f"slot {self.slot}: {message}")
@@ -124,7 +126,8 @@ class McLoop:
     # Scenario
 
     def at(self, slot, action, *args):
-        """Schedule a fence transition ("fence", port, state) or a card reset ("reset", port) at `slot`."""
+        """Schedule a fence transition ("fence", port, state), a card reset ("reset", port) or a call
+        ("call", function) at `slot`."""
         self.events.setdefault(slot, []).append((action,) + args)
 
     def bring_up(self, ports, slot=0):
@@ -186,6 +189,8 @@ class McLoop:
                 self.state[event[1]] = event[2]
             elif event[0] == "reset":
                 self._card_reset(event[1], slot)
+            elif event[0] == "call":
+                event[1]()
         for port, when in list(self.readmit_at.items()):
             if slot >= when and self.state[port] == RESYNC and model.in_flight(port) == (0, 0):
                 self.state[port] = UP
@@ -200,7 +205,8 @@ class McLoop:
         for port, (uplink, header_ok) in uplinks.items():
             report = uplink.report
             if header_ok and report.valid and self.rng.random() >= self.report_loss:
-                reports[port] = (report.cls, report.seq, report.group, uplink.report_uid)
+                if self.report_filter is None or self.report_filter(slot, port, report):
+                    reports[port] = (report.cls, report.seq, report.group, uplink.report_uid)
         outputs = self.cycles.clock(self.state, reports=reports)
 
         # Grant from the flags that commit reads, masked with the fence states of this slot
@@ -240,7 +246,7 @@ class McLoop:
             if self.rng.random() >= self.mc_rate:
                 continue
             cls = self.rng.choice(self.classes)
-            group = self.rng.choice(sorted(self.groups))
+            group = self.rng.choice(self.arrival_groups.get(port, sorted(self.groups)))
             self.add_cell(port, cls, group)
 
     def add_cell(self, port, cls, group):
@@ -700,3 +706,194 @@ def test_mr2_known_range_keeps_the_input_fed(latency):
     print(f"L = {latency}: {rate_64:.3f} cells a slot with 64 known, {rate_16:.3f} with 16")
     assert rate_64 >= 0.66, f"L = {latency}: {rate_64:.3f} cells a slot with 64 known cells"
     assert rate_16 <= 17 / (2 * delay), f"L = {latency}: {rate_16:.3f} cells a slot with 16 known cells"
+
+
+# Fences and card resets
+
+
+def mr4_loop(learn_in_down, reset_while_down):
+    """Port 5 of 8 sends MC cells of groups 0 to 3, goes DOWN at slot 300 and its card resets; the new
+    card's cells name groups 4 to 7, which map to other outputs."""
+    groups = {0: 0b0000_0011, 1: 0b0000_0110, 2: 0b0000_1100, 3: 0b0100_1000,
+              4: 0b1001_0000, 5: 0b1000_0001, 6: 0b0110_0000, 7: 0b0000_0101}
+    loop = McLoop(nports=8, sources=[5], mc_rate=0.6, groups=groups, learn_in_down=learn_in_down, busy_rate=0.3,
+                  released_cycle=3)
+    loop.arrival_groups[5] = [0, 1, 2, 3]
+    loop.bring_up(range(8))
+
+    def new_groups():
+        loop.arrival_groups[5] = [4, 5, 6, 7]
+
+    loop.at(300, "fence", 5, DOWN)
+    if reset_while_down:
+        loop.at(340, "reset", 5)
+    else:
+        loop.at(320, "fence", 5, RESYNC)
+        loop.at(360, "reset", 5)
+    loop.at(341 if reset_while_down else 361, "call", new_groups)
+    loop.at(400, "fence", 5, RESYNC)
+    loop.readmit(5, 430)
+    return loop
+
+
+def test_mr4_card_reset_in_resync_learns_the_new_groups():
+    """MR-4: port 5 goes DOWN, learns cells again in RESYNC, and its card resets (RESYNC to DOWN). The
+    new card numbers its cells from the released count; no report conflicts and every copy of a new
+    cell goes to the outputs of its own group."""
+    print("MR-4: card reset in RESYNC")
+    loop = mr4_loop(learn_in_down=False, reset_while_down=False)
+    loop.run(359)
+    known = sum(len(loop.model.queue(5, cls).known) for cls in ALL_CLASSES)
+    assert known > 0, "the fabric learned no cell in RESYNC before the card reset"
+    loop.run(700)
+    result = loop.finish()
+    print(result)
+    assert result["lost_by_card"] > 0, "the card reset lost no cell"
+
+
+def test_mr4_card_reset_while_down_with_reports_judged_in_down_only_by_rule():
+    """A card reset while the port is already DOWN: reports are not judged in DOWN, so nothing the old
+    card reported survives into the new card's numbering."""
+    print("MR-4: card reset while DOWN, reports not judged in DOWN")
+    loop = mr4_loop(learn_in_down=False, reset_while_down=True)
+    loop.run(1000)
+    print(loop.finish())
+
+
+@pytest.mark.xfail(strict=True, reason="Reports learned in every fence state survive a card reset while the port "
+                   "is DOWN, because no DOWN entry forgets them, and the new card's cells conflict with them")
+def test_mr4_card_reset_while_down_with_reports_learned_in_down():
+    """The same card reset while DOWN with every report learned in every fence state."""
+    print("MR-4: card reset while DOWN, reports learned in DOWN")
+    loop = mr4_loop(learn_in_down=True, reset_while_down=True)
+    loop.run(1000)
+    print(loop.finish())
+
+
+def pass_rule_loop(pass_rule):
+    """One cell of input 0 with group {2, 3}: output 2 is DOWN at activation and output 3 has no credit,
+    so no copy is granted. Input 0 then goes DOWN, outputs 2 and 3 come back and input 0 is readmitted."""
+    loop = McLoop(mc_rate=0.0, groups={0: 0b1100}, pass_rule=pass_rule, busy_rate=0.0)
+    loop.bring_up([0, 1, 3])
+    loop.credit.limit[3] = [0, 0]
+    loop.run(2)
+    uid = loop.add_cell(0, 0, 0)
+    loop.run(40)
+    assert loop.fates.get((uid, 2)) == FENCED, "the copy to output 2 was not lost at activation"
+
+    def credit_back():
+        loop.credit.limit[3] = [16, 16]
+
+    loop.at(60, "fence", 0, DOWN)
+    loop.at(70, "fence", 2, RESYNC)
+    loop.at(71, "fence", 2, UP)
+    loop.at(75, "call", credit_back)
+    loop.at(80, "fence", 0, RESYNC)
+    loop.readmit(0, 100)
+    loop.run(100)
+    return loop.finish()
+
+
+def test_input_fence_passes_cells_with_lost_copies():
+    """B moves past the youngest cell with a copy granted or counted lost, so the cell whose copy to
+    output 2 was lost at activation is passed, its copy to 3 is lost, and no copy gets a second fate."""
+    print("Input fence, pass rule: granted or counted")
+    result = pass_rule_loop(PASS_DECIDED)
+    print(result)
+    expect("delivered", result["delivered"], 0)
+    expect("lost", result["lost"], 2)
+
+
+@pytest.mark.xfail(strict=True, reason="B moved only past cells with a granted copy leaves a cell whose copy was "
+                   "lost at activation, so it is learned again and the lost copy is delivered")
+@pytest.mark.parametrize("pass_rule", [PASS_GRANTED, PASS_TRACK])
+def test_input_fence_passes_only_granted_cells(pass_rule):
+    """The same case with B moved past granted cells only (and the cells emptied by the output fence)."""
+    print(f"Input fence, pass rule {pass_rule}")
+    print(pass_rule_loop(pass_rule))
+
+
+def down_header_loop(released_cycle):
+    """Input 0 holds cell a (group {1, 2}) and cell b (group {2}); output 2 has no credit, so a is granted
+    to output 1 only and b waits behind it. Input 0 goes DOWN, so B passes a but not b."""
+    loop = McLoop(mc_rate=0.0, groups={0: 0b0110, 1: 0b0100}, busy_rate=0.0, released_cycle=released_cycle)
+    loop.bring_up(range(4))
+    loop.credit.limit[2] = [0, 0]
+    loop.run(2)
+    loop.add_cell(0, 0, 0)
+    loop.add_cell(0, 0, 1)
+    loop.run(40)
+    expect("base before the fence", loop.model.queue(0, 0).base, 0)
+
+    def credit_back():
+        loop.credit.limit[2] = [16, 16]
+
+    loop.at(50, "fence", 0, DOWN)
+    loop.at(55, "call", credit_back)
+    loop.at(70, "fence", 0, RESYNC)
+    loop.readmit(0, 90)
+    loop.run(100)
+    return loop.finish()
+
+
+@pytest.mark.xfail(strict=True, reason="The first header that shows DOWN carries B of cycle 4t + 1, before the "
+                   "input fence of cycle 4t + 2 moves it, and the card numbers cell b from it, so the next header "
+                   "passes b and the card drops it unsent")
+def test_down_header_released_count_at_specified_cycle():
+    """The header of the slot in which input 0 enters DOWN carries the released count of cycle 4t + 1."""
+    print("DOWN header with the released count of cycle 4t + 1")
+    print(down_header_loop(released_cycle=1))
+
+
+def test_down_header_released_count_after_the_input_fence():
+    """With the released count taken after the input fence, the card keeps cell b under its number,
+    and b is delivered after readmission."""
+    print("DOWN header with the released count after the input fence")
+    result = down_header_loop(released_cycle=3)
+    print(result)
+    expect("delivered", result["delivered"], 2)
+    expect("lost", result["lost"], 1)
+
+
+def test_mr5_lost_report_of_the_base_cell_repeats_within_8_slots():
+    """MR-5: one class-0 queue waits on its base cell while new cells of both classes keep arriving.
+    The report of the base cell is lost, and the fabric learns it within 8 slots of the loss."""
+    print("MR-5: lost report of the base cell")
+    loop = McLoop(nports=4, sources=[0], mc_rate=0.7, busy_rate=0.0, groups={0: 0b0010, 1: 0b0100})
+    loop.bring_up(range(4))
+    loop.run(200)
+    lost = {}
+
+    def drop_base(slot, port, report):
+        queue = loop.model.queue(port, report.cls)
+        if not lost and port == 0 and report.cls == 0 and report.seq == queue.base and queue.base not in queue.known:
+            lost.update(slot=slot, seq=report.seq)
+            return False
+        return True
+
+    def forget_base():
+        queue = loop.model.queue(0, 0)
+        queue.known.pop(queue.base, None)
+
+    # Make the base cell unknown again, as if its first report had been lost
+    loop.model.credit.limit[1] = [0, 0]
+    loop.run(20)
+    forget_base_slot = loop.slot
+    loop.model.credit.limit[1] = [16, 16]
+    loop.report_filter = drop_base
+    for _ in range(60):
+        loop.step()
+        if lost:
+            break
+    assert lost, "no report of the base cell to lose"
+    learned = None
+    for _ in range(20):
+        loop.step()
+        if lost["seq"] in loop.model.queue(0, 0).known or loop.model.queue(0, 0).base != lost["seq"]:
+            learned = loop.slot - 1
+            break
+    assert learned is not None, f"base cell {lost['seq']} not learned 20 slots after its report was lost"
+    print(f"report lost in slot {lost['slot']}, learned in slot {learned}")
+    assert learned - lost["slot"] <= 8, f"learned {learned - lost['slot']} slots after the loss"
+    loop.report_filter = None
+    loop.finish()
