@@ -897,3 +897,178 @@ def test_mr5_lost_report_of_the_base_cell_repeats_within_8_slots():
     assert learned - lost["slot"] <= 8, f"learned {learned - lost['slot']} slots after the loss"
     loop.report_filter = None
     loop.finish()
+
+
+# Card
+
+
+def card_with_cells(counts, latency=5):
+    """Return a card holding counts[cls] cells of each class, group 1, every one arrived in turn."""
+    card = McCardQueues(0, latency)
+    uid = 0
+    for k in range(max(counts)):
+        for cls in ALL_CLASSES:
+            if k < counts[cls]:
+                card.arrive(cls, 1, uid, uid)
+                uid += 1
+    return card
+
+
+def reported(card, count, start_slot=0):
+    """Send `count` uplink cells and return the (cls, index) each one reports."""
+    names = []
+    for slot in range(start_slot, start_slot + count):
+        uplink = card.uplink(slot)
+        names.append(None if not uplink.report.valid else (uplink.report.cls, card.report_log[-1][2][1]))
+    return names
+
+
+def test_card_report_choice():
+    """Every fourth uplink cell reports the oldest unreleased cell of a class, the classes in turn; the
+    others report unreported cells by arrival, then walk each class round-robin, the classes in turn."""
+    print("Card MC report choice")
+    card = card_with_cells([3, 2])
+    names = reported(card, 12)
+    expect("reports", names, [
+        (0, 0), (1, 0), (0, 1), (1, 1),
+        (1, 0), (0, 2), (0, 0), (1, 0),
+        (0, 0), (0, 1), (1, 1), (0, 2),
+    ])
+
+
+def test_card_reports_stay_in_the_known_range():
+    """The card reports no cell 64 or more past its released count."""
+    card = card_with_cells([100, 0])
+    names = reported(card, 400)
+    expect("highest index reported", max(name[1] for name in names), 63)
+    card.downlink(0, True, UP, (10, 0))
+    names = reported(card, 400, start_slot=400)
+    expect("highest index reported after 10 releases", max(name[1] for name in names), 73)
+
+
+def test_mr5_card_repeats_each_oldest_cell_within_8_cells():
+    """MR-5: with 16 unreleased cells of each class and new cells arriving, each class's oldest
+    unreleased cell is reported at least once in every 8 consecutive uplink cells."""
+    card = card_with_cells([16, 16])
+    uid = 100
+    gaps = {0: [], 1: []}
+    last = {0: None, 1: None}
+    for slot in range(400):
+        if slot % 2 == 0:
+            card.arrive(slot % 4 // 2, 1, slot, uid)
+            uid += 1
+        card.uplink(slot)
+        name = card.report_log[-1][2]
+        for cls in ALL_CLASSES:
+            if name == (cls, card.released_index[cls]):
+                if last[cls] is not None:
+                    gaps[cls].append(slot - last[cls])
+                last[cls] = slot
+    print("largest gaps", {cls: max(g) for cls, g in gaps.items()})
+    for cls in ALL_CLASSES:
+        assert gaps[cls] and max(gaps[cls]) <= 8, f"class {cls}: oldest cell reported with gaps up to {max(gaps[cls])}"
+
+
+def test_card_answer_and_drop_rules():
+    """The card answers with the named cell if it holds it, else idle; it drops a cell once released and
+    every grant it received for it is answered, taking a grant before the released count of its header."""
+    card = card_with_cells([3, 0])
+    card.downlink(10, True, UP, (1, 0), grant=(0, 0, 15))
+    expect("cell 0 kept for its grant", [c.index for c in card.queues[0]], [0, 1, 2])
+    card.downlink(11, True, UP, (1, 0), grant=(0, 9, 16))
+    uplink = card.uplink(15)
+    expect("answer to cell 0", (uplink.cell.index, uplink.stamp), (0, 15))
+    expect("cell 0 dropped after its answer", [c.index for c in card.queues[0]], [1, 2])
+    expect("answer to cell 9", card.uplink(16).cell, None)
+    card.downlink(12, True, UP, (3, 0))
+    expect("cells dropped at release", [c.index for c in card.queues[0]], [])
+    expect("dropped", card.dropped, [0, 1, 2])
+
+
+def test_card_freed_class_alternates_and_restarts_at_reset():
+    """The freed count alternates its class cell by cell from class 0, and again after a reset."""
+    card = card_with_cells([1, 1])
+    expect("classes", [card.uplink(slot).freed_cls for slot in range(5)], [0, 1, 0, 1, 0])
+    card.reset()
+    expect("classes after reset", [card.uplink(slot).freed_cls for slot in range(5, 8)], [0, 1, 0])
+
+
+def test_card_reset_numbers_from_a_down_header():
+    """A reset card holds its cells unnumbered and reports nothing until a header shows DOWN, asks for
+    DOWN again on a RESYNC header, and numbers from the released count of the DOWN header."""
+    card = card_with_cells([5, 5])
+    card.reset()
+    expect("lost", len(card.lost), 10)
+    card.arrive(0, 2, 20, 50)
+    card.downlink(20, True, UP, (40, 7))
+    expect("report before DOWN", card.uplink(21).report.valid, 0)
+    card.downlink(21, True, RESYNC, (40, 7))
+    expect("DOWN asked for", card.needs_down, True)
+    card.downlink(22, True, DOWN, (41, 7))
+    card.arrive(1, 2, 23, 51)
+    expect("class 0 numbers", [c.seq for c in card.queues[0]], [41])
+    expect("class 1 numbers", [c.seq for c in card.queues[1]], [7])
+    uplink = card.uplink(23)
+    expect("first report", (uplink.report.cls, uplink.report.seq, uplink.report.group), (0, 41, 2))
+
+
+def test_card_down_header_keeps_numbers_and_reports_again():
+    """A header that shows DOWN drops the answered cells and those the released count passes, keeps the
+    numbers of the rest when B has passed every granted cell, and marks every kept cell unreported."""
+    card = card_with_cells([4, 0])
+    reported(card, 8)
+    card.downlink(0, True, UP, (0, 0), grant=(0, 0, 5))
+    card.uplink(5)
+    card.downlink(6, True, DOWN, (1, 0))
+    expect("kept", [(c.seq, c.reported) for c in card.queues[0]], [(1, False), (2, False), (3, False)])
+
+
+# Header layouts
+
+
+def test_mc_uplink_header_layout():
+    """MC fields of the uplink header: type 111:110, dest 109:105, MC report 33:17, freed class 16."""
+    print("MC header layouts")
+    header = McUpHeader(cell_type=CELL_MC, dest=0x15, cls=1, stamp=0xC3,
+                        mc_report=McReport(1, 1, 0xA5, 0x5A), freed_cls=1, freed=200)
+    value = header.pack()
+    expect("type", value >> 110 & 3, 2)
+    expect("dest", value >> 105 & 0x1F, 0x15)
+    expect("class", value >> 104 & 1, 1)
+    expect("stamp", value >> 96 & 0xFF, 0xC3)
+    expect("MC report", value >> 17 & 0x1FFFF, 1 << 16 | 1 << 15 | 0xA5 << 7 | 0x5A)
+    expect("MC valid bit 33", value >> 33 & 1, 1)
+    expect("freed class bit 16", value >> 16 & 1, 1)
+    expect("freed", value & 0xFFFF, 200)
+    report_a = crc.Report(1, 3, 1, 0x123, 0x456)
+    value = McUpHeader(report_a=report_a).pack()
+    expect("report A at 95:65", value >> 65 & (1 << 31) - 1, report_a.pack())
+    expect("round trip", McUpHeader.unpack(header.pack()).pack(), header.pack())
+    expect("MC report decoded", McUpHeader.unpack(header.pack()).mc_report, McReport(1, 1, 0xA5, 0x5A))
+
+
+def test_mr3_freed_count_names_its_class():
+    """MR-3: a freed count of class 1 (200) reads as class 1 whatever the slot, so a restarted card's
+    counts reach the right class."""
+    for freed_cls, count in ((0, 5000), (1, 200)):
+        header = McUpHeader.unpack(McUpHeader(freed_cls=freed_cls, freed=count).pack())
+        expect(f"class {freed_cls} count", (header.freed_cls, header.freed), (freed_cls, count))
+
+
+def test_mc_downlink_header_layout():
+    """MC grant: flag at 95, sequence bits 4:0 in the grant port field and 7:5 at 94:92; released counts
+    of class 0 at 103:96 and class 1 at 111:104; bits 91:0 as for unicast."""
+    base = crc.DownHeader(cell_type=CELL_MC, source=9, cls=1, grant_valid=1, grant_cls=1, grant_stamp=0x44,
+                          fence_state=2, delivered=(3, 4), freed=(5, 6))
+    header = McDownHeader(base, grant_mc=1, grant_seq=0xE7, released=(0x12, 0x34))
+    value = header.pack()
+    expect("MC flag", value >> 95 & 1, 1)
+    expect("sequence 4:0 in grant port", value >> 75 & 0x1F, 0x07)
+    expect("sequence 7:5", value >> 92 & 7, 7)
+    expect("released class 0", value >> 96 & 0xFF, 0x12)
+    expect("released class 1", value >> 104 & 0xFF, 0x34)
+    expect("type", value >> 90 & 3, 2)
+    unicast = crc.DownHeader(**{**base.__dict__, "grant_port": 0x07}).pack()
+    expect("bits 91:0", value & (1 << 92) - 1, unicast)
+    decoded = McDownHeader.unpack(value)
+    expect("round trip", (decoded.grant_mc, decoded.grant_seq, decoded.released), (1, 0xE7, (0x12, 0x34)))
