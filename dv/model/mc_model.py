@@ -153,6 +153,8 @@ class McCounters:
     slot_fates: dict = field(default_factory=lambda: {r: 0 for r in (DELIVERED, UNEXPECTED) + LOST_REASONS})
     conflicts: int = 0
     past_range: int = 0
+
+    # Model-only figures
     learned: int = 0
     stale: int = 0
     stale_deepest: int = 0
@@ -449,7 +451,7 @@ class McTrackModel:
 
     def answer(self, port, slot, cell, scheduled):
         """Give every copy of the MC grant of answer slot `slot` its fate, from the cell that entered and
-        the scheduled mask of cycle 4 slot. Return (slot fate or None, mask of outputs copied to)."""
+        the scheduled mask of cycle 4 * slot. Return (slot fate or None, mask of outputs copied to)."""
         grants = self.history.get(slot, {})
         grant = grants.pop(port, None)
         if not grants:

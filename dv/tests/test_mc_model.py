@@ -363,7 +363,7 @@ class McLoop:
 
     def _empty(self):
         return (all(card.held() == 0 for card in self.cards) and not self.model.history and not self.events
-                and not any(self.uplink_pipe.values()))
+                and not any(up.cell for pipe in self.uplink_pipe.values() for up, _ in pipe.values()))
 
     def finish(self):
         """Drain, then check every cell's copies, the counters, credit and the released counts."""
@@ -1072,3 +1072,18 @@ def test_mc_downlink_header_layout():
     expect("bits 91:0", value & (1 << 92) - 1, unicast)
     decoded = McDownHeader.unpack(value)
     expect("round trip", (decoded.grant_mc, decoded.grant_seq, decoded.released), (1, 0xE7, (0x12, 0x34)))
+
+
+@pytest.mark.parametrize("seed", [8, 9])
+def test_long_links_with_fences_and_resets(seed):
+    """8 ports at L = 12 with five slots on each link, fences and card resets under errors."""
+    print(f"MC loop, 8 ports, L = 12, link delay 5, seed {seed}")
+    loop = McLoop(nports=8, latency=12, link_delay=5, seed=seed, report_loss=0.03, up_header_error=0.01,
+                  down_header_error=0.01, answer_mismatch=0.01, released_cycle=3, credit_limit=24)
+    loop.bring_up(range(8))
+    fence_scenario(loop, seed, 8, 300, 4000, ["down", "degraded", "reset", "reset_down"])
+    loop.run(4200)
+    result = loop.finish()
+    lost = lost_counts(loop)
+    print(result, lost)
+    assert lost[FENCED] > 0 and result["lost_by_card"] > 0, "no fence or card reset took effect"
