@@ -526,7 +526,7 @@ class McTrackCycles:
         self.shown = {}
         self.reports = None
         self.grants = None
-        self.tables = {}
+        self.tables = {cycle: list(model.groups) for cycle in range(-3, 0)}
         self.choices = {}
         self.snapshots = {}
         self.pulses = {}
@@ -582,7 +582,7 @@ class McTrackCycles:
                     model.fence(port, before[port], after[port])
 
         # Activate the inputs of this phase with the candidates chosen two cycles before
-        table = self.tables.get(x - 3, list(model.groups))
+        table = self.tables[x - 3]
         for port in range(phase, self.n, PHASES):
             model.activate(port, self.choices.pop((x, port), None), self.scheduled_shown(x - 1), table)
 
