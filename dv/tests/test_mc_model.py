@@ -507,13 +507,14 @@ class CycleBench:
         self.state = [UP] * nports
         self.trace = []
 
-    def run_to(self, cycle, reports=None, grants=None):
-        """Clock up to and including `cycle`; reports go in at phase 2 and grants at phase 3 of it."""
+    def run_to(self, cycle, reports=None, grants=None, group_write=None):
+        """Clock up to and including `cycle`; reports go in at phase 2, grants at phase 3 and a group
+        write in any phase of it."""
         while self.cycles.cycle < cycle:
             x = self.cycles.cycle + 1
             last = x == cycle
             outputs = self.cycles.clock(self.state, reports=reports if last else None,
-                                        grants=grants if last else None)
+                                        grants=grants if last else None, group_write=group_write if last else None)
             self.trace.append(outputs)
         return self.trace[-1]
 
@@ -579,6 +580,22 @@ def test_cycles_activation_phase_and_class_turns():
                 activations.append((cycle, cls))
                 seen[cls] = count
     expect("activations (cycle, class)", activations, [(18, 0), (22, 1), (26, 0), (30, 1)])
+
+
+@pytest.mark.parametrize("write_cycle, residue", [(13, 0b0100), (14, 0b0010)])
+def test_cycles_group_write_reaches_activation_three_cycles_on(write_cycle, residue):
+    """Input 0 is UP from cycle 13 and activates its cell in cycle 16. A group write strobed in cycle 13
+    sets the residue; one strobed in cycle 14 comes too late."""
+    bench = CycleBench({1: 0b0010})
+    bench.state[0] = RESYNC
+    bench.run_to(2, reports=[(0, 0, 1, "cell 0"), None, None, None])
+    bench.run_to(12)
+    bench.state[0] = UP
+    bench.run_to(write_cycle, group_write=(1, 0b0100))
+    bench.run_to(15)
+    expect("active before cycle 16", bench.model.queue(0, 0).active_count(), 0)
+    bench.run_to(16)
+    expect("residue", bench.model.queue(0, 0).active[0].residue, residue)
 
 
 def test_cycles_fence_masks_and_lost_pulse():
@@ -1087,3 +1104,27 @@ def test_long_links_with_fences_and_resets(seed):
     lost = lost_counts(loop)
     print(result, lost)
     assert lost[FENCED] > 0 and result["lost_by_card"] > 0, "no fence or card reset took effect"
+
+
+def test_cycles_input_fence_passes_the_granted_cell():
+    """Input 0 holds cell 0 granted to output 1 (residue {2}), cell 1 active and cell 2 active, neither
+    with a copy decided. Input 0 goes DOWN at the start of slot 5: in cycle 22 B moves past cell 0, its
+    copy to output 2 is lost, cells 1 and 2 are made inactive and every known cell is forgotten."""
+    print("MC tracker timing: input fence")
+    bench = CycleBench({1: 0b0110, 2: 0b1000})
+    for slot, (seq, group) in enumerate([(0, 1), (1, 2), (2, 2)]):
+        bench.run_to(4 * slot + 2, reports=[(0, seq, group, f"cell {seq}"), None, None, None])
+    bench.run_to(11, grants=[(0, 0, 0b0010), None, None, None])
+    out = bench.run_to(20)
+    expect("active cells", [entry(out, 0, 0, seq)[0] for seq in range(3)], [True, True, True])
+    expect("grantable", out.grantable[0][0], [False, False, True, True])
+    bench.state[0] = DOWN
+    out = bench.run_to(22)
+    expect("released in cycle 22", out.released[0], [0, 0])
+    out = bench.run_to(23)
+    expect("released in cycle 23", out.released[0], [1, 0])
+    out = bench.run_to(24)
+    expect("lost pulse in cycle 24", out.lost, [1, 0, 0, 0])
+    expect("active cells in cycle 24", [e[0] for e in out.cells[0][0]], [False] * 4)
+    expect("fates", [(f.cycle, f.seq, f.output, f.reason) for f in bench.model.fates], [(22, 0, 2, FENCED)])
+    expect("known cells", bench.model.queue(0, 0).known, {})
