@@ -38,9 +38,10 @@ STAMP_MOD = 1 << STAMP_W
 AGE_MAX = 4095
 PHASES = 4
 
-# Offsets from MC_KNOWN up to MC_KNOWN + past_span - 1 are past the known range, the rest are stale
-PAST_SPAN_TRACK = 32
+# Offsets from MC_KNOWN up to MC_KNOWN + past_span - 1 are past the known range, the rest are stale.
+# The loop rules and the tracker section of the specification give different spans.
 PAST_SPAN_PROTO = 64
+PAST_SPAN_TRACK = 32
 
 DOWN, RESYNC, UP, DEGRADED = 0, 1, 2, 3
 SCHEDULED_STATES = (UP, DEGRADED)
@@ -194,7 +195,7 @@ class McQueueState:
 class McTrackModel:
     """MC state of one fabric, its grant history and the fate of every copy."""
 
-    def __init__(self, nports, latency, credit=None, known_range=MC_KNOWN, past_span=PAST_SPAN_TRACK,
+    def __init__(self, nports, latency, credit=None, known_range=MC_KNOWN, past_span=PAST_SPAN_PROTO,
                  pass_rule=PASS_DECIDED, learn_in_down=False, strict=True):
         self.nports = nports
         self.latency = latency

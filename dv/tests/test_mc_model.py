@@ -630,9 +630,9 @@ def model_with_base(base, **options):
     return model
 
 
-def test_mr6_stale_report_140_below_base_is_ignored():
-    """MR-6: B = 150. A report 140 below B is stale: no count, no group stored, the known range unchanged.
-    Offsets 0 and 63 are learned, 64 and 95 are past the range and 96 is stale."""
+def test_mr6_stale_reports_never_alias():
+    """MR-6: B = 150. Offsets 0 and 63 are learned, and 64 and 127 are past the range and counted.
+    Reports 64 and 128 below B are stale: no count, no group stored and the known range unchanged."""
     print("MC learning by offset from the base")
     model = model_with_base(150)
     queue = model.queue(0, 0)
@@ -640,23 +640,26 @@ def test_mr6_stale_report_140_below_base_is_ignored():
     expect("offset 0", model.learn(0, 0, 150, 5), LEARNED)
     expect("offset 63", model.learn(0, 0, (150 + 63) % 256, 6), LEARNED)
     known = dict((seq, cell.group) for seq, cell in queue.known.items())
-    expect("140 below", model.learn(0, 0, 10, 9), STALE)
-    expect("known after the stale report", dict((s, c.group) for s, c in queue.known.items()), known)
-    expect("protocol errors after the stale report", (counters.conflicts, counters.past_range), (0, 0))
+    expect("64 below", model.learn(0, 0, 150 - 64, 9), STALE)
+    expect("128 below", model.learn(0, 0, 150 - 128, 9), STALE)
+    expect("known after the stale reports", dict((s, c.group) for s, c in queue.known.items()), known)
+    expect("protocol errors after the stale reports", (counters.conflicts, counters.past_range), (0, 0))
     expect("offset 64", model.learn(0, 0, (150 + 64) % 256, 1), PAST_RANGE)
-    expect("offset 95", model.learn(0, 0, (150 + 95) % 256, 1), PAST_RANGE)
-    expect("offset 96", model.learn(0, 0, (150 + 96) % 256, 1), STALE)
+    expect("offset 127", model.learn(0, 0, (150 + 127) % 256, 1), PAST_RANGE)
     expect("reports past the range", counters.past_range, 2)
     expect("stale reports", counters.stale, 2)
     expect("known", dict((s, c.group) for s, c in queue.known.items()), known)
 
 
-def test_mr6_stale_split_of_the_loop_rules():
-    """With the loop rules' split (64 to 127 past the range), a report 140 below B counts as past the
-    range, so the two specification sections disagree on that report; a report 128 below is stale."""
-    model = model_with_base(150, past_span=PAST_SPAN_PROTO)
-    expect("140 below", model.learn(0, 0, 10, 9), PAST_RANGE)
-    expect("128 below", model.learn(0, 0, 22, 9), STALE)
+@pytest.mark.parametrize("past_span, outcome", [(PAST_SPAN_TRACK, STALE), (PAST_SPAN_PROTO, PAST_RANGE)])
+def test_mr6_report_140_below_base(past_span, outcome):
+    """A report 140 below B (offset 116) is stale with the tracker section's split (64 to 95 past the
+    range) and past the range with the loop rules' split (64 to 127), so the two sections disagree on
+    it. A card that follows the loop rules never sends it: its stale reports lie at most 64 below B,
+    which every loop run in this file checks."""
+    model = model_with_base(150, past_span=past_span)
+    expect("140 below", model.learn(0, 0, 10, 9), outcome)
+    expect("known", model.queue(0, 0).known, {})
 
 
 def test_learning_repeat_conflict_and_down():
