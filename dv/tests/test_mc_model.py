@@ -6,8 +6,6 @@ import pytest
 
 from model.credit_model import CreditModel, ahead
 from model.mc_model import (
-    CELL_DATA,
-    CELL_IDLE,
     CELL_MC,
     DEGRADED,
     DELIVERED,
@@ -111,8 +109,6 @@ class McLoop:
         self.deaf_until = [0] * nports
         self.readmit_at = {}
         self.arrivals_on = [True] * nports
-        self.outcomes = {}
-        self.released_log = []
         self.checks = dict(copies=0, orders=0, answers=0)
         self.uplink_pipe = {}
         self.header_pipe = {}
@@ -236,7 +232,6 @@ class McLoop:
             grant = None if record is None else (record.cls, record.seq, record.stamp)
             arrival.append((port, (slot, self.state[port], tuple(released[port]), grant,
                                    tuple(self.credit.delivered[port]))))
-        self.released_log.append((slot, [tuple(r) for r in released]))
 
     def _arrivals(self, slot):
         for port in self.sources:
