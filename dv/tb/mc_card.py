@@ -200,7 +200,7 @@ class McCardQueues:
             return
         for cls in range(NCLASSES):
             if fence_state == FENCE_DOWN:
-                self._down_header(cls, released[cls])
+                self._down_header(cls, released[cls], tx_slot)
             else:
                 self._release(cls, released[cls], tx_slot)
             self._drop(cls)
@@ -232,16 +232,24 @@ class McCardQueues:
             if cell.index < self.released_index[cls]:
                 cell.released = True
 
-    def _down_header(self, cls, count):
-        """Apply a header that shows the port DOWN: the cells that the released count passes, that were
-        answered or are older than an answered cell go once their grants are answered; the rest are
-        numbered again from the released count and count as not reported."""
+    def _down_header(self, cls, count, tx_slot):
+        """Apply a header that shows the port DOWN. Every cell counts as not reported. A count that passes
+        every answered cell and not the next number is taken as any released count; otherwise, as after
+        a block reset, the answered cells and those older go once their grants are answered and the
+        rest are numbered again from the count."""
         queue = self.queues[cls]
-        youngest_answered = max((k for k, cell in enumerate(queue) if cell.answered), default=-1)
+        for cell in queue:
+            cell.reported = False
+        advance = (count - self.released_index[cls]) % SEQ_MOD
+        passed = self.released_index[cls] + advance
+        answered = [k for k, cell in enumerate(queue) if cell.answered and not cell.released]
+        if advance < SEQ_MOD // 2 and passed <= self.next_index[cls] and all(queue[k].index < passed for k in answered):
+            self._release(cls, count, tx_slot)
+            return
+        youngest_answered = max(answered, default=-1)
         kept = []
         for k, cell in enumerate(queue):
-            passed = 1 <= (count - cell.seq) % SEQ_MOD <= SEQ_MOD // 2
-            if cell.released or passed or k <= youngest_answered:
+            if cell.released or k <= youngest_answered:
                 cell.released = True
             else:
                 kept.append(cell)
@@ -253,7 +261,6 @@ class McCardQueues:
         start += (count - start) % SEQ_MOD
         for k, cell in enumerate(kept):
             cell.index = start + k
-            cell.reported = False
         self.released_index[cls] = start
         self.next_index[cls] = start + len(kept)
         self.walk_after[cls] = None

@@ -1126,3 +1126,16 @@ def test_cycles_input_fence_passes_the_granted_cell():
     expect("active cells in cycle 24", [e[0] for e in out.cells[0][0]], [False] * 4)
     expect("fates", [(f.cycle, f.seq, f.output, f.reason) for f in bench.model.fates], [(22, 0, 2, FENCED)])
     expect("known cells", bench.model.queue(0, 0).known, {})
+
+
+def test_card_down_header_after_a_block_reset():
+    """A DOWN header whose count passes no answered cell (B = 200 after a block reset) drops the answered
+    cell and numbers the rest from the count, the granted cell that is not yet answered included."""
+    card = card_with_cells([4, 0])
+    card.downlink(0, True, UP, (0, 0), grant=(0, 0, 5))
+    card.downlink(1, True, UP, (0, 0), grant=(0, 1, 6))
+    card.uplink(5)
+    card.downlink(2, True, DOWN, (200, 0))
+    expect("cells", [(c.uid, c.seq, c.released) for c in card.queues[0]], [(1, 200, False), (2, 201, False), (3, 202, False)])
+    expect("dropped", card.dropped, [0])
+    expect("answer to the granted cell", card.uplink(6).cell.uid, 1)
