@@ -514,20 +514,20 @@ class McTrackOutputs:
 
 
 class McTrackCycles:
-    """Cycle timing of the MC tracker around McTrackModel.
+    """Cycle timing of the MC tracker around McTrackModel, from cycle `first_cycle` (0 out of reset).
 
     clock() takes the inputs of one cycle: the fence state each port shows, the MC report held for the
     slot's uplink cell (sampled at phase 2), the grants strobed at phase 3 and a group table write.
     It applies the events in their cycles and returns the outputs of that cycle."""
 
-    def __init__(self, model):
+    def __init__(self, model, first_cycle=0):
         self.model = model
         self.n = model.nports
-        self.cycle = -1
+        self.cycle = first_cycle - 1
         self.shown = {}
         self.reports = None
         self.grants = None
-        self.tables = {cycle: list(model.groups) for cycle in range(-3, 0)}
+        self.tables = {cycle: list(model.groups) for cycle in range(first_cycle - 3, first_cycle)}
         self.choices = {}
         self.snapshots = {}
         self.pulses = {}

@@ -115,6 +115,9 @@ class McLoop:
         self.classes = classes
         self.arrival_groups = {}
         self.report_filter = None
+        self.exempt = set()
+        self.block_resets = 0
+        self.retired = []
 
     def fail(self, message):
         raise AssertionError(f"slot {self.slot}: {message}")
@@ -187,6 +190,9 @@ class McLoop:
                 self._card_reset(event[1], slot)
             elif event[0] == "call":
                 event[1]()
+            elif event[0] == "block_reset":
+                self._block_reset(slot)
+                old_state = list(self.state)
         for port, when in list(self.readmit_at.items()):
             if slot >= when and self.state[port] == RESYNC and model.in_flight(port) == (0, 0):
                 self.state[port] = UP
@@ -251,6 +257,26 @@ class McLoop:
         self.cards[port].arrive(cls, group, self.slot, uid)
         self.uid += 1
         return uid
+
+    def _block_reset(self, slot):
+        """Reset the fabric: a new model, credit and tracker timing with every port DOWN. The cards keep
+        their cells, and those they hold now need not reach every output afterwards."""
+        self._check_fates()
+        old = self.model
+        self.retired.append(old)
+        self.credit = CreditModel(self.nports, self.credit.limit[0][0])
+        self.model = McTrackModel(self.nports, self.latency, credit=self.credit, known_range=old.known_range,
+                                  pass_rule=old.pass_rule, learn_in_down=old.learn_in_down)
+        for group, outputs in self.groups.items():
+            self.model.write_group(group, outputs)
+        self.cycles = McTrackCycles(self.model, first_cycle=slot * PHASES)
+        self.fate_position = 0
+        self.state = [DOWN] * self.nports
+        self.readmit_at = {}
+        for card in self.cards:
+            self.exempt.update(cell.uid for queue in card.queues for cell in queue)
+            self.exempt.update(uid for uid, *_ in card.unnumbered)
+        self.block_resets += 1
 
     def _freed(self, port, cls, count):
         """Take a freed count of one class unless it is ahead of granted."""
@@ -369,20 +395,21 @@ class McLoop:
         for card in self.cards:
             lost_by_card.update(card.lost)
         for uid, (port, cls, group, outputs) in self.cells.items():
-            if uid in lost_by_card:
+            if uid in lost_by_card or uid in self.exempt:
                 continue
             fated = sum(1 << j for j in range(self.nports) if (uid, j) in self.fates)
             if fated != outputs:
                 self.fail(f"cell {uid} of input {port} class {cls} group {group}: copies to {outputs:#x}, "
                           f"fates for {fated:#x}")
+        counters = [c for m in self.retired + [model] for c in m.counters]
         delivered = sum(1 for reason in self.fates.values() if reason == DELIVERED)
-        expect("copies forwarded", sum(c.copies_forwarded for c in model.counters), delivered)
-        expect("copies delivered", sum(c.copies_delivered for c in model.counters), delivered)
+        expect("copies forwarded", sum(c.copies_forwarded for c in counters), delivered)
+        expect("copies delivered", sum(c.copies_delivered for c in counters), delivered)
         for reason in LOST_REASONS:
-            counted = sum(c.copies_lost[reason] for c in model.counters)
+            counted = sum(c.copies_lost[reason] for c in counters)
             expect(f"copies lost ({reason})", counted, sum(1 for r in self.fates.values() if r == reason))
-        expect("conflicts", sum(c.conflicts for c in model.counters), 0)
-        expect("reports past the range", sum(c.past_range for c in model.counters), 0)
+        expect("conflicts", sum(c.conflicts for c in counters), 0)
+        expect("reports past the range", sum(c.past_range for c in counters), 0)
         for output in range(self.nports):
             expect(f"output {output} granted minus delivered", self.credit.granted[output], self.credit.delivered[output])
         for port, card in enumerate(self.cards):
@@ -390,7 +417,7 @@ class McLoop:
                 base = model.queue(port, cls).base
                 expect(f"port {port} class {cls} released count at the card", card.released_index[cls] % 256, base)
                 expect(f"port {port} class {cls} released count read", card.read_released[cls], base)
-        stale_deepest = max(c.stale_deepest for c in model.counters)
+        stale_deepest = max(c.stale_deepest for c in counters)
         assert stale_deepest <= MC_KNOWN, f"a stale report lay {stale_deepest} below the base"
         return dict(cells=len(self.cells), delivered=delivered, lost=len(self.fates) - delivered,
                     lost_by_card=len(lost_by_card), slots=self.slot, stale_deepest=stale_deepest, **self.checks)
@@ -1139,3 +1166,20 @@ def test_card_down_header_after_a_block_reset():
     expect("cells", [(c.uid, c.seq, c.released) for c in card.queues[0]], [(1, 200, False), (2, 201, False), (3, 202, False)])
     expect("dropped", card.dropped, [0])
     expect("answer to the granted cell", card.uplink(6).cell.uid, 1)
+
+
+@pytest.mark.parametrize("seed", [10, 11])
+def test_block_reset_under_traffic(seed):
+    """The fabric resets in mid-traffic while the cards keep their cells: no copy is delivered twice or
+    out of order across the reset, and every cell that arrives after it reaches every output."""
+    print(f"MC loop with a block reset, seed {seed}")
+    loop = McLoop(nports=6, seed=seed, report_loss=0.02, up_header_error=0.01, down_header_error=0.01,
+                  released_cycle=3)
+    loop.bring_up(range(6))
+    loop.at(1500, "block_reset")
+    loop.bring_up(range(6), slot=1530)
+    loop.run(3000)
+    result = loop.finish()
+    print(result, "cells held at the reset", len(loop.exempt))
+    assert loop.exempt, "the cards held no cell at the reset"
+    expect("block resets", loop.block_resets, 1)
