@@ -1183,3 +1183,17 @@ def test_block_reset_under_traffic(seed):
     print(result, "cells held at the reset", len(loop.exempt))
     assert loop.exempt, "the cards held no cell at the reset"
     expect("block resets", loop.block_resets, 1)
+
+
+@pytest.mark.long
+def test_32_ports_with_fences_and_resets():
+    """32 ports at L = 8 with three slots on each link, fences and card resets under errors."""
+    print("MC loop, 32 ports, L = 8, link delay 3")
+    loop = McLoop(nports=32, latency=8, link_delay=3, seed=3, report_loss=0.02, up_header_error=0.005,
+                  down_header_error=0.005, answer_mismatch=0.005, released_cycle=3, mc_rate=0.3, credit_limit=24)
+    loop.bring_up(range(32))
+    fence_scenario(loop, 3, 32, 200, 1200, ["down", "degraded", "reset", "reset_down"])
+    loop.run(1400)
+    result = loop.finish()
+    print(result, lost_counts(loop))
+    assert result["lost_by_card"] > 0 and lost_counts(loop)[FENCED] > 0, "no fence or card reset took effect"
