@@ -13,7 +13,7 @@ state that the specification says it reads:
     fence(port, before, after)          phase 2, input and output fences, DOWN
     activate(port, choice, ...)         phase port mod 4, candidate chosen two cycles before
 
-answer(port, cell, scheduled) gives every copy of the slot's MC grant its fate. McTrackCycles
+answer(port, slot, cell, scheduled) gives every copy of the slot's MC grant its fate. McTrackCycles
 applies the events at their cycles from the block's inputs and returns its outputs with their
 delays, one call a cycle.
 """

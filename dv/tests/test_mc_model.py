@@ -1197,3 +1197,17 @@ def test_32_ports_with_fences_and_resets():
     result = loop.finish()
     print(result, lost_counts(loop))
     assert result["lost_by_card"] > 0 and lost_counts(loop)[FENCED] > 0, "no fence or card reset took effect"
+
+
+@pytest.mark.parametrize("state, known", [(DOWN, False), (RESYNC, True)])
+def test_cycles_report_in_the_slot_of_a_fence_transition(state, known):
+    """A report in the slot in which input 1 enters DOWN from UP is not judged; one in the slot in which
+    it enters RESYNC from DOWN is learned. The state shown in cycle 4s + 1 decides."""
+    bench = CycleBench({1: 0b0001})
+    if state == RESYNC:
+        bench.state[1] = DOWN
+    bench.run_to(16)
+    bench.state[1] = state
+    bench.run_to(18, reports=[None, (0, 0, 1, "cell 0"), None, None])
+    bench.run_to(20)
+    expect("known", 0 in bench.model.queue(1, 0).known, known)
