@@ -60,16 +60,20 @@ class McUplink:
 class McCardQueues:
     """MC queues of one card, per class, with numbering, reports, answers and drops.
 
-    After a reset the card holds its new cells unnumbered, sends no MC report and answers MC grants
-    idle until it reads a good header that shows its port DOWN, and numbers its cells from that
-    header's released count. With `renumber_from_any_header` it takes the first good header instead."""
+    The card acts on a good header that shows its port DOWN only when the good header of the tx slot
+    before it showed DOWN too, because the first one carries the released count from before the input
+    fence moves it; of the first one it takes the grant alone. After a reset the card holds its new
+    cells unnumbered, sends no MC report and answers MC grants idle until it acts on a DOWN header, and
+    numbers its cells from that header's released count. With `act_on_first_down` it acts on every
+    good DOWN header."""
 
-    def __init__(self, port, latency, fail=None, known_range=KNOWN_RANGE, renumber_from_any_header=False):
+    def __init__(self, port, latency, fail=None, known_range=KNOWN_RANGE, act_on_first_down=False):
         self.port = port
         self.latency = latency
         self.fail = fail or self._raise
         self.known_range = known_range
-        self.renumber_from_any_header = renumber_from_any_header
+        self.act_on_first_down = act_on_first_down
+        self.last_good = None
         self.queues = [[] for _ in range(NCLASSES)]
         self.unnumbered = []
         self.next_index = [0] * NCLASSES
@@ -121,6 +125,7 @@ class McCardQueues:
         self.lost.extend(uid for uid, *_ in self.unnumbered)
         self.unnumbered = []
         self.grants.clear()
+        self.last_good = None
         self.numbered = False
         self.needs_down = False
         self.cells_sent = 0
@@ -191,9 +196,13 @@ class McCardQueues:
             if cell is not None:
                 cell.pending += 1
             self.grants[answer_slot] = McCardGrant(tx_slot, answer_slot, cls, seq, stamp, cell)
+        down_before = self.last_good == (tx_slot - 1, FENCE_DOWN)
+        self.last_good = (tx_slot, fence_state)
+        if fence_state == FENCE_DOWN and not (down_before or self.act_on_first_down):
+            return
         self.read_released = list(released)
         if not self.numbered:
-            if fence_state == FENCE_DOWN or self.renumber_from_any_header:
+            if fence_state == FENCE_DOWN:
                 self._number_from(released)
             elif fence_state == FENCE_RESYNC:
                 self.needs_down = True

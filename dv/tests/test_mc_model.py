@@ -58,15 +58,14 @@ class McLoop:
     the loop and checks that every cell the card did not lose in a reset has one fate per output of
     its group, and that the counters, credit and released counts agree.
 
-    released_cycle: the phase of slot t whose released count (B after the cycle before) the header of
-    tx slot t carries; 1 is the specification's cycle 4t + 1. link_delay: slots from the fabric to the
+    The header of tx slot t carries the released counts of cycle 4t + 1. link_delay: slots from the fabric to the
     card and back each way, so the card builds the uplink cell of slot s in slot s - link_delay and reads
     the header of tx slot t in slot t + link_delay."""
 
     def __init__(self, nports=4, latency=5, seed=1, mc_rate=0.5, credit_limit=16, report_loss=0.0,
                  up_header_error=0.0, down_header_error=0.0, answer_mismatch=0.0, busy_rate=0.2,
                  partial_rate=0.2, known_range=MC_KNOWN, pass_rule=PASS_DECIDED, learn_in_down=False,
-                 renumber_from_any_header=False, released_cycle=1, groups=None, queue_cap=48, sources=None,
+                 act_on_first_down=False, groups=None, queue_cap=48, sources=None,
                  link_delay=0, classes=ALL_CLASSES):
         assert 2 * link_delay < latency, "the card needs a slot to answer"
         self.nports = nports
@@ -81,14 +80,13 @@ class McLoop:
         self.busy_rate = busy_rate
         self.partial_rate = partial_rate
         self.queue_cap = queue_cap
-        self.released_cycle = released_cycle
         self.credit = CreditModel(nports, credit_limit)
         self.model = McTrackModel(nports, latency, credit=self.credit, known_range=known_range,
                                   pass_rule=pass_rule, learn_in_down=learn_in_down)
         self.cycles = McTrackCycles(self.model)
         self.cards = [
             McCardQueues(p, latency, fail=self.fail, known_range=known_range,
-                         renumber_from_any_header=renumber_from_any_header)
+                         act_on_first_down=act_on_first_down)
             for p in range(nports)
         ]
         all_ports = (1 << nports) - 1
@@ -201,8 +199,7 @@ class McLoop:
         outputs = self.cycles.clock(self.state)
 
         # Send each downlink header with the released counts of its cycle
-        if self.released_cycle == 1:
-            self._send_headers(slot, outputs.released)
+        self._send_headers(slot, outputs.released)
         reports = [None] * self.nports
         for port, (uplink, header_ok) in uplinks.items():
             report = uplink.report
@@ -213,9 +210,7 @@ class McLoop:
 
         # Grant from the flags that commit reads, masked with the fence states of this slot
         grants = self._schedule(outputs)
-        outputs = self.cycles.clock(self.state, grants=grants)
-        if self.released_cycle == 3:
-            self._send_headers(slot, outputs.released)
+        self.cycles.clock(self.state, grants=grants)
         self._check_fates()
 
         # Deliver the headers that reach the cards in this slot
@@ -484,11 +479,10 @@ def fence_scenario(loop, seed, nports, first, last, kinds):
 
 @pytest.mark.parametrize("seed", [5, 6, 7])
 def test_fences_and_card_resets_under_errors(seed):
-    """Ports flap through DOWN, DEGRADED and back, and cards reset, all under errors. The headers carry
-    the released count after the slot's input fence (see the known failure below for cycle 4t + 1)."""
+    """Ports flap through DOWN, DEGRADED and back, and cards reset, all under errors."""
     print(f"MC loop with fences and card resets, seed {seed}")
     loop = McLoop(nports=6, seed=seed, report_loss=0.03, up_header_error=0.01, down_header_error=0.01,
-                  answer_mismatch=0.01, released_cycle=3)
+                  answer_mismatch=0.01)
     loop.bring_up(range(6))
     fence_scenario(loop, seed, 6, 200, 5000, ["down", "degraded", "reset", "reset_down"])
     loop.run(5200)
@@ -500,13 +494,14 @@ def test_fences_and_card_resets_under_errors(seed):
 
 
 @pytest.mark.xfail(strict=True, reason="The first header that shows DOWN carries B from before the input fence "
-                   "moves it, and the card numbers its kept cells from that B, so the next header drops them unsent")
+                   "moves it, so a card that acts on it numbers its kept cells from that B and the next header "
+                   "drops them unsent")
 @pytest.mark.parametrize("seed", [5])
-def test_fences_without_card_resets_at_specified_header_cycle(seed):
-    """Fences under errors with the released count of cycle 4t + 1 in the header of tx slot t."""
-    print(f"MC loop with fences, released count of cycle 4t + 1, seed {seed}")
+def test_fences_with_cards_acting_on_the_first_down_header(seed):
+    """Fences under errors with cards that act on the first header that shows DOWN."""
+    print(f"MC loop with fences, cards acting on the first DOWN header, seed {seed}")
     loop = McLoop(nports=6, seed=seed, report_loss=0.03, up_header_error=0.01, down_header_error=0.01,
-                  answer_mismatch=0.01)
+                  answer_mismatch=0.01, act_on_first_down=True)
     loop.bring_up(range(6))
     fence_scenario(loop, seed, 6, 200, 5000, ["down", "degraded"])
     loop.run(5200)
@@ -758,8 +753,7 @@ def mr4_loop(learn_in_down, reset_while_down):
     card's cells name groups 4 to 7, which map to other outputs."""
     groups = {0: 0b0000_0011, 1: 0b0000_0110, 2: 0b0000_1100, 3: 0b0100_1000,
               4: 0b1001_0000, 5: 0b1000_0001, 6: 0b0110_0000, 7: 0b0000_0101}
-    loop = McLoop(nports=8, sources=[5], mc_rate=0.6, groups=groups, learn_in_down=learn_in_down, busy_rate=0.3,
-                  released_cycle=3)
+    loop = McLoop(nports=8, sources=[5], mc_rate=0.6, groups=groups, learn_in_down=learn_in_down, busy_rate=0.3)
     loop.arrival_groups[5] = [0, 1, 2, 3]
     loop.bring_up(range(8))
 
@@ -855,10 +849,10 @@ def test_input_fence_passes_only_granted_cells(pass_rule):
     print(pass_rule_loop(pass_rule))
 
 
-def down_header_loop(released_cycle):
+def down_header_loop(act_on_first_down):
     """Input 0 holds cell a (group {1, 2}) and cell b (group {2}); output 2 has no credit, so a is granted
     to output 1 only and b waits behind it. Input 0 goes DOWN, so B passes a but not b."""
-    loop = McLoop(mc_rate=0.0, groups={0: 0b0110, 1: 0b0100}, busy_rate=0.0, released_cycle=released_cycle)
+    loop = McLoop(mc_rate=0.0, groups={0: 0b0110, 1: 0b0100}, busy_rate=0.0, act_on_first_down=act_on_first_down)
     loop.bring_up(range(4))
     loop.credit.limit[2] = [0, 0]
     loop.run(2)
@@ -878,23 +872,23 @@ def down_header_loop(released_cycle):
     return loop.finish()
 
 
-@pytest.mark.xfail(strict=True, reason="The first header that shows DOWN carries B of cycle 4t + 1, before the "
-                   "input fence of cycle 4t + 2 moves it, and the card numbers cell b from it, so the next header "
-                   "passes b and the card drops it unsent")
-def test_down_header_released_count_at_specified_cycle():
-    """The header of the slot in which input 0 enters DOWN carries the released count of cycle 4t + 1."""
-    print("DOWN header with the released count of cycle 4t + 1")
-    print(down_header_loop(released_cycle=1))
-
-
-def test_down_header_released_count_after_the_input_fence():
-    """With the released count taken after the input fence, the card keeps cell b under its number,
-    and b is delivered after readmission."""
-    print("DOWN header with the released count after the input fence")
-    result = down_header_loop(released_cycle=3)
+def test_down_header_pair_keeps_the_waiting_cell():
+    """The header of the slot in which input 0 enters DOWN carries B = 0 from before the input fence and
+    the next one B = 1. The card acts on the second only, keeps cell b under its number, and b is
+    delivered after readmission."""
+    print("DOWN headers, card acting on the second of two")
+    result = down_header_loop(act_on_first_down=False)
     print(result)
     expect("delivered", result["delivered"], 2)
     expect("lost", result["lost"], 1)
+
+
+@pytest.mark.xfail(strict=True, reason="A card that acts on the first DOWN header numbers cell b from the B of "
+                   "cycle 4t + 1, which the input fence then passes, so the next header drops b unsent")
+def test_down_header_acting_on_the_first():
+    """The same case with a card that acts on the first header that shows DOWN."""
+    print("DOWN headers, card acting on the first")
+    print(down_header_loop(act_on_first_down=True))
 
 
 def test_mr5_lost_report_of_the_base_cell_repeats_within_8_slots():
@@ -1035,9 +1029,10 @@ def test_card_freed_class_alternates_and_restarts_at_reset():
     expect("classes after reset", [card.uplink(slot).freed_cls for slot in range(5, 8)], [0, 1, 0])
 
 
-def test_card_reset_numbers_from_a_down_header():
-    """A reset card holds its cells unnumbered and reports nothing until a header shows DOWN, asks for
-    DOWN again on a RESYNC header, and numbers from the released count of the DOWN header."""
+def test_card_reset_numbers_from_a_down_header_pair():
+    """A reset card holds its cells unnumbered and reports nothing until it reads two good headers of
+    consecutive tx slots that show DOWN, asks for DOWN again on a RESYNC header, and numbers from the
+    released count of the second DOWN header."""
     card = card_with_cells([5, 5])
     card.reset()
     expect("lost", len(card.lost), 10)
@@ -1046,23 +1041,31 @@ def test_card_reset_numbers_from_a_down_header():
     expect("report before DOWN", card.uplink(21).report.valid, 0)
     card.downlink(21, True, RESYNC, (40, 7))
     expect("DOWN asked for", card.needs_down, True)
-    card.downlink(22, True, DOWN, (41, 7))
-    card.arrive(1, 2, 23, 51)
+    card.downlink(22, True, DOWN, (40, 7))
+    card.downlink(23, False, DOWN, (41, 7))
+    card.downlink(24, True, DOWN, (41, 7))
+    expect("numbered after a lost header", card.numbered, False)
+    card.downlink(25, True, DOWN, (41, 7))
+    card.arrive(1, 2, 26, 51)
     expect("class 0 numbers", [c.seq for c in card.queues[0]], [41])
     expect("class 1 numbers", [c.seq for c in card.queues[1]], [7])
-    uplink = card.uplink(23)
+    uplink = card.uplink(26)
     expect("first report", (uplink.report.cls, uplink.report.seq, uplink.report.group), (0, 41, 2))
 
 
 def test_card_down_header_keeps_numbers_and_reports_again():
-    """A header that shows DOWN drops the answered cells and those the released count passes, keeps the
-    numbers of the rest when B has passed every granted cell, and marks every kept cell unreported."""
+    """The first header that shows DOWN gives its grant and nothing else. The second drops the answered
+    cells and those the released count passes, keeps the numbers of the rest and marks them unreported."""
     card = card_with_cells([4, 0])
     reported(card, 8)
     card.downlink(0, True, UP, (0, 0), grant=(0, 0, 5))
     card.uplink(5)
-    card.downlink(6, True, DOWN, (1, 0))
-    expect("kept", [(c.seq, c.reported) for c in card.queues[0]], [(1, False), (2, False), (3, False)])
+    card.downlink(6, True, DOWN, (0, 0), grant=(0, 1, 11))
+    expect("after the first DOWN header", [(c.seq, c.reported, c.pending) for c in card.queues[0]],
+           [(0, True, 0), (1, True, 1), (2, True, 0), (3, True, 0)])
+    card.downlink(7, True, DOWN, (2, 0))
+    expect("kept", [(c.seq, c.released, c.reported) for c in card.queues[0]],
+           [(1, True, False), (2, False, False), (3, False, False)])
 
 
 # Header layouts
@@ -1121,7 +1124,7 @@ def test_long_links_with_fences_and_resets(seed):
     """8 ports at L = 12 with five slots on each link, fences and card resets under errors."""
     print(f"MC loop, 8 ports, L = 12, link delay 5, seed {seed}")
     loop = McLoop(nports=8, latency=12, link_delay=5, seed=seed, report_loss=0.03, up_header_error=0.01,
-                  down_header_error=0.01, answer_mismatch=0.01, released_cycle=3, credit_limit=24)
+                  down_header_error=0.01, answer_mismatch=0.01, credit_limit=24)
     loop.bring_up(range(8))
     fence_scenario(loop, seed, 8, 300, 4000, ["down", "degraded", "reset", "reset_down"])
     loop.run(4200)
@@ -1163,6 +1166,7 @@ def test_card_down_header_after_a_block_reset():
     card.downlink(1, True, UP, (0, 0), grant=(0, 1, 6))
     card.uplink(5)
     card.downlink(2, True, DOWN, (200, 0))
+    card.downlink(3, True, DOWN, (200, 0))
     expect("cells", [(c.uid, c.seq, c.released) for c in card.queues[0]], [(1, 200, False), (2, 201, False), (3, 202, False)])
     expect("dropped", card.dropped, [0])
     expect("answer to the granted cell", card.uplink(6).cell.uid, 1)
@@ -1173,8 +1177,7 @@ def test_block_reset_under_traffic(seed):
     """The fabric resets in mid-traffic while the cards keep their cells: no copy is delivered twice or
     out of order across the reset, and every cell that arrives after it reaches every output."""
     print(f"MC loop with a block reset, seed {seed}")
-    loop = McLoop(nports=6, seed=seed, report_loss=0.02, up_header_error=0.01, down_header_error=0.01,
-                  released_cycle=3)
+    loop = McLoop(nports=6, seed=seed, report_loss=0.02, up_header_error=0.01, down_header_error=0.01)
     loop.bring_up(range(6))
     loop.at(1500, "block_reset")
     loop.bring_up(range(6), slot=1530)
@@ -1190,7 +1193,7 @@ def test_32_ports_with_fences_and_resets():
     """32 ports at L = 8 with three slots on each link, fences and card resets under errors."""
     print("MC loop, 32 ports, L = 8, link delay 3")
     loop = McLoop(nports=32, latency=8, link_delay=3, seed=3, report_loss=0.02, up_header_error=0.005,
-                  down_header_error=0.005, answer_mismatch=0.005, released_cycle=3, mc_rate=0.3, credit_limit=24)
+                  down_header_error=0.005, answer_mismatch=0.005, mc_rate=0.3, credit_limit=24)
     loop.bring_up(range(32))
     fence_scenario(loop, 3, 32, 200, 1200, ["down", "degraded", "reset", "reset_down"])
     loop.run(1400)
