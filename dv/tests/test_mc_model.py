@@ -907,14 +907,9 @@ def test_mr5_lost_report_of_the_base_cell_repeats_within_8_slots():
             return False
         return True
 
-    def forget_base():
-        queue = loop.model.queue(0, 0)
-        queue.known.pop(queue.base, None)
-
-    # Make the base cell unknown again, as if its first report had been lost
+    # Hold output 1 for 20 slots, then lose the first report of a base cell that is not yet known
     loop.model.credit.limit[1] = [0, 0]
     loop.run(20)
-    forget_base_slot = loop.slot
     loop.model.credit.limit[1] = [16, 16]
     loop.report_filter = drop_base
     for _ in range(60):
