@@ -5,7 +5,6 @@ from dataclasses import dataclass
 from tb import crc
 
 CELL_MC = 2
-CELL_HEADER_ERROR = 3
 SEQ_LOW_MASK = 0x1F
 SEQ_MASK = 0xFF
 GROUP_MASK = 0x7F
