@@ -493,21 +493,19 @@ def test_fences_and_card_resets_under_errors(seed):
     assert result["lost_by_card"] > 0, "no cell lost in a card reset"
 
 
-@pytest.mark.xfail(strict=True, reason="The first header that shows DOWN carries B from before the input fence "
-                   "moves it, so a card that acts on it numbers its kept cells from that B and the next header "
-                   "drops them unsent")
 @pytest.mark.parametrize("seed", [5])
 def test_fences_with_cards_acting_on_the_first_down_header(seed):
-    """Fences under errors with cards that act on the first header that shows DOWN."""
+    """Fences under errors with cards that act on the first header that shows DOWN. The first DOWN header
+    carries B from before the input fence moves it, so such a card numbers its kept cells from that B and
+    the next header drops them unsent. The loop checks must find a cell with copies but no fate."""
     print(f"MC loop with fences, cards acting on the first DOWN header, seed {seed}")
     loop = McLoop(nports=6, seed=seed, report_loss=0.03, up_header_error=0.01, down_header_error=0.01,
                   answer_mismatch=0.01, act_on_first_down=True)
     loop.bring_up(range(6))
     fence_scenario(loop, seed, 6, 200, 5000, ["down", "degraded"])
-    loop.run(5200)
-    result = loop.finish()
-    print(result, lost_counts(loop))
-    assert lost_counts(loop)[FENCED] > 0, "no copy lost as fenced"
+    with pytest.raises(AssertionError, match="fates for"):
+        loop.run(5200)
+        loop.finish()
 
 
 # Tracker timing
@@ -796,14 +794,15 @@ def test_mr4_card_reset_while_down_with_reports_judged_in_down_only_by_rule():
     print(loop.finish())
 
 
-@pytest.mark.xfail(strict=True, reason="Reports learned in every fence state survive a card reset while the port "
-                   "is DOWN, because no DOWN entry forgets them, and the new card's cells conflict with them")
 def test_mr4_card_reset_while_down_with_reports_learned_in_down():
-    """The same card reset while DOWN with every report learned in every fence state."""
+    """The same card reset while DOWN with every report learned in every fence state. No DOWN entry then
+    forgets the old card's reports, so the new card's cell is sent in place of the granted one, and the
+    loop checks must find it."""
     print("MR-4: card reset while DOWN, reports learned in DOWN")
     loop = mr4_loop(learn_in_down=True, reset_while_down=True)
-    loop.run(1000)
-    print(loop.finish())
+    with pytest.raises(AssertionError, match="forwarded cell .* but sent"):
+        loop.run(1000)
+        loop.finish()
 
 
 def pass_rule_loop(pass_rule):
@@ -840,13 +839,14 @@ def test_input_fence_passes_cells_with_lost_copies():
     expect("lost", result["lost"], 2)
 
 
-@pytest.mark.xfail(strict=True, reason="B moved only past cells with a granted copy leaves a cell whose copy was "
-                   "lost at activation, so it is learned again and the lost copy is delivered")
 @pytest.mark.parametrize("pass_rule", [PASS_GRANTED, PASS_TRACK])
 def test_input_fence_passes_only_granted_cells(pass_rule):
-    """The same case with B moved past granted cells only (and the cells emptied by the output fence)."""
+    """The same case with B moved past granted cells only (and the cells emptied by the output fence).
+    The cell whose copy was lost at activation is then learned again and the lost copy delivered, and the
+    loop checks must find the second fate."""
     print(f"Input fence, pass rule {pass_rule}")
-    print(pass_rule_loop(pass_rule))
+    with pytest.raises(AssertionError, match="delivered after fenced"):
+        pass_rule_loop(pass_rule)
 
 
 def down_header_loop(act_on_first_down):
@@ -883,12 +883,13 @@ def test_down_header_pair_keeps_the_waiting_cell():
     expect("lost", result["lost"], 1)
 
 
-@pytest.mark.xfail(strict=True, reason="A card that acts on the first DOWN header numbers cell b from the B of "
-                   "cycle 4t + 1, which the input fence then passes, so the next header drops b unsent")
 def test_down_header_acting_on_the_first():
-    """The same case with a card that acts on the first header that shows DOWN."""
+    """The same case with a card that acts on the first header that shows DOWN. It numbers cell b from the
+    B of cycle 4t + 1, which the input fence then passes, so the next header drops b unsent, and the loop
+    checks must find a cell with copies but no fate."""
     print("DOWN headers, card acting on the first")
-    print(down_header_loop(act_on_first_down=True))
+    with pytest.raises(AssertionError, match="fates for"):
+        down_header_loop(act_on_first_down=True)
 
 
 def test_mr5_lost_report_of_the_base_cell_repeats_within_8_slots():
