@@ -152,46 +152,55 @@ Uplink header (card to fabric)
      - Field
      - Meaning
    * - 111:110
-     - reserved
-     - Zero
-   * - 109:108
      - type
-     - 0 idle, 1 data; 2 and 3 are header errors
-   * - 107:103
+     - 0 idle, 1 data, 2 MC data; 3 is a header error
+   * - 109:105
      - dest
-     - Output port of a data cell
-   * - 102
+     - Output port of a data cell. On an MC data cell, bits 4:0 of the cell's sequence number, checked against the grant
+   * - 104
      - class
      - 0 high, 1 low
-   * - 101:94
+   * - 103:96
      - stamp
      - Answer stamp copied from the grant
-   * - 93
+   * - 95
      - report A valid
      -
-   * - 92:88
+   * - 94:90
      - report A port
      - Output port of the reported VOQ
-   * - 87
+   * - 89
      - report A class
      -
-   * - 86:75
+   * - 88:77
      - report A occupancy
      - Cells in the VOQ
-   * - 74:63
+   * - 76:65
      - report A grant count
      - Grants served with a data cell, cumulative mod 4096
-   * - 62:32
+   * - 64:34
      - report B
      - Same layout as report A, 31 bits lower
-   * - 31:16
-     - freed, class 1
-     - Cumulative freed-cell count of the card as egress, mod 65536
-   * - 15:0
-     - freed, class 0
+   * - 33
+     - MC report valid
      -
+   * - 32
+     - MC report class
+     - Class of the reported MC cell
+   * - 31:24
+     - MC report sequence number
+     - Sequence number of one of the card's unreleased MC cells of that class
+   * - 23:17
+     - MC report group
+     - Group of that cell
+   * - 16
+     - freed class
+     - Class of the freed count in bits 15:0
+   * - 15:0
+     - freed
+     - Cumulative freed-cell count of the card as egress for that class, mod 65536
 
-Every uplink cell, idle or data, carries reports and freed counts.
+Every uplink cell, idle or data, carries reports, the MC report field and a freed count. The card alternates the class of its freed count cell by cell.
 
 Downlink header (fabric to card)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -202,18 +211,27 @@ Downlink header (fabric to card)
    * - Bits of H
      - Field
      - Meaning
-   * - 111:92
-     - reserved
-     - Zero
+   * - 111:104
+     - released, class 1
+     - MC cells of class 1 of this card that the fabric has released, cumulative mod 256
+   * - 103:96
+     - released, class 0
+     -
+   * - 95
+     - grant MC
+     - The grant is an MC grant
+   * - 94:92
+     - grant sequence number, high bits
+     - Bits 7:5 of the sequence number of an MC grant, zero for a unicast grant
    * - 91:90
      - type
-     - 0 idle, 1 data
+     - 0 idle, 1 data, 2 MC copy
    * - 89:85
      - source
-     - Input port of a data cell, zero on idle cells
+     - Input port of a data cell or MC copy, zero on idle cells
    * - 84
      - class
-     - Class of a data cell, from the grant
+     - Class of a data cell or MC copy, from the grant
    * - 83
      - mark degraded
      - The input port was DEGRADED in cycle ``4s + 4``, where ``s`` is the slot in which the cell entered the crossbar
@@ -228,7 +246,7 @@ Downlink header (fabric to card)
      - The card is granted
    * - 79:75
      - grant port
-     - Output port of the granted VOQ
+     - Output port of the granted VOQ. On an MC grant, bits 4:0 of the sequence number
    * - 74
      - grant class
      -
@@ -240,7 +258,7 @@ Downlink header (fabric to card)
      - 0 DOWN, 1 RESYNC, 2 UP, 3 DEGRADED
    * - 63:48
      - delivered, class 1
-     - Cells of the class forwarded to this card, cumulative mod 65536, this cell included
+     - Cells and MC copies of the class forwarded to this card, cumulative mod 65536, this cell included
    * - 47:32
      - delivered, class 0
      -
@@ -251,7 +269,7 @@ Downlink header (fabric to card)
      - freed, class 0
      -
 
-Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload. A header without a grant has all grant fields zero. The fence state and freed counts in the header of tx slot ``t`` are those of cycle ``4t + 1``.
+Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload. A header without a grant has all grant fields zero, the MC flag and the high sequence bits included. The fence state, the freed counts and the released counts in the header of tx slot ``t`` are those of cycle ``4t + 1``. An MC copy carries its own source, class and marks like a unicast data cell and no sequence number, because copies reach each output in queue order.
 
 Timing at the pins
 ------------------
@@ -506,6 +524,164 @@ The fence decides in the first cycle of every slot and shows the new state from 
 An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. This holds even when the same window also ends with at most ``clear_threshold`` errored cells, which can happen only when ``clear_threshold`` is at least ``degrade_threshold``. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
 An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A window is judged with the degrade and clear thresholds live in the slot in which it ends. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
+
+Multicast
+---------
+
+A card keeps one multicast (MC) queue per class beside its VOQs. Every MC cell names one of 128 groups, and the group table (see the register description) maps each group to a set of outputs. The fabric serves each MC queue from its head with fanout splitting: in a slot an input sends at most one cell, unicast or MC, and the crossbar copies an MC cell to a subset of the outputs that still need it (its residue). Each output receives the MC cells of one input and class in queue order, and no copy is ever sent twice.
+
+The rules below hold for each input and class separately, called a queue. Sequence numbers are 8 bits, and their sums and differences are taken mod 256.
+
+Sequence numbers and the released count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The card numbers the cells of a queue in queue order. The fabric releases the cells of a queue in the same order, and its released count ``B`` (the base) is the number of the oldest cell that it has not released. ``B`` is sent in the released fields of every downlink header and is 0 after reset.
+
+The card keeps ``R``, the released count of the queue from the last good downlink header. A cell ``s`` is released at the card when ``(R - s) mod 256`` is between 1 and 128. The card reports only cells for which ``(s - R) mod 256`` is below 64, so it needs numbers only for those, and the cells it has numbered never span more than 128.
+
+Learning
+~~~~~~~~
+
+For every queue the fabric keeps the groups of up to 64 known cells from ``B`` on. An MC report of class ``c``, sequence number ``s`` and group ``g`` in a good uplink header is judged by ``d = (s - B) mod 256``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``d``
+     - Case
+     - Effect
+   * - 0 to 63, cell not known
+     - New cell
+     - The group is stored and the cell is known
+   * - 0 to 63, cell known with group ``g``
+     - Repeat
+     - None
+   * - 0 to 63, cell known with another group
+     - Conflict
+     - MC protocol error; the stored group is kept
+   * - 64 to 127
+     - Past the known range
+     - MC protocol error; ignored
+   * - 128 to 255
+     - Stale
+     - Ignored and not counted
+
+The report in the uplink cell of slot ``s`` is judged only if the input is RESYNC, UP or DEGRADED in cycle ``4s + 1``. In any other case, and in a cell with a header error, it is ignored and not counted.
+
+A card that follows the rules never sends a report past the known range, and its stale reports lie at most 64 below ``B``. The card reports only cells less than 64 past its ``R``, the fabric learns only reported cells, and ``R`` never passes ``B``, so ``B`` is never more than 64 past a cell when that cell's report arrives. Half the modulus therefore separates stale reports from live ones.
+
+Activation
+~~~~~~~~~~
+
+The active window of a queue is the cells ``B`` to ``B + 3``. A known cell in the window is activated once every older cell from ``B`` on is active, and only while the input is scheduled, so the active cells are always the oldest known ones. At activation the cell reads the entry of its group in the group table once. Its residue is the group's outputs that are scheduled, and each copy to an output that is not scheduled is counted as lost (fenced) at once. A later write to the table does not change an active cell. A cell whose group has no scheduled output is activated with an empty residue.
+
+Eligibility and order
+~~~~~~~~~~~~~~~~~~~~~
+
+A copy of active cell ``s`` to output ``j`` is eligible when ``j`` is in the residue of ``s``, no older active cell of the queue has ``j`` in its residue, output ``j`` is scheduled and has credit for the class, and the input is scheduled. Cells are activated in order and an older cell holds its own outputs back, so each output receives the cells of a queue in queue order. The two classes of an input, and different inputs, are not ordered with each other.
+
+Grants
+~~~~~~
+
+An input is granted at most one cell in a slot, unicast or MC. An MC grant names one cell ``s`` and an output set ``S``, which is a nonempty set of eligible copies of ``s`` chosen by commit. The downlink header carries the MC flag, the class, ``s`` and the stamp of the answer slot. ``S`` stays in the fabric's grant history. When the grant is issued, ``S`` leaves the residue of ``s`` and credit of the class is charged at every output of ``S``. The grant counts as in flight once at the input and once at every output of ``S``, so a port is readmitted only when no MC copy is in flight to or from it.
+
+Release
+~~~~~~~
+
+The cell at ``B`` is released when it is active and its residue is empty, and ``B`` moves on by one. Several cells can be released in one slot. A cell is therefore released when its last copies are granted, before they are answered, and a cell whose residue was empty at activation is released without a grant. An input that is not scheduled activates, grants and releases nothing, so its ``B`` holds still until it is scheduled again. The released count in a header never passes a cell whose last grant is in a later header.
+
+The card
+~~~~~~~~
+
+The card answers an MC grant in the downlink header of tx slot ``t`` in slot ``t + L``. If it holds the granted cell, it sends it as an MC data cell (type 2) with bits 4:0 of the sequence number in the dest field and the class and stamp of the grant. If it does not hold the cell, it sends an idle cell.
+
+The card drops a cell once the cell is released at the card and every grant for it that the card has received is answered. When one header carries a grant and a released count that passes the granted cell, the card takes the grant first and keeps the cell for the answer.
+
+The card chooses the MC cell that each uplink header reports as follows. It counts its own uplink cells from its reset. An uplink cell whose count is a multiple of 4 reports the oldest unreleased MC cell of one class, the classes taking turns. Every other uplink cell reports the MC cell not yet reported that arrived first, of either class, and when every MC cell has been reported, the next unreleased one in a round-robin walk of each class, the classes taking turns. An MC cell counts as reported once its report has been sent, and a class that has no cell to report gives its turn to the other. With no cell to report, the MC report valid bit is zero. A lost report of the cell at ``B``, which stops the queue, is therefore repeated within 8 slots.
+
+Fate of a copy
+~~~~~~~~~~~~~~
+
+At the answer slot of an MC grant the fabric checks the cell that enters on the input. A cell with a good header, type 2, and the class, sequence bits and stamp of the grant is copied to every output of ``S``. Otherwise every copy of ``S`` is lost with the reason that the table gives, and its credit is returned. A lost copy is never sent again. Copies to outputs that are not scheduled, and every copy when the input is not scheduled, are lost as fenced before the cell is checked, with the fence states of cycle ``4s`` as for unicast.
+
+Every copy of an active cell takes exactly one of these fates, counted at input ``p``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Fate
+     - Counter
+   * - The granted slot carries the matching MC data cell
+     - Forwarded to the output in the next tx slot, delivered count raised
+     - ``MC_FORWARDED``
+   * - Idle cell or no cell in the granted slot
+     - Lost, credit returned
+     - ``MC_LOST_EMPTY``
+   * - Header error in the granted slot
+     - Lost, credit returned
+     - ``MC_LOST_HEADER``
+   * - Good header, but a unicast data cell, or an MC data cell with another class, sequence bits or stamp
+     - Lost, credit returned
+     - ``MC_LOST_MISMATCH``
+   * - The output is not scheduled at activation
+     - Lost
+     - ``MC_LOST_FENCED``
+   * - The output leaves the scheduled set while the copy is in a residue
+     - Lost
+     - ``MC_LOST_FENCED``
+   * - The input leaves the scheduled set while the copy is in the residue of a cell that ``B`` passes
+     - Lost
+     - ``MC_LOST_FENCED``
+   * - The copy is granted and its input or output is not scheduled at the answer slot
+     - Lost, credit returned
+     - ``MC_LOST_FENCED``
+
+A granted MC slot also takes one slot fate and counts in the slot counters, as a unicast slot does: fenced when the input or every output of ``S`` is not scheduled, and otherwise forwarded, empty slot, header error or mismatch by the cell. ``FORWARDED`` therefore counts an MC cell once however many copies it has. An MC data cell in a slot without a grant is unexpected, or fenced when the input is not scheduled. An MC data cell in a slot with a unicast grant is a mismatch, and the unicast grant is written off. Cells that the card loses in its own reset before the fabric has activated them are not seen by the fabric and are counted nowhere.
+
+Fences and resets
+~~~~~~~~~~~~~~~~~
+
+When an output leaves the scheduled set, it is removed from every residue of every input and class, and each removed copy is counted as lost (fenced). Copies to it that are already granted are lost as fenced at their answer slots. When it returns, only cells activated after that include it.
+
+When an input leaves the scheduled set, which is always an entry to DOWN, ``B`` of each class moves past the youngest active cell that has a granted copy or a copy counted as lost, and every copy left in the residue of a cell that it passes is counted as lost (fenced). The other active cells have had no copy granted or counted, so they are made inactive and counted nothing. On every entry to DOWN, from any state, the fabric forgets every known cell of the input, so cells are learned again from reports after the port leaves DOWN. Grants already in flight are reclaimed at their answer slots.
+
+Moving ``B`` past every cell that has a copy granted or counted is what keeps a copy from being sent twice or counted twice: a cell that ``B`` does not pass is learned, activated and served again from its whole group.
+
+When a card reads a good header that shows its port DOWN, for each class it drops every cell that the released count passes, every cell it has answered with a data cell, and every cell older than one it has answered, each once it has answered the grants it holds for it. It numbers the cells it keeps from the released count on, in queue order, and counts every cell as not yet reported. While the port works normally ``B`` has passed every cell that was ever granted, so this keeps every number as it was.
+
+A card that resets loses its MC queues. It must take its port to DOWN (for example, by sending no cell for two slots), and until it has read a good header that shows its port DOWN it sends no MC report and answers every MC grant with an idle cell. Its next cell of each class is then numbered from the released count of that header. A card that misses every such header and sees its port leave DOWN must take the port to DOWN again.
+
+A block reset sets every ``B`` to 0, forgets every known cell and puts every port in DOWN. The card applies the rule for a header that shows DOWN, so it keeps no cell that it has answered, and the cells that it drops are counted nowhere.
+
+Meetings on one cell or port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events
+     - Outcome
+   * - A report of cell ``s`` and the release of ``s``
+     - No effect in either order: the report repeats a known cell or is stale
+   * - A report of a known cell with another group, while the cell is active
+     - MC protocol error; the residue and the stored group are kept
+   * - A report in the slot in which the input enters DOWN
+     - Ignored, because the input is DOWN in cycle ``4s + 1``
+   * - A report in the slot in which the input enters RESYNC
+     - Learned
+   * - An MC grant and the release of its cell
+     - The release follows the grant that empties the residue; the card sees the grant no later than the released count that passes the cell
+   * - An MC grant in the header of tx slot ``t`` and an output of ``S`` leaving the scheduled set at the start of slot ``t``
+     - The copy is no longer in the residue, so the fence does not count it; it is lost as fenced at its answer slot
+   * - An MC grant in the header of tx slot ``t`` and the input entering DOWN at the start of slot ``t``
+     - ``B`` moves past the granted cell; the header shows DOWN and carries the grant, the card takes the grant first, and every copy is lost as fenced at the answer slot
+   * - An output leaving the scheduled set and the activation of a cell with that output in its group
+     - The copy is counted as lost once, at the activation or at the fence
+   * - An input leaving the scheduled set and the release of cells in the same slot
+     - ``B`` moves past the released cells first, then the fence rule applies
+   * - A card reset and grants in flight
+     - The card answers them with idle cells, so their copies are lost as empty, or as fenced once the input is not scheduled
 
 Registers
 ---------
