@@ -50,7 +50,7 @@ check() {
 
 failed=0
 
-# Run the two models as specified
+# Run the models as specified
 echo "murphi: loop messages of one VOQ"
 check loop_messages "$here/loop_messages.m" pass -e '' || failed=1
 echo "murphi: tracker event pipeline, depth 3, every in-flight result forwarded"
@@ -58,7 +58,11 @@ check track_pipeline "$here/track_pipeline.m" pass -e '' || failed=1
 echo "murphi: tracker event pipeline, depth 2, forwarded"
 check track_pipeline_depth2 "$here/track_pipeline.m" pass -e 's/PIPE_DEPTH: 3;/PIPE_DEPTH: 2;/' || failed=1
 
-# Show that each finding needs its rule
+echo "murphi: MC loop messages of one queue"
+check mc_messages "$here/mc_messages.m" pass -e '' || failed=1
+
+# Show that each finding needs its rule, on one thread so that the first error found is fixed
+threads=1
 echo "murphi: counterexamples"
 check loop_messages_limit_at_modulus "$here/loop_messages.m" "charged grants stay within one count modulus" \
   -e 's/^  VOQ_LIMIT: 3;/  VOQ_LIMIT: 4;/' || failed=1
@@ -66,6 +70,22 @@ check track_pipeline_no_bypass "$here/track_pipeline.m" "pipelined record differ
   -e 's/BYPASS_NEAR: true;/BYPASS_NEAR: false;/' -e 's/BYPASS_FAR: true;/BYPASS_FAR: false;/' || failed=1
 check track_pipeline_near_bypass_only "$here/track_pipeline.m" "pipelined record differs" \
   -e 's/BYPASS_FAR: true;/BYPASS_FAR: false;/' || failed=1
+check mc_messages_fence_passes_granted_only "$here/mc_messages.m" "copy counted lost twice" \
+  -e 's/^  PASS_COUNTED: true;/  PASS_COUNTED: false;/' || failed=1
+check mc_messages_resync_to_down_keeps_groups "$here/mc_messages.m" "released count lies in the card's numbered range" \
+  -e 's/^  FORGET_EVERY_DOWN: true;/  FORGET_EVERY_DOWN: false;/' || failed=1
+check mc_messages_learns_in_down "$here/mc_messages.m" "released count lies in the card's numbered range" \
+  -e 's/^  LEARN_IN_DOWN: false;/  LEARN_IN_DOWN: true;/' || failed=1
+check mc_messages_count_before_grant "$here/mc_messages.m" "grant for a cell the card does not hold" \
+  -e 's/^  GRANT_FIRST: true;/  GRANT_FIRST: false;/' || failed=1
+check mc_messages_reset_without_down "$here/mc_messages.m" "released count lies in the card's numbered range" \
+  -e 's/^  WAIT_FOR_DOWN: true;/  WAIT_FOR_DOWN: false;/' || failed=1
+check mc_messages_reports_past_range "$here/mc_messages.m" "copy counted lost twice" \
+  -e 's/^  CARD_RANGE: true;/  CARD_RANGE: false;/' || failed=1
+check mc_messages_modulus_3 "$here/mc_messages.m" "copy counted lost twice" \
+  -e 's/^  SEQ_MOD: 4;/  SEQ_MOD: 3;/' || failed=1
+check mc_messages_no_output_order "$here/mc_messages.m" "copy overtakes an older cell at its output" \
+  -e 's/if older < k \& active\[older\].residue\[j\] then/if false then/' || failed=1
 
 if [ "$failed" -ne 0 ]; then
   echo "murphi: FAILED"
