@@ -537,7 +537,7 @@ Sequence numbers and the released count
 
 The card numbers the cells of a queue in queue order. The fabric releases the cells of a queue in the same order, and its released count ``B`` (the base) is the number of the oldest cell that it has not released. ``B`` is sent in the released fields of every downlink header and is 0 after reset.
 
-The card keeps ``R``, the released count of the queue from the last good downlink header. A cell ``s`` is released at the card when ``(R - s) mod 256`` is between 1 and 128. The card reports only cells for which ``(s - R) mod 256`` is below 64, so it needs numbers only for those, and the cells it has numbered never span more than 128.
+The card keeps ``R``, the released count of the queue from the last good downlink header. When a good header brings a new count ``R'``, every cell ``s`` with ``(s - R) mod 256`` below ``(R' - R) mod 256`` is released at the card, and ``R`` takes the value ``R'``. In normal operation ``R'`` never passes the card's next sequence number. The card numbers and reports only cells for which ``(s - R) mod 256`` is below 64, so the cells it holds unreleased lie within 64 of ``R``.
 
 Learning
 ~~~~~~~~
@@ -604,7 +604,7 @@ Fate of a copy
 
 At the answer slot of an MC grant the fabric checks the cell that enters on the input. A cell with a good header, type 2, and the class, sequence bits and stamp of the grant is copied to every output of ``S``. Otherwise every copy of ``S`` is lost with the reason that the table gives, and its credit is returned. A lost copy is never sent again. Copies to outputs that are not scheduled, and every copy when the input is not scheduled, are lost as fenced before the cell is checked, with the fence states of cycle ``4s`` as for unicast.
 
-Every copy of an active cell takes exactly one of these fates, counted at input ``p``:
+A copy takes at most one of these fates, counted at its input ``p``. Every copy of an activated cell takes exactly one, unless an input fence makes the cell inactive. Its copies then take their fates when it is activated again, or none if the card loses it in a reset.
 
 .. list-table::
    :header-rows: 1
@@ -637,7 +637,7 @@ Every copy of an active cell takes exactly one of these fates, counted at input 
      - Lost, credit returned
      - ``MC_LOST_FENCED``
 
-A granted MC slot also takes one slot fate and counts in the slot counters, as a unicast slot does: fenced when the input or every output of ``S`` is not scheduled, and otherwise forwarded, empty slot, header error or mismatch by the cell. ``FORWARDED`` therefore counts an MC cell once however many copies it has. An MC data cell in a slot without a grant is unexpected, or fenced when the input is not scheduled. An MC data cell in a slot with a unicast grant is a mismatch, and the unicast grant is written off. Cells that the card loses in its own reset before the fabric has activated them are not seen by the fabric and are counted nowhere.
+A granted MC slot also takes one slot fate and counts in the slot counters, as a unicast slot does: fenced when the input or every output of ``S`` is not scheduled, and otherwise forwarded, empty slot, header error or mismatch by the cell. ``FORWARDED`` therefore counts an MC cell once however many copies it has. An MC data cell in a slot without a grant is unexpected, or fenced when the input is not scheduled. An MC data cell in a slot with a unicast grant is a mismatch, and the unicast grant is written off. A cell that the card loses in its own reset is counted only for the copies that the fabric has already granted, which are lost at their answer slots, and for the copies in its residue when an input fence passes it.
 
 Fences and resets
 ~~~~~~~~~~~~~~~~~
@@ -648,11 +648,11 @@ When an input leaves the scheduled set, which is always an entry to DOWN, ``B`` 
 
 Moving ``B`` past every cell that has a copy granted or counted is what keeps a copy from being sent twice or counted twice: a cell that ``B`` does not pass is learned, activated and served again from its whole group.
 
-When a card reads a good header that shows its port DOWN, for each class it drops every cell that the released count passes, every cell it has answered with a data cell, and every cell older than one it has answered, each once it has answered the grants it holds for it. It numbers the cells it keeps from the released count on, in queue order, and counts every cell as not yet reported. While the port works normally ``B`` has passed every cell that was ever granted, so this keeps every number as it was.
+When a card reads a good header that shows its port DOWN, it counts every MC cell as not yet reported and takes the released count ``B`` of each class as follows. If ``B`` does not pass its next sequence number and passes every cell that it has answered with a data cell, the card takes ``B`` as it takes any released count. This is always the case while the block runs, because ``B`` has then passed every cell that was ever granted, so every number is kept. Otherwise, which happens after a block reset, the card drops every cell that it has answered and every cell older than one it has answered, once it has answered the grants it holds for them, and numbers the cells it keeps from ``B`` on, in queue order.
 
 A card that resets loses its MC queues. It must take its port to DOWN (for example, by sending no cell for two slots), and until it has read a good header that shows its port DOWN it sends no MC report and answers every MC grant with an idle cell. Its next cell of each class is then numbered from the released count of that header. A card that misses every such header and sees its port leave DOWN must take the port to DOWN again.
 
-A block reset sets every ``B`` to 0, forgets every known cell and puts every port in DOWN. The card applies the rule for a header that shows DOWN, so it keeps no cell that it has answered, and the cells that it drops are counted nowhere.
+A block reset sets every ``B`` to 0, forgets every known cell and puts every port in DOWN. The card applies the rule for a header that shows DOWN, so it keeps no cell that it has answered and no copy is sent twice across the reset. The cells that it drops are counted nowhere.
 
 Meetings on one cell or port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -137,7 +137,7 @@ Global registers
 MC group table
 ~~~~~~~~~~~~~~
 
-Group ``g`` (0 to 127) has its output set in ``MC_GROUP`` at ``0x0200 + 4g``, so the table spans 0x0200 to 0x03FC. Bit ``p`` sets output ``p`` in the group. The table is not shadowed: a write takes effect at the end of its first access cycle, and an MC cell activated in a later cycle reads the new set. A cell that is already active keeps the outputs it read, so you can rewrite a group while its cells are in flight. Every entry is 0 after reset, and a cell of an empty group is released with no copy.
+Group ``g`` (0 to 127) has its output set in ``MC_GROUP`` at ``0x0200 + 4g``, so the table spans 0x0200 to 0x03FC. Bit ``p`` sets output ``p`` in the group. The table is not shadowed. An MC cell activated in the third cycle after the first access cycle of a write, or later, reads the new set, and a cell activated earlier reads the old one. A cell that is already active keeps the outputs it read, so you can rewrite a group while its cells are in flight. Every entry is 0 after reset, and a cell of an empty group is released with no copy.
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
@@ -432,7 +432,7 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears i
 
 ``HEADER_ERRORS`` counts every uplink cell with a header error, whether or not the slot was granted. A header error in a granted slot also writes the grant off, but it is counted once.
 
-The MC counters count copies, not cells. Every copy of an MC cell that the fabric has activated is counted exactly once, in ``MC_FORWARDED`` or in one of the four ``MC_LOST_`` counters, at input ``p``. The interface specification gives the fate of each copy (Multicast, Fate of a copy). Cells that a card loses in its own reset before the fabric has activated them are counted nowhere. ``FORWARDED`` and the other slot counters count a granted MC slot once, whatever its number of copies.
+The MC counters count copies, not cells. A copy is counted at most once, in ``MC_FORWARDED`` or in one of the four ``MC_LOST_`` counters, at its input ``p``. The interface specification gives the fate of each copy and the copies that are counted nowhere, which a card loses in its own reset (Multicast, Fate of a copy). ``FORWARDED`` and the other slot counters count a granted MC slot once, whatever its number of copies.
 
 ``MC_PROTOCOL_ERRORS`` of port ``p`` counts two kinds of MC report in the uplink of port ``p``, each once: a report past the known range of its queue, and a report that gives a known cell another group. Stale reports and reports that arrive while the port is DOWN are not counted. MC protocol errors do not count in ``PROTOCOL_ERRORS`` and set ``mc_protocol_error``, not ``protocol_error``.
 
