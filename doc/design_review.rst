@@ -230,7 +230,7 @@ Closure review
 Protocol models
 ---------------
 
-The report, grant and answer loop is checked by two Murphi models, which ``make model`` runs with rumur outside CI. Each model is cut to the smallest size at which its events collide. Each run also checks a set of cover points, and it fails on a point that is never reached.
+The report, grant and answer loop is checked by two Murphi models and the multicast loop by a third, which ``make model`` runs with rumur outside CI. Each model is cut to the smallest size at which its events collide. Each run also checks a set of cover points, and it fails on a point that is never reached.
 
 .. list-table::
    :header-rows: 1
@@ -244,8 +244,13 @@ The report, grant and answer loop is checked by two Murphi models, which ``make 
    * - ``dv/murphi/track_pipeline.m``
      - One port with two VOQs of one class, ``L = 2``, grant count modulus 4, age modulus 4 with threshold 2, VOQ limit 1, record pipeline of depth 3 and of depth 2
      - Every event of the pipeline, read from the table or forwarded from a stage, gives the same record and the same reconcile as the events applied in order. ``F`` matches the grants awaiting answers. An answer with no grant in flight is an error. Every state can drain its grants.
+   * - ``dv/murphi/mc_messages.m``
+     - One input and one class, two outputs, three groups (output 0, output 1, both), ``L = 2``, an active window of 2 cells, a known range of 2 cells, sequence numbers mod 4 (twice the known range, the smallest modulus at which a stale report is never read as a live one), up to 3 cells held by the card
+     - No copy is delivered twice, delivered outside its cell's group, delivered after it was counted lost or counted lost twice. Each output receives the queue's cells in queue order. Every copy of a cell that leaves the observer's record was delivered or counted, unless a card reset lost the cell. The card releases only cells that the fabric has released, the fabric's released count never passes a cell that the card has not numbered, and the card holds every cell that a grant it reads names. Every state can drain to an empty queue with the two released counts equal. A report past the known range, a report that gives a known cell another group and an MC data cell in a slot without a grant are errors.
 
 The message model leaves out credit and the freed and delivered counts, fences and the reclaim of grants, the sharing of the report fields among VOQs, the auction and commit (a grant is issued whenever the estimate is nonzero, or not), commit's scoreboard, the age stamp and boost, the occupancy clamp, payload and framing errors, changes of ``L``, and reset. Losses of grants, answers and reports are unbounded in number. The one card fault in the model is an answer one slot late, so stamp aliasing (an answer 256 slots late) is not covered.
+
+The MC message model leaves out credit and the freed and delivered counts, the second class and the other inputs, the unicast cells that share the input's slots, the weights and ages, commit's choice of copies (the fabric grants any nonempty set of eligible copies of a window cell, or nothing), the tracker's cycles and its limit of one activation and one release a cycle, the group table writes, stamps and late answers, DEGRADED (it acts as UP) and the block reset. The card reports any cell that it holds in its range, which covers the specified report order but not its 8-slot bound, and its DOWN rule is checked only where it keeps every number. Losses of reports, grants and answers are unbounded in number, and the fences and the card reset fall between any two messages, including between a grant and the header that carries it. A run at a known range of 3 and sequence numbers mod 6 passed once with 1,120,452 states in 419 s on 2 threads, past the five-minute limit, so ``make model`` runs the known range of 2.
 
 The tracker model leaves out the readers of the record table (weight and commit) and the cycle in which they see a result, the checks and counts of bad report ports and clamps, the report-round flags, fences, reset, and the other ports. Reports carry any occupancy and any grant count, which covers lost, repeated and stale reports. ``G`` and ``C`` are kept as their difference, the only form the rules read. The specification does not give the depth of the record pipeline, so the model is run at depth 3 (the table holds an event's result in time for the event three cycles later) and at depth 2.
 
@@ -268,6 +273,10 @@ The tracker model leaves out the readers of the record table (weight and commit)
      - 122,368
      - 13 to 26 s
      - no error, every cover point reached
+   * - ``mc_messages``
+     - 156,744
+     - 41 to 76 s
+     - no error, every cover point reached
    * - ``loop_messages`` with VOQ limit 4 and count modulus 4
      - 11,322 to 13,788 before the error
      - 1 to 2 s
@@ -280,8 +289,42 @@ The tracker model leaves out the readers of the record table (weight and commit)
      - 27
      - under 1 s
      - counterexample: report A, then the grant of the same VOQ two cycles later, which reads the record without A's update
+   * - ``mc_messages`` with the input fence passing only cells with a granted copy
+     - 14,707
+     - 1 s
+     - counterexample: output 0 is not scheduled when cell 0 (both outputs) is activated, so its copy to output 0 is counted lost. The input leaves before any copy is granted, the base stays, and after readmission the cell is learned and activated again and the same copy is counted a second time (or delivered, had output 0 returned)
+   * - ``mc_messages`` with RESYNC to DOWN keeping the known cells
+     - 36,624
+     - 3 s
+     - counterexample (MR-4): RESYNC learns cell 0 of group {0}, the port goes back to DOWN, the card resets and numbers from 0. At readmission with output 0 fenced the old cell 0 is activated and released, so the released count passes a cell that the card has not numbered
+   * - ``mc_messages`` judging reports while DOWN
+     - 10,614
+     - under 1 s
+     - counterexample: the same, with the old cell 0 learned while the port is DOWN
+   * - ``mc_messages`` with the card taking a header's released count before its grant
+     - 223
+     - under 1 s
+     - counterexample: the grant of cell 0 and its release come in one header. The card drops the cell on the count and then holds a grant for a cell that it does not have
+   * - ``mc_messages`` with the card numbering after its reset from any header
+     - 2,351
+     - under 1 s
+     - counterexample: cell 0 of group {0} is active when the card resets and numbers from the next header's count with its port UP. Output 0 leaves, the fabric releases the old cell 0 and the released count passes the card's numbering
+   * - ``mc_messages`` with the card numbering cells past its known range
+     - 397,559
+     - 58 s
+     - counterexample: the card numbers three cells past its released count and its downlink headers are lost. It reports cell 0 when the base is 3, the report reads as cell 4 and gives it cell 0's group, and a copy of the later cell 4 is counted twice
+   * - ``mc_messages`` with sequence numbers mod 3
+     - 68,851
+     - 8 s
+     - counterexample (MR-6 at model size): the stale report of cell 0, sent before the card has read the released count of 2, reads as cell 3 and is learned
+   * - ``mc_messages`` with eligibility that ignores older cells (planted in a copy)
+     - 31,682
+     - 3 s
+     - counterexample: cell 1 is granted to output 0 while the older cell 0 still needs output 0, and output 0 receives cell 1 first
 
-The counterexamples are run at the top level on both builds by ``dv/tests/test_top_loop.py``. Report A followed two cycles later by the grant occurs in ``answer_then_report_a`` and ``report_a_then_report_b``, where the VOQ is granted in every slot. ``VOQ_LIMIT`` cannot be set to the count modulus, so the wrap case is run at its boundary instead. All five tests pass on both builds of the present design.
+The first five MC counterexamples are faults of the plan's rules, fixed in the interface specification (Multicast). The input fence now passes every cell with a copy granted or counted lost, every entry to DOWN forgets the known cells, reports are not judged while the port is DOWN, the card takes a header's grant before its released count, and after a reset the card waits for a header that shows DOWN before it numbers a cell. The last three show that the card's range, the modulus and the order rule are each needed. Every MC counterexample is written as a top-level case, stimulus and expected result, in ``dv/murphi/mc_cases.txt``. None of these top-level tests is written yet, because the MC datapath is not built.
+
+The counterexamples of the unicast models are run at the top level on both builds by ``dv/tests/test_top_loop.py``. Report A followed two cycles later by the grant occurs in ``answer_then_report_a`` and ``report_a_then_report_b``, where the VOQ is granted in every slot. ``VOQ_LIMIT`` cannot be set to the count modulus, so the wrap case is run at its boundary instead. All five tests pass on both builds of the present design.
 
 .. list-table::
    :header-rows: 1
@@ -326,3 +369,48 @@ The RTL of credit, csr, fence, the top and the auction's stage modules was read 
      - Low
      - Fixed in the specification, which now gives the rule. The RTL is unchanged.
      - ``dv/unit/weight::unchanged_update_takes_new_hi_shift`` (a repeated estimate takes the new shift two cycles after its update, and a low-class update leaves the pair to the sweep); passes at 8 and 32 ports. On a copy of the RTL that recomputes the term only when the estimate changes, it fails at 8 ports.
+
+Multicast review
+----------------
+
+The revision after release 1.0 (commit with two matchings in flight, and multicast with fanout splitting) was reviewed once in the same way. MR-1 is a fault of fanout expansion in the two-matching commit, and the others are faults of the MC loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by, result
+   * - MR-1
+     - Input 3 holds MC cell 9 with residue {5, 6} and output 6 has one credit. Matching k's fill gives output 5 to input 3, matching k+1 takes its two forms from k's first fill, and a separate expansion pick of k then gives output 6 to input 3 in the cycle of k+1's first pick. k+1 grants (3, 6) for cell 9 again, so output 6 receives the copy twice and its credit goes to -1. Waiting for k's last pick instead puts commit one slot behind per matching.
+     - High
+     - Fanout expansion lives inside commit's two fill iterations: an input that sends MC cell ``s`` accepts every grant for ``s``, so the loop keeps four picks.
+     - Not yet tested. The MC commit is not built, and the MC message model grants any set of eligible copies without modelling commit.
+   * - MR-2
+     - ``L = 32``. Cell ``s`` is released in slot ``t``, the card reads the release at about ``t + 1 + L/2`` and its report of ``s + 16`` enters at about ``t + 31``. Cells ``s + 1`` to ``s + 15`` are sent by ``t + 15``, so the input's MC idles until ``t + 34``, about 16/(L + 3) cells a slot, with only 16 known cells.
+     - High
+     - 64 known cells per input and class, 8-bit sequence numbers and 7-bit groups.
+     - Not yet tested. No test measures the MC cell rate of one input at ``L = 32`` or ``L = 64``.
+   * - MR-3
+     - A restarted card in RESYNC has no grant, and so no stamp, to learn the slot from. It guesses the class of its freed count by slot parity wrongly, its class 0 count (5,000) is read as class 1 and refused, and its class 1 count (200) is taken as class 0, leaving class 0 availability at limit - 4,800 for good.
+     - High
+     - Each uplink header carries the freed count of one class with its class bit (bit 16), and the card alternates the classes.
+     - Not yet tested. The receive link and credit do not yet decode the new uplink layout.
+   * - MR-4
+     - Port 5 goes DOWN, which forgets its known cells, and learns cells 22 to 37 with group g in RESYNC. The card resets (RESYNC to DOWN, nothing forgotten) and numbers again from 22 with group h. Every report is a protocol error and the new cell 22 is copied to g's outputs.
+     - High
+     - Every entry to DOWN forgets the input's known cells. The MC message model found two more forms of the case, also fixed in the specification: reports judged while the port is DOWN, and a card that numbers cells after its reset before it has read a header that shows DOWN.
+     - ``make model``: ``mc_messages`` passes with the rules, and the runs without them find the fault (Protocol models). The top-level cases ``mc_resync_to_down_forgets``, ``mc_no_learning_in_down`` and ``mc_card_reset_waits_for_down`` are not yet written.
+   * - MR-5
+     - 16 unreleased cells in each class, and the report of class 0 cell 50 (the base) is lost. New class 1 cells take the reports first and the round-robin walk covers 32 cells, so cell 50 is reported again only after about 60 slots and class 0 MC stalls.
+     - Medium
+     - One uplink cell in four reports the oldest unreleased MC cell of one class, the classes taking turns, so a lost report of the base cell is repeated within 8 slots.
+     - Not yet tested. The MC message model lets the card report any of its cells, so it shows that the queue can always go on, not the 8-slot bound.
+   * - MR-6
+     - 7-bit sequence numbers, a known range of 80 and up to 70 releases in one round trip. A stale report of cell base - 66 reads as base + 62 and stores a wrong group, so that cell's copies go to the wrong outputs.
+     - High
+     - 8-bit sequence numbers and a known range of 64. The card numbers and reports only cells less than 64 past its released count, so a stale report is at most 64 below the base. Offsets 0 to 63 from the base are learned, 64 to 127 are protocol errors and 128 to 255 are stale.
+     - ``make model``: ``mc_messages`` passes at twice its known range, and the runs at modulus 3 and with a card that numbers past its range find the fault. The top-level cases ``mc_stale_report_at_wrap`` and ``mc_report_offsets`` are not yet written.
