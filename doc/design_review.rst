@@ -309,6 +309,10 @@ The tracker model leaves out the readers of the record table (weight and commit)
      - 2,351
      - under 1 s
      - counterexample: cell 0 of group {0} is active when the card resets and numbers from the next header's count with its port UP. Output 0 leaves, the fabric releases the old cell 0 and the released count passes the card's numbering
+   * - ``mc_messages`` with the card acting on the first header that shows DOWN
+     - 1,913
+     - under 1 s
+     - counterexample: the card resets, and in the same slot the fabric grants cell 0 and the input leaves the scheduled set. The header shows DOWN with the released count from before the fence moved the base past cell 0, the card numbers its next cell 0, and the base of 1 passes a cell that the card has not numbered
    * - ``mc_messages`` with the card numbering cells past its known range
      - 397,559
      - 58 s
@@ -322,7 +326,7 @@ The tracker model leaves out the readers of the record table (weight and commit)
      - 3 s
      - counterexample: cell 1 is granted to output 0 while the older cell 0 still needs output 0, and output 0 receives cell 1 first
 
-The first five MC counterexamples are faults of the plan's rules, fixed in the interface specification (Multicast). The input fence now passes every cell with a copy granted or counted lost, every entry to DOWN forgets the known cells, reports are not judged while the port is DOWN, the card takes a header's grant before its released count, and after a reset the card waits for a header that shows DOWN before it numbers a cell. The last three show that the card's range, the modulus and the order rule are each needed. Every MC counterexample is written as a top-level case, stimulus and expected result, in ``dv/murphi/mc_cases.txt``. None of these top-level tests is written yet, because the MC datapath is not built.
+The first six MC counterexamples are faults of the plan's rules or of a first form of the specification, fixed in the interface specification (Multicast). The input fence now passes every cell with a copy granted or counted lost, every entry to DOWN forgets the known cells, reports are not judged while the port is DOWN, and the card takes a header's grant before its released count. After a reset the card numbers its cells only from the second of two consecutive headers that show DOWN, because the first carries the released count from before the input fence, and it acts on a header that shows DOWN only in the same way. The last three show that the card's range, the modulus and the order rule are each needed. Every MC counterexample is written as a top-level case, stimulus and expected result, in ``dv/murphi/mc_cases.txt``. None of these top-level tests is written yet, because the MC datapath is not built.
 
 The counterexamples of the unicast models are run at the top level on both builds by ``dv/tests/test_top_loop.py``. Report A followed two cycles later by the grant occurs in ``answer_then_report_a`` and ``report_a_then_report_b``, where the VOQ is granted in every slot. ``VOQ_LIMIT`` cannot be set to the count modulus, so the wrap case is run at its boundary instead. All five tests pass on both builds of the present design.
 

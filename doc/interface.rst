@@ -602,7 +602,7 @@ The card chooses the MC cell that each uplink header reports as follows. It coun
 Fate of a copy
 ~~~~~~~~~~~~~~
 
-At the answer slot of an MC grant the fabric checks the cell that enters on the input. A cell with a good header, type 2, and the class, sequence bits and stamp of the grant is copied to every output of ``S``. Otherwise every copy of ``S`` is lost with the reason that the table gives, and its credit is returned. A lost copy is never sent again. Copies to outputs that are not scheduled, and every copy when the input is not scheduled, are lost as fenced before the cell is checked, with the fence states of cycle ``4s`` as for unicast.
+At the answer slot of an MC grant the fabric checks the cell that enters on the input. A cell with a good header, type 2, and the class, sequence bits and stamp of the grant is copied to every output of ``S``. Otherwise every copy of ``S`` is lost with the reason that the table gives, and its credit is returned. A lost copy is never sent again. An MC grant charges no VOQ, so this return of credit is its whole write-off, and the grant leaves the in-flight counts of its input and outputs at the answer slot whatever the fate of its copies. Copies to outputs that are not scheduled, and every copy when the input is not scheduled, are lost as fenced before the cell is checked, with the fence states of cycle ``4s`` as for unicast.
 
 A copy takes at most one of these fates, counted at its input ``p``. Every copy of an activated cell takes exactly one, unless an input fence makes the cell inactive. Its copies then take their fates when it is activated again, or none if the card loses it in a reset.
 
@@ -648,9 +648,9 @@ When an input leaves the scheduled set, which is always an entry to DOWN, ``B`` 
 
 Moving ``B`` past every cell that has a copy granted or counted is what keeps a copy from being sent twice or counted twice: a cell that ``B`` does not pass is learned, activated and served again from its whole group.
 
-When a card reads a good header that shows its port DOWN, it counts every MC cell as not yet reported and takes the released count ``B`` of each class as follows. If ``B`` does not pass its next sequence number and passes every cell that it has answered with a data cell, the card takes ``B`` as it takes any released count. This is always the case while the block runs, because ``B`` has then passed every cell that was ever granted, so every number is kept. Otherwise, which happens after a block reset, the card drops every cell that it has answered and every cell older than one it has answered, once it has answered the grants it holds for them, and numbers the cells it keeps from ``B`` on, in queue order.
+The first header that shows an input DOWN carries its released counts from before the input fence moved ``B``, and the move shows from the next header on. A card therefore acts on a header that shows its port DOWN only when the header of the tx slot before it was also good and showed DOWN. It then counts every MC cell as not yet reported and takes the released count ``B`` of each class as follows. If ``B`` does not pass its next sequence number and passes every cell that it has answered with a data cell, the card takes ``B`` as it takes any released count. This is always the case while the block runs, because ``B`` has then passed every cell that was ever granted, so every number is kept. Otherwise, which happens after a block reset, the card drops every cell that it has answered and every cell older than one it has answered, once it has answered the grants it holds for them, and numbers the cells it keeps from ``B`` on, in queue order.
 
-A card that resets loses its MC queues. It must take its port to DOWN (for example, by sending no cell for two slots), and until it has read a good header that shows its port DOWN it sends no MC report and answers every MC grant with an idle cell. Its next cell of each class is then numbered from the released count of that header. A card that misses every such header and sees its port leave DOWN must take the port to DOWN again.
+A card that resets loses its MC queues. It must take its port to DOWN (for example, by sending no cell for two slots). Until it has read good headers of two consecutive tx slots that both show its port DOWN, it sends no MC report and answers every MC grant with an idle cell. Its next cell of each class is then numbered from the released count of the second of those headers. A card that misses every such pair and sees its port leave DOWN must take the port to DOWN again.
 
 A block reset sets every ``B`` to 0, forgets every known cell and puts every port in DOWN. The card applies the rule for a header that shows DOWN, so it keeps no cell that it has answered and no copy is sent twice across the reset. The cells that it drops are counted nowhere.
 
@@ -675,7 +675,7 @@ Meetings on one cell or port
    * - An MC grant in the header of tx slot ``t`` and an output of ``S`` leaving the scheduled set at the start of slot ``t``
      - The copy is no longer in the residue, so the fence does not count it; it is lost as fenced at its answer slot
    * - An MC grant in the header of tx slot ``t`` and the input entering DOWN at the start of slot ``t``
-     - ``B`` moves past the granted cell; the header shows DOWN and carries the grant, the card takes the grant first, and every copy is lost as fenced at the answer slot
+     - ``B`` moves past the granted cell. The header shows DOWN and carries the grant with the released count from before the move, which shows from the header of tx slot ``t + 1``. The card takes the grant first, and every copy is lost as fenced at the answer slot
    * - An output leaving the scheduled set and the activation of a cell with that output in its group
      - The copy is counted as lost once, at the activation or at the fence
    * - An input leaving the scheduled set and the release of cells in the same slot

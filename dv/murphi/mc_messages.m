@@ -20,6 +20,8 @@ const
   CARD_RANGE: true;
   -- After a reset the card waits for a header that shows DOWN before it numbers cells
   WAIT_FOR_DOWN: true;
+  -- The card takes a header that shows DOWN only after the header of the slot before showed DOWN too
+  SECOND_DOWN: true;
 
 type
   out_t: 0..1;
@@ -102,6 +104,7 @@ var
 
   -- Card
   waiting: boolean;
+  seen_down: boolean;
   card_base: seq_t;
   card_next: seq_t;
   cells: array [card_t] of card_cell_t;
@@ -463,6 +466,7 @@ begin
     card_grant[k].valid := false;
   end;
   waiting := true;
+  seen_down := false;
   undefine card_base;
   undefine card_next;
 end;
@@ -478,6 +482,7 @@ rule "downlink"
 var
   chosen: set_t;
   g: grant_t;
+  shown: seq_t;
 begin
   chosen[0] := out0;
   chosen[1] := out1;
@@ -501,7 +506,8 @@ begin
   history[LATENCY - 1] := g;
   settle();
 
-  -- Fence decided after the grant, shown in the same header
+  -- Fence decided after the grant, shown in the same header with the released count from before it
+  shown := base;
   if fence = 1 then
     cover "input leaves with a grant in its last header" g.valid;
     input_leaves();
@@ -514,20 +520,23 @@ begin
   if !lost then
     if GRANT_FIRST then
       card_take_grant(g);
-      card_take_count(base);
+      card_take_count(shown);
     else
-      card_take_count(base);
+      card_take_count(shown);
       card_drop();
       card_take_grant(g);
     end;
-    if port = DOWN | (waiting & !WAIT_FOR_DOWN) then
-      card_sees_down(base);
+    if (port = DOWN & (seen_down | !SECOND_DOWN)) | (waiting & !WAIT_FOR_DOWN) then
+      card_sees_down(shown);
     end;
+    cover "header shows DOWN with the count from before the input fence" port = DOWN & shown != base;
+    seen_down := port = DOWN;
     card_drop();
   else
     cover "grant lost on the downlink" g.valid;
     undefine card_grant[LATENCY - 1];
     card_grant[LATENCY - 1].valid := false;
+    seen_down := false;
   end;
 
   retire();
@@ -740,6 +749,7 @@ begin
     card_grant[k].valid := false;
   end;
   waiting := false;
+  seen_down := false;
   card_base := 0;
   card_next := 0;
   for c: card_t do

@@ -80,6 +80,8 @@ check mc_messages_count_before_grant "$here/mc_messages.m" "grant for a cell the
   -e 's/^  GRANT_FIRST: true;/  GRANT_FIRST: false;/' || failed=1
 check mc_messages_reset_without_down "$here/mc_messages.m" "released count lies in the card's numbered range" \
   -e 's/^  WAIT_FOR_DOWN: true;/  WAIT_FOR_DOWN: false;/' || failed=1
+check mc_messages_first_down_header "$here/mc_messages.m" "released count lies in the card's numbered range" \
+  -e 's/^  SECOND_DOWN: true;/  SECOND_DOWN: false;/' || failed=1
 check mc_messages_reports_past_range "$here/mc_messages.m" "copy counted lost twice" \
   -e 's/^  CARD_RANGE: true;/  CARD_RANGE: false;/' || failed=1
 check mc_messages_modulus_3 "$here/mc_messages.m" "copy counted lost twice" \
