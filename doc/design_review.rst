@@ -245,7 +245,7 @@ The report, grant and answer loop is checked by two Murphi models and the multic
      - One port with two VOQs of one class, ``L = 2``, grant count modulus 4, age modulus 4 with threshold 2, VOQ limit 1, record pipeline of depth 3 and of depth 2
      - Every event of the pipeline, read from the table or forwarded from a stage, gives the same record and the same reconcile as the events applied in order. ``F`` matches the grants awaiting answers. An answer with no grant in flight is an error. Every state can drain its grants.
    * - ``dv/murphi/mc_messages.m``
-     - One input and one class, two outputs, three groups (output 0, output 1, both), ``L = 2``, an active window of 2 cells, a known range of 2 cells, sequence numbers mod 4 (twice the known range, the smallest modulus at which a stale report is never read as a live one), up to 3 cells held by the card
+     - One input and one class, two outputs, three groups (output 0, output 1, both), ``L = 2``, an active window of 2 cells, a known range of 2 cells, sequence numbers mod 4 (twice the known range, the smallest modulus at which a stale report is never read as a live one), up to 3 cells held by the card. A header's released count is taken before or after the releases of its own grant, and before the fences of its slot
      - No copy is delivered twice, delivered outside its cell's group, delivered after it was counted lost or counted lost twice. Each output receives the queue's cells in queue order. Every copy of a cell that leaves the observer's record was delivered or counted, unless a card reset lost the cell. The card releases only cells that the fabric has released, the fabric's released count never passes a cell that the card has not numbered, and the card holds every cell that a grant it reads names. Every state can drain to an empty queue with the two released counts equal. A report past the known range, a report that gives a known cell another group and an MC data cell in a slot without a grant are errors.
 
 The message model leaves out credit and the freed and delivered counts, fences and the reclaim of grants, the sharing of the report fields among VOQs, the auction and commit (a grant is issued whenever the estimate is nonzero, or not), commit's scoreboard, the age stamp and boost, the occupancy clamp, payload and framing errors, changes of ``L``, and reset. Losses of grants, answers and reports are unbounded in number. The one card fault in the model is an answer one slot late, so stamp aliasing (an answer 256 slots late) is not covered.
@@ -259,23 +259,23 @@ The tracker model leaves out the readers of the record table (weight and commit)
 
    * - Run
      - States
-     - Time, 2 threads on a shared machine
+     - Time on a shared machine, 2 threads for a run that passes and 1 for a counterexample
      - Result
    * - ``loop_messages``
      - 69,056
-     - 36 to 40 s
+     - 20 to 40 s
      - no error, every cover point reached
    * - ``track_pipeline``, depth 3, every stage forwarded
      - 447,552
-     - 48 to 79 s
+     - 31 to 79 s
      - no error, every cover point reached
    * - ``track_pipeline``, depth 2, forwarded
      - 122,368
-     - 13 to 26 s
+     - 8 to 26 s
      - no error, every cover point reached
    * - ``mc_messages``
-     - 156,744
-     - 41 to 76 s
+     - 254,276
+     - 105 to 149 s
      - no error, every cover point reached
    * - ``loop_messages`` with VOQ limit 4 and count modulus 4
      - 11,322 to 13,788 before the error
@@ -290,43 +290,43 @@ The tracker model leaves out the readers of the record table (weight and commit)
      - under 1 s
      - counterexample: report A, then the grant of the same VOQ two cycles later, which reads the record without A's update
    * - ``mc_messages`` with the input fence passing only cells with a granted copy
-     - 14,707
+     - 20,100
      - 1 s
      - counterexample: output 0 is not scheduled when cell 0 (both outputs) is activated, so its copy to output 0 is counted lost. The input leaves before any copy is granted, the base stays, and after readmission the cell is learned and activated again and the same copy is counted a second time (or delivered, had output 0 returned)
    * - ``mc_messages`` with RESYNC to DOWN keeping the known cells
-     - 36,624
-     - 3 s
+     - 120,392
+     - 16 to 22 s
      - counterexample (MR-4): RESYNC learns cell 0 of group {0}, the port goes back to DOWN, the card resets and numbers from 0. At readmission with output 0 fenced the old cell 0 is activated and released, so the released count passes a cell that the card has not numbered
    * - ``mc_messages`` judging reports while DOWN
-     - 10,614
-     - under 1 s
+     - 59,501
+     - 6 to 8 s
      - counterexample: the same, with the old cell 0 learned while the port is DOWN
    * - ``mc_messages`` with the card taking a header's released count before its grant
-     - 223
+     - 327
      - under 1 s
-     - counterexample: the grant of cell 0 and its release come in one header. The card drops the cell on the count and then holds a grant for a cell that it does not have
+     - counterexample: the grant of cell 0 and its release come in one header, which the tracker's timing rules out but the model allows. The card drops the cell on the count and then holds a grant for a cell that it does not have
    * - ``mc_messages`` with the card numbering after its reset from any header
-     - 2,351
-     - under 1 s
-     - counterexample: cell 0 of group {0} is active when the card resets and numbers from the next header's count with its port UP. Output 0 leaves, the fabric releases the old cell 0 and the released count passes the card's numbering
+     - 1,157
+     - 1 s
+     - counterexample: cell 0 of group {0} is active when the card resets. The next header grants the old cell 0 and the card, with its port UP, numbers from that header's count of 0, so the release of the old cell 0 passes a cell that the card has not numbered
    * - ``mc_messages`` with the card acting on the first header that shows DOWN
-     - 1,913
+     - 1,158
      - under 1 s
-     - counterexample: the card resets, and in the same slot the fabric grants cell 0 and the input leaves the scheduled set. The header shows DOWN with the released count from before the fence moved the base past cell 0, the card numbers its next cell 0, and the base of 1 passes a cell that the card has not numbered
-   * - ``mc_messages`` with the card numbering cells past its known range
-     - 397,559
-     - 58 s
-     - counterexample: the card numbers three cells past its released count and its downlink headers are lost. It reports cell 0 when the base is 3, the report reads as cell 4 and gives it cell 0's group, and a copy of the later cell 4 is counted twice
+     - counterexample: the card resets, and in the same slot the fabric grants the last copy of cell 0 and the input leaves the scheduled set. The header shows DOWN with the released count from before the release of cell 0, the card numbers its next cell 0, and the base of 1 passes a cell that the card has not numbered. A count from before the input fence's move fails in the same way
+   * - ``mc_messages`` with the card numbering cells past its known range, without input fences and card resets
+     - 225,481
+     - 41 to 137 s
+     - counterexample: the card numbers three cells past its released count while its downlink headers are lost, and reports cell 0 when the base is 3. The report reads as cell 4 with cell 0's group, so the fabric serves a cell that the card never sent and counts a lost copy of it
    * - ``mc_messages`` with sequence numbers mod 3
-     - 68,851
-     - 8 s
-     - counterexample (MR-6 at model size): the stale report of cell 0, sent before the card has read the released count of 2, reads as cell 3 and is learned
+     - 95,515
+     - 12 s
+     - counterexample (MR-6 at model size): the stale report of cell 0, sent before the card has read the released count of 2, reads as cell 3 and is learned, so the fabric serves a cell that the card never sent and counts a lost copy of it
    * - ``mc_messages`` with eligibility that ignores older cells (planted in a copy)
-     - 31,682
-     - 3 s
+     - 46,653
+     - 5 s
      - counterexample: cell 1 is granted to output 0 while the older cell 0 still needs output 0, and output 0 receives cell 1 first
 
-The first six MC counterexamples are faults of the plan's rules or of a first form of the specification, fixed in the interface specification (Multicast). The input fence now passes every cell with a copy granted or counted lost, every entry to DOWN forgets the known cells, reports are not judged while the port is DOWN, and the card takes a header's grant before its released count. After a reset the card numbers its cells only from the second of two consecutive headers that show DOWN, because the first carries the released count from before the input fence, and it acts on a header that shows DOWN only in the same way. The last three show that the card's range, the modulus and the order rule are each needed. Every MC counterexample is written as a top-level case, stimulus and expected result, in ``dv/murphi/mc_cases.txt``. None of these top-level tests is written yet, because the MC datapath is not built.
+The first six MC counterexamples are faults of the plan's rules or of a first form of the specification, fixed in the interface specification (Multicast). The input fence now passes every cell with a copy granted or counted lost, every entry to DOWN forgets the known cells, reports are not judged while the port is DOWN, and the card takes a header's grant before its released count. After a reset the card numbers its cells only from the second of two consecutive headers that show DOWN, because the first can carry a released count from before the input fence and the releases of its own grant, and it acts on a header that shows DOWN only in the same way. The last three show that the card's range, the modulus and the order rule are each needed. Every MC counterexample is written as a top-level case, stimulus and expected result, in ``dv/murphi/mc_cases.txt``. None of these top-level tests is written yet, because the MC datapath is not built.
 
 The counterexamples of the unicast models are run at the top level on both builds by ``dv/tests/test_top_loop.py``. Report A followed two cycles later by the grant occurs in ``answer_then_report_a`` and ``report_a_then_report_b``, where the VOQ is granted in every slot. ``VOQ_LIMIT`` cannot be set to the count modulus, so the wrap case is run at its boundary instead. All five tests pass on both builds of the present design.
 

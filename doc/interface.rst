@@ -530,7 +530,7 @@ Multicast
 
 A card keeps one multicast (MC) queue per class beside its VOQs. Every MC cell names one of 128 groups, and the group table (see the register description) maps each group to a set of outputs. The fabric serves each MC queue from its head with fanout splitting: in a slot an input sends at most one cell, unicast or MC, and the crossbar copies an MC cell to a subset of the outputs that still need it (its residue). Each output receives the MC cells of one input and class in queue order, and no copy is ever sent twice.
 
-The rules below hold for each input and class separately, called a queue. Sequence numbers are 8 bits, and their sums and differences are taken mod 256.
+The rules below hold for each input and class separately, called a queue. Sequence numbers are 8 bits, and their sums and differences are taken mod 256. The cycles in which the fabric applies them are given in Multicast tracking (Scheduling).
 
 Sequence numbers and the released count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -588,14 +588,14 @@ An input is granted at most one cell in a slot, unicast or MC. An MC grant names
 Release
 ~~~~~~~
 
-The cell at ``B`` is released when it is active and its residue is empty, and ``B`` moves on by one. Several cells can be released in one slot. A cell is therefore released when its last copies are granted, before they are answered, and a cell whose residue was empty at activation is released without a grant. An input that is not scheduled activates, grants and releases nothing, so its ``B`` holds still until it is scheduled again. The released count in a header never passes a cell whose last grant is in a later header.
+The cell at ``B`` is released when it is active and its residue is empty, and ``B`` moves on by one. Several cells can be released in one slot. A cell is therefore released when its last copies are granted, before they are answered, and a cell whose residue was empty at activation is released without a grant. An input that is not scheduled activates, grants and releases nothing, so its ``B`` holds still until it is scheduled again. The released count in a header never passes a cell whose last grant is in the same or a later header.
 
 The card
 ~~~~~~~~
 
 The card answers an MC grant in the downlink header of tx slot ``t`` in slot ``t + L``. If it holds the granted cell, it sends it as an MC data cell (type 2) with bits 4:0 of the sequence number in the dest field and the class and stamp of the grant. If it does not hold the cell, it sends an idle cell.
 
-The card drops a cell once the cell is released at the card and every grant for it that the card has received is answered. When one header carries a grant and a released count that passes the granted cell, the card takes the grant first and keeps the cell for the answer.
+The card drops a cell once the cell is released at the card and every grant for it that the card has received is answered. A release shows in the header after the one that carries the grant causing it (see Fences and resets), but the card must still take a header's grant before its released count, so that a count that passes the granted cell never makes it drop the cell before the answer.
 
 The card chooses the MC cell that each uplink header reports as follows. It counts its own uplink cells from its reset. An uplink cell whose count is a multiple of 4 reports the oldest unreleased MC cell of one class, the classes taking turns. Every other uplink cell reports the MC cell not yet reported that arrived first, of either class, and when every MC cell has been reported, the next unreleased one in a round-robin walk of each class, the classes taking turns. An MC cell counts as reported once its report has been sent, and a class that has no cell to report gives its turn to the other. With no cell to report, the MC report valid bit is zero. A lost report of the cell at ``B``, which stops the queue, is therefore repeated within 8 slots.
 
@@ -648,7 +648,7 @@ When an input leaves the scheduled set, which is always an entry to DOWN, ``B`` 
 
 Moving ``B`` past every cell that has a copy granted or counted is what keeps a copy from being sent twice or counted twice: a cell that ``B`` does not pass is learned, activated and served again from its whole group.
 
-The first header that shows an input DOWN carries its released counts from before the input fence moved ``B``, and the move shows from the next header on. A card therefore acts on a header that shows its port DOWN only when the header of the tx slot before it was also good and showed DOWN. It then counts every MC cell as not yet reported and takes the released count ``B`` of each class as follows. If ``B`` does not pass its next sequence number and passes every cell that it has answered with a data cell, the card takes ``B`` as it takes any released count. This is always the case while the block runs, because ``B`` has then passed every cell that was ever granted, so every number is kept. Otherwise, which happens after a block reset, the card drops every cell that it has answered and every cell older than one it has answered, once it has answered the grants it holds for them, and numbers the cells it keeps from ``B`` on, in queue order.
+The released counts in the header of tx slot ``t`` do not yet show the releases that its own grant causes or the move of an input fence at the start of slot ``t``, which show from the next header on. The first header that shows an input DOWN can thus carry a count from before the fence, so a card acts on a header that shows its port DOWN only when the header of the tx slot before it was also good and showed DOWN. It then counts every MC cell as not yet reported and takes the released count ``B`` of each class as follows. If ``B`` does not pass its next sequence number and passes every cell that it has answered with a data cell, the card takes ``B`` as it takes any released count. This is always the case while the block runs, because ``B`` has then passed every cell that was ever granted, so every number is kept. Otherwise, which happens after a block reset, the card drops every cell that it has answered and every cell older than one it has answered, once it has answered the grants it holds for them, and numbers the cells it keeps from ``B`` on, in queue order.
 
 A card that resets loses its MC queues. It must take its port to DOWN (for example, by sending no cell for two slots). Until it has read good headers of two consecutive tx slots that both show its port DOWN, it sends no MC report and answers every MC grant with an idle cell. Its next cell of each class is then numbered from the released count of the second of those headers. A card that misses every such pair and sees its port leave DOWN must take the port to DOWN again.
 
@@ -671,7 +671,7 @@ Meetings on one cell or port
    * - A report in the slot in which the input enters RESYNC
      - Learned
    * - An MC grant and the release of its cell
-     - The release follows the grant that empties the residue; the card sees the grant no later than the released count that passes the cell
+     - The release follows the grant that empties the residue and shows in the released count from the header after the grant's header
    * - An MC grant in the header of tx slot ``t`` and an output of ``S`` leaving the scheduled set at the start of slot ``t``
      - The copy is no longer in the residue, so the fence does not count it; it is lost as fenced at its answer slot
    * - An MC grant in the header of tx slot ``t`` and the input entering DOWN at the start of slot ``t``

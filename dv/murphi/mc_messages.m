@@ -22,6 +22,9 @@ const
   WAIT_FOR_DOWN: true;
   -- The card takes a header that shows DOWN only after the header of the slot before showed DOWN too
   SECOND_DOWN: true;
+  -- Events that a counterexample run can leave out to stay short
+  INPUT_FENCES: true;
+  CARD_RESETS: true;
 
 type
   out_t: 0..1;
@@ -472,12 +475,13 @@ begin
 end;
 
 -- Grant, release, fence and downlink header of one tx slot
-ruleset pick: count_t; out0: boolean; out1: boolean; lost: boolean; fence: 0..3 do
+ruleset pick: count_t; out0: boolean; out1: boolean; lost: boolean; fence: 0..3; own_release: boolean do
 rule "downlink"
   phase = GRANT_PHASE
   & (pick = WINDOW -> (!out0 & !out1))
   & (pick != WINDOW -> eligible(pick, out0, out1))
-  & (fence = 0 | (fence = 1 & port = UP) | (fence >= 2 & output_up[fence - 2]))
+  & (pick = WINDOW -> !own_release)
+  & (fence = 0 | (fence = 1 & port = UP & INPUT_FENCES) | (fence >= 2 & output_up[fence - 2]))
 ==>
 var
   chosen: set_t;
@@ -486,6 +490,7 @@ var
 begin
   chosen[0] := out0;
   chosen[1] := out1;
+  shown := base;
   undefine g;
   g.valid := false;
 
@@ -506,8 +511,12 @@ begin
   history[LATENCY - 1] := g;
   settle();
 
+  -- Show the releases of this grant in its own header or in the next one
+  if own_release then
+    shown := base;
+  end;
+
   -- Fence decided after the grant, shown in the same header with the released count from before it
-  shown := base;
   if fence = 1 then
     cover "input leaves with a grant in its last header" g.valid;
     input_leaves();
@@ -674,7 +683,7 @@ end;
 
 -- Fences and the card reset, between any two steps
 rule "input leaves the scheduled set"
-  port = UP
+  port = UP & INPUT_FENCES
 ==>
 begin
   input_leaves();
@@ -726,7 +735,7 @@ end;
 end;
 
 rule "card reset"
-  !waiting
+  !waiting & CARD_RESETS
 ==>
 begin
   card_reset();

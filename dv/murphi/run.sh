@@ -82,9 +82,10 @@ check mc_messages_reset_without_down "$here/mc_messages.m" "released count lies 
   -e 's/^  WAIT_FOR_DOWN: true;/  WAIT_FOR_DOWN: false;/' || failed=1
 check mc_messages_first_down_header "$here/mc_messages.m" "released count lies in the card's numbered range" \
   -e 's/^  SECOND_DOWN: true;/  SECOND_DOWN: false;/' || failed=1
-check mc_messages_reports_past_range "$here/mc_messages.m" "copy counted lost twice" \
-  -e 's/^  CARD_RANGE: true;/  CARD_RANGE: false;/' || failed=1
-check mc_messages_modulus_3 "$here/mc_messages.m" "copy counted lost twice" \
+check mc_messages_reports_past_range "$here/mc_messages.m" "copy counted lost after its delivery" \
+  -e 's/^  CARD_RANGE: true;/  CARD_RANGE: false;/' \
+  -e 's/^  INPUT_FENCES: true;/  INPUT_FENCES: false;/' -e 's/^  CARD_RESETS: true;/  CARD_RESETS: false;/' || failed=1
+check mc_messages_modulus_3 "$here/mc_messages.m" "copy counted lost after its delivery" \
   -e 's/^  SEQ_MOD: 4;/  SEQ_MOD: 3;/' || failed=1
 check mc_messages_no_output_order "$here/mc_messages.m" "copy overtakes an older cell at its output" \
   -e 's/if older < k \& active\[older\].residue\[j\] then/if false then/' || failed=1
