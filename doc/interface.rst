@@ -558,10 +558,10 @@ For every queue the fabric keeps the groups of up to 64 known cells from ``B`` o
      - None
    * - 0 to 63, cell known with another group
      - Conflict
-     - MC protocol error; the stored group is kept
+     - Counted as an MC protocol error, and the stored group is kept
    * - 64 to 127
      - Past the known range
-     - MC protocol error; ignored
+     - Counted as an MC protocol error and ignored
    * - 128 to 255
      - Stale
      - Ignored and not counted
@@ -663,9 +663,9 @@ Meetings on one cell or port
    * - Events
      - Outcome
    * - A report of cell ``s`` and the release of ``s``
-     - No effect in either order: the report repeats a known cell or is stale
+     - No effect in either order, because the report repeats a known cell or is stale
    * - A report of a known cell with another group, while the cell is active
-     - MC protocol error; the residue and the stored group are kept
+     - Counted as an MC protocol error. The residue and the stored group are kept
    * - A report in the slot in which the input enters DOWN
      - Ignored, because the input is DOWN in cycle ``4s + 1``
    * - A report in the slot in which the input enters RESYNC
@@ -673,7 +673,7 @@ Meetings on one cell or port
    * - An MC grant and the release of its cell
      - The release follows the grant that empties the residue and shows in the released count from the header after the grant's header
    * - An MC grant in the header of tx slot ``t`` and an output of ``S`` leaving the scheduled set at the start of slot ``t``
-     - The copy is no longer in the residue, so the fence does not count it; it is lost as fenced at its answer slot
+     - The copy is no longer in the residue, so the fence does not count it. It is lost as fenced at its answer slot
    * - An MC grant in the header of tx slot ``t`` and the input entering DOWN at the start of slot ``t``
      - ``B`` moves past the granted cell. The header shows DOWN and carries the grant with the released count from before the move, which shows from the header of tx slot ``t + 1``. The card takes the grant first, and every copy is lost as fenced at the answer slot
    * - An output leaving the scheduled set and the activation of a cell with that output in its group
