@@ -152,55 +152,46 @@ Uplink header (card to fabric)
      - Field
      - Meaning
    * - 111:110
+     - reserved
+     - Zero
+   * - 109:108
      - type
-     - 0 idle, 1 data, 2 MC data; 3 is a header error
-   * - 109:105
+     - 0 idle, 1 data; 2 and 3 are header errors
+   * - 107:103
      - dest
-     - Output port of a data cell. On an MC data cell, bits 4:0 of the cell's sequence number, checked against the grant
-   * - 104
+     - Output port of a data cell
+   * - 102
      - class
      - 0 high, 1 low
-   * - 103:96
+   * - 101:94
      - stamp
      - Answer stamp copied from the grant
-   * - 95
+   * - 93
      - report A valid
      -
-   * - 94:90
+   * - 92:88
      - report A port
      - Output port of the reported VOQ
-   * - 89
+   * - 87
      - report A class
      -
-   * - 88:77
+   * - 86:75
      - report A occupancy
      - Cells in the VOQ
-   * - 76:65
+   * - 74:63
      - report A grant count
      - Grants served with a data cell, cumulative mod 4096
-   * - 64:34
+   * - 62:32
      - report B
      - Same layout as report A, 31 bits lower
-   * - 33
-     - MC report valid
-     -
-   * - 32
-     - MC report class
-     - Class of the reported MC cell
-   * - 31:24
-     - MC report sequence number
-     - Sequence number of one of the card's unreleased MC cells of that class
-   * - 23:17
-     - MC report group
-     - Group of that cell
-   * - 16
-     - freed class
-     - Class of the freed count in bits 15:0
+   * - 31:16
+     - freed, class 1
+     - Cumulative freed-cell count of the card as egress, mod 65536
    * - 15:0
-     - freed
-     - Cumulative freed-cell count of the card as egress for that class, mod 65536
+     - freed, class 0
+     -
 
-Every uplink cell, idle or data, carries reports, the MC report field and a freed count. The card alternates the class of its freed count cell by cell.
+Every uplink cell, idle or data, carries reports and freed counts.
 
 Downlink header (fabric to card)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,27 +202,18 @@ Downlink header (fabric to card)
    * - Bits of H
      - Field
      - Meaning
-   * - 111:104
-     - released, class 1
-     - MC cells of class 1 of this card that the fabric has released, cumulative mod 256
-   * - 103:96
-     - released, class 0
-     -
-   * - 95
-     - grant MC
-     - The grant is an MC grant
-   * - 94:92
-     - grant sequence number, high bits
-     - Bits 7:5 of the sequence number of an MC grant, zero for a unicast grant
+   * - 111:92
+     - reserved
+     - Zero
    * - 91:90
      - type
-     - 0 idle, 1 data, 2 MC copy
+     - 0 idle, 1 data
    * - 89:85
      - source
-     - Input port of a data cell or MC copy, zero on idle cells
+     - Input port of a data cell, zero on idle cells
    * - 84
      - class
-     - Class of a data cell or MC copy, from the grant
+     - Class of a data cell, from the grant
    * - 83
      - mark degraded
      - The input port was DEGRADED in cycle ``4s + 4``, where ``s`` is the slot in which the cell entered the crossbar
@@ -246,7 +228,7 @@ Downlink header (fabric to card)
      - The card is granted
    * - 79:75
      - grant port
-     - Output port of the granted VOQ. On an MC grant, bits 4:0 of the sequence number
+     - Output port of the granted VOQ
    * - 74
      - grant class
      -
@@ -258,7 +240,7 @@ Downlink header (fabric to card)
      - 0 DOWN, 1 RESYNC, 2 UP, 3 DEGRADED
    * - 63:48
      - delivered, class 1
-     - Cells and MC copies of the class forwarded to this card, cumulative mod 65536, this cell included
+     - Cells of the class forwarded to this card, cumulative mod 65536, this cell included
    * - 47:32
      - delivered, class 0
      -
@@ -269,7 +251,7 @@ Downlink header (fabric to card)
      - freed, class 0
      -
 
-Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload. A header without a grant has all grant fields zero, the MC flag and the high sequence bits included. The fence state, the freed counts and the released counts in the header of tx slot ``t`` are those of cycle ``4t + 1``. An MC copy carries its own source, class and marks like a unicast data cell and no sequence number, because copies reach each output in queue order.
+Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload. A header without a grant has all grant fields zero. The fence state and freed counts in the header of tx slot ``t`` are those of cycle ``4t + 1``.
 
 Timing at the pins
 ------------------
@@ -528,9 +510,144 @@ An errored cell is one with a header error, a payload error or a framing error. 
 Multicast
 ---------
 
-A card keeps one multicast (MC) queue per class beside its VOQs. Every MC cell names one of 128 groups, and the group table (see the register description) maps each group to a set of outputs. The fabric serves each MC queue from its head with fanout splitting: in a slot an input sends at most one cell, unicast or MC, and the crossbar copies an MC cell to a subset of the outputs that still need it (its residue). Each output receives the MC cells of one input and class in queue order, and no copy is ever sent twice.
+A card keeps one multicast (MC) queue per class beside its VOQs. Every MC cell names one of 128 groups, and the group table (Multicast registers) maps each group to a set of outputs. The fabric serves each MC queue from its head with fanout splitting: in a slot an input sends at most one cell, unicast or MC, and the crossbar copies an MC cell to a subset of the outputs that still need it (its residue). Each output receives the MC cells of one input and class in queue order, and no copy is ever sent twice.
+
+Note that the block's RTL does not carry multicast yet. The MC tracker is built as a unit of its own, and the other units, the header layouts of Cell format and the register map are those of the block without multicast. This section gives the design that they take on.
 
 The rules below hold for each input and class separately, called a queue. Sequence numbers are 8 bits, and their sums and differences are taken mod 256. The cycles in which the fabric applies them are given in Multicast tracking (Scheduling).
+
+Uplink header with multicast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Multicast moves the uplink fields to make room for one MC report and a freed count of one class. With multicast the uplink header is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of H
+     - Field
+     - Meaning
+   * - 111:110
+     - type
+     - 0 idle, 1 data, 2 MC data; 3 is a header error
+   * - 109:105
+     - dest
+     - Output port of a data cell. On an MC data cell, bits 4:0 of the cell's sequence number, checked against the grant
+   * - 104
+     - class
+     - 0 high, 1 low
+   * - 103:96
+     - stamp
+     - Answer stamp copied from the grant
+   * - 95
+     - report A valid
+     -
+   * - 94:90
+     - report A port
+     - Output port of the reported VOQ
+   * - 89
+     - report A class
+     -
+   * - 88:77
+     - report A occupancy
+     - Cells in the VOQ
+   * - 76:65
+     - report A grant count
+     - Grants served with a data cell, cumulative mod 4096
+   * - 64:34
+     - report B
+     - Same layout as report A, 31 bits lower
+   * - 33
+     - MC report valid
+     -
+   * - 32
+     - MC report class
+     - Class of the reported MC cell
+   * - 31:24
+     - MC report sequence number
+     - Sequence number of one of the card's unreleased MC cells of that class
+   * - 23:17
+     - MC report group
+     - Group of that cell
+   * - 16
+     - freed class
+     - Class of the freed count in bits 15:0
+   * - 15:0
+     - freed
+     - Cumulative freed-cell count of the card as egress for that class, mod 65536
+
+Every uplink cell, idle or data, carries reports, the MC report field and a freed count. The card alternates the class of its freed count cell by cell.
+
+Downlink header with multicast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The downlink fields keep their bits, and the reserved bits carry the MC grant fields and the released counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of H
+     - Field
+     - Meaning
+   * - 111:104
+     - released, class 1
+     - MC cells of class 1 of this card that the fabric has released, cumulative mod 256
+   * - 103:96
+     - released, class 0
+     -
+   * - 95
+     - grant MC
+     - The grant is an MC grant
+   * - 94:92
+     - grant sequence number, high bits
+     - Bits 7:5 of the sequence number of an MC grant, zero for a unicast grant
+   * - 91:90
+     - type
+     - 0 idle, 1 data, 2 MC copy
+   * - 89:85
+     - source
+     - Input port of a data cell or MC copy, zero on idle cells
+   * - 84
+     - class
+     - Class of a data cell or MC copy, from the grant
+   * - 83
+     - mark degraded
+     - The input port was DEGRADED in cycle ``4s + 4``, where ``s`` is the slot in which the cell entered the crossbar
+   * - 82
+     - mark PCS error
+     - A payload word of the cell carried a PCS error
+   * - 81
+     - mark CRC error
+     - The payload CRC-32 failed at the fabric
+   * - 80
+     - grant valid
+     - The card is granted
+   * - 79:75
+     - grant port
+     - Output port of the granted VOQ. On an MC grant, bits 4:0 of the sequence number
+   * - 74
+     - grant class
+     -
+   * - 73:66
+     - grant stamp
+     - Answer slot mod 256
+   * - 65:64
+     - fence state
+     - 0 DOWN, 1 RESYNC, 2 UP, 3 DEGRADED
+   * - 63:48
+     - delivered, class 1
+     - Cells and MC copies of the class forwarded to this card, cumulative mod 65536, this cell included
+   * - 47:32
+     - delivered, class 0
+     -
+   * - 31:16
+     - freed, class 1
+     - Freed count of this card as the fabric last accepted it
+   * - 15:0
+     - freed, class 0
+     -
+
+Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload. A header without a grant has all grant fields zero, the MC flag and the high sequence bits included. The fence state, the freed counts and the released counts in the header of tx slot ``t`` are those of cycle ``4t + 1``. An MC copy carries its own source, class and marks like a unicast data cell and no sequence number, because copies reach each output in queue order.
 
 Sequence numbers and the released count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -682,6 +799,66 @@ Meetings on one cell or port
      - ``B`` moves past the released cells first, then the fence rule applies
    * - A card reset and grants in flight
      - The card answers them with idle cells, so their copies are lost as empty, or as fenced once the input is not scheduled
+
+Multicast registers
+~~~~~~~~~~~~~~~~~~~
+
+Multicast adds the registers below to the register map and to ``sw/chx_regs.h``, in the same forms as the registers there. Counters are 32 bits and saturating, as the other counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address or per-port offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0050
+     - ``MC_AGE_SHIFT``
+     - RW shadow, bits 3:0
+     - 0x00000000
+     - Right shift of an MC cell's age in slots in its MC weight
+   * - 0x0200 + 4g
+     - ``MC_GROUP``
+     - RW, bits ``NPORTS``-1:0
+     - 0x00000000
+     - Output set of group ``g`` (0 to 127), bit ``p`` for output ``p``
+   * - port + 0x78
+     - ``MC_FORWARDED``
+     - counter
+     - 0
+     - MC copies forwarded from input ``p``, one count per copy
+   * - port + 0x7C
+     - ``MC_LOST_EMPTY``
+     - counter
+     - 0
+     - MC copies of input ``p`` lost because their granted slot carried an idle cell or no cell
+   * - port + 0x80
+     - ``MC_LOST_HEADER``
+     - counter
+     - 0
+     - MC copies of input ``p`` lost to a header error in their granted slot
+   * - port + 0x84
+     - ``MC_LOST_MISMATCH``
+     - counter
+     - 0
+     - MC copies of input ``p`` lost because their granted slot carried another cell
+   * - port + 0x88
+     - ``MC_LOST_FENCED``
+     - counter
+     - 0
+     - MC copies of input ``p`` lost because their input or output was not scheduled
+   * - port + 0x8C
+     - ``MC_PROTOCOL_ERRORS``
+     - counter
+     - 0
+     - MC protocol errors in the uplink of port ``p``
+
+``IRQ_STATUS`` and ``IRQ_ENABLE`` gain bit 4, ``mc_protocol_error``, which is set at the end of the cycle in which ``MC_PROTOCOL_ERRORS`` counts an error.
+
+The group table is not shadowed. An MC cell activated in the third cycle after the first access cycle of a write, or later, reads the new set, and a cell activated earlier reads the old one. A cell that is already active keeps the outputs it read, so you can rewrite a group while its cells are in flight. Every entry is 0 after reset, and a cell of an empty group is released with no copy.
+
+The MC counters count copies, not cells. A copy is counted at most once, in ``MC_FORWARDED`` or in one of the four ``MC_LOST_`` counters, at its input ``p``. ``FORWARDED`` and the other slot counters count a granted MC slot once, whatever its number of copies. ``MC_PROTOCOL_ERRORS`` counts two kinds of MC report in the uplink of port ``p``, each once: a report past the known range of its queue, and a report that gives a known cell another group. Stale reports and reports that arrive while the port is DOWN are not counted. MC protocol errors do not count in ``PROTOCOL_ERRORS``.
 
 Registers
 ---------

@@ -1,7 +1,7 @@
 Churu-XBAR registers
 ====================
 
-You configure and monitor Churu-XBAR through an APB4 slave on the block's own clock. Configuration registers are shadowed: you write the shadows, then write ``APPLY``, and every shadow reaches the live configuration at the second slot boundary after that write, all at once. Counters and port states are read directly. One interrupt line, ``irq``, reports port state changes, degraded ports, protocol errors, MC protocol errors and counter saturation.
+You configure and monitor Churu-XBAR through an APB4 slave on the block's own clock. Configuration registers are shadowed: you write the shadows, then write ``APPLY``, and every shadow reaches the live configuration at the second slot boundary after that write, all at once. Counters and port states are read directly. One interrupt line, ``irq``, reports port state changes, degraded ports, protocol errors and counter saturation.
 
 The C header ``sw/chx_regs.h`` gives every address, field mask and shift below, with a macro for the per-port registers.
 
@@ -25,7 +25,7 @@ The slave accepts a transfer in the first cycle after reset ends. While the bloc
 Register map
 ------------
 
-Addresses are byte addresses. Bits not listed read as zero and ignore writes. The registers whose names begin with ``MC_``, and the ``mc_protocol_error`` interrupt cause, come with multicast.
+Addresses are byte addresses. Bits not listed read as zero and ignore writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -128,16 +128,6 @@ Global registers
      - RO
      - 0x00000100
      - Release of the register map and RTL
-   * - 0x0050
-     - ``MC_AGE_SHIFT``
-     - RW shadow
-     - 0x00000000
-     - Right shift of an MC cell's age in its MC weight
-
-MC group table
-~~~~~~~~~~~~~~
-
-Group ``g`` (0 to 127) has its output set in ``MC_GROUP`` at ``0x0200 + 4g``, so the table spans 0x0200 to 0x03FC. Bit ``p`` sets output ``p`` in the group. The table is not shadowed. An MC cell activated in the third cycle after the first access cycle of a write, or later, reads the new set, and a cell activated earlier reads the old one. A cell that is already active keeps the outputs it read, so you can rewrite a group while its cells are in flight. Every entry is 0 after reset, and a cell of an empty group is released with no copy.
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
@@ -222,36 +212,6 @@ Port ``p`` has its registers at ``0x1000 + 0x100 * p`` plus the offset below. Po
      - counter
      - 0
      - Matched edges of input ``p`` that commit dropped
-   * - 0x78
-     - ``MC_FORWARDED``
-     - counter
-     - 0
-     - MC copies forwarded from input ``p``, one count per copy
-   * - 0x7C
-     - ``MC_LOST_EMPTY``
-     - counter
-     - 0
-     - MC copies of input ``p`` lost because their granted slot carried an idle cell or no cell
-   * - 0x80
-     - ``MC_LOST_HEADER``
-     - counter
-     - 0
-     - MC copies of input ``p`` lost to a header error in their granted slot
-   * - 0x84
-     - ``MC_LOST_MISMATCH``
-     - counter
-     - 0
-     - MC copies of input ``p`` lost because their granted slot carried another cell
-   * - 0x88
-     - ``MC_LOST_FENCED``
-     - counter
-     - 0
-     - MC copies of input ``p`` lost because their input or output was not scheduled
-   * - 0x8C
-     - ``MC_PROTOCOL_ERRORS``
-     - counter
-     - 0
-     - MC protocol errors in the uplink of port ``p``
 
 Fields
 ------
@@ -369,21 +329,6 @@ Fields
      - counter_saturation
      - 0
      - A counter reached 0xFFFFFFFF
-   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
-     - 4
-     - mc_protocol_error
-     - 0
-     - An MC protocol error was counted on any port
-   * - ``MC_AGE_SHIFT``
-     - 3:0
-     - shift
-     - 0
-     - Right shift of an MC cell's age in slots in its MC weight
-   * - ``MC_GROUP``
-     - ``NPORTS``-1:0
-     - outputs
-     - 0
-     - Bit ``p`` sends copies of the group's cells to output ``p``
    * - ``PORT_STATE_0``
      - 2p+1:2p
      - state of port ``p``
@@ -432,11 +377,7 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears i
 
 ``HEADER_ERRORS`` counts every uplink cell with a header error, whether or not the slot was granted. A header error in a granted slot also writes the grant off, but it is counted once.
 
-The MC counters count copies, not cells. A copy is counted at most once, in ``MC_FORWARDED`` or in one of the four ``MC_LOST_`` counters, at its input ``p``. The interface specification gives the fate of each copy and the copies that are counted nowhere, which a card loses in its own reset (Multicast, Fate of a copy). ``FORWARDED`` and the other slot counters count a granted MC slot once, whatever its number of copies.
-
-``MC_PROTOCOL_ERRORS`` of port ``p`` counts two kinds of MC report in the uplink of port ``p``, each once: a report past the known range of its queue, and a report that gives a known cell another group. Stale reports and reports that arrive while the port is DOWN are not counted. MC protocol errors do not count in ``PROTOCOL_ERRORS`` and set ``mc_protocol_error``, not ``protocol_error``.
-
 Interrupts
 ----------
 
-A cause sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds. ``state_change`` and ``degraded`` are set at the end of the first cycle in which ``PORT_STATE_0`` or ``PORT_STATE_1`` shows the new state, so a read of ``IRQ_STATUS`` whose setup cycle is that cycle still returns the bit clear. ``protocol_error`` is set at the end of the cycle in which ``PROTOCOL_ERRORS`` counts the error, and ``mc_protocol_error`` at the end of the cycle in which ``MC_PROTOCOL_ERRORS`` counts it. Write 1 to a bit of ``IRQ_STATUS`` to clear it. A cause in the same cycle as the clearing write keeps the bit set; for ``counter_saturation`` that cycle is the one after the counter reached 0xFFFFFFFF. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+A cause sets its bit in ``IRQ_STATUS`` whatever ``IRQ_ENABLE`` holds. ``state_change`` and ``degraded`` are set at the end of the first cycle in which ``PORT_STATE_0`` or ``PORT_STATE_1`` shows the new state, so a read of ``IRQ_STATUS`` whose setup cycle is that cycle still returns the bit clear. ``protocol_error`` is set at the end of the cycle in which ``PROTOCOL_ERRORS`` counts the error. Write 1 to a bit of ``IRQ_STATUS`` to clear it. A cause in the same cycle as the clearing write keeps the bit set; for ``counter_saturation`` that cycle is the one after the counter reached 0xFFFFFFFF. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.

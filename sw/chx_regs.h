@@ -24,12 +24,6 @@
 #define CHX_PORT_STATE_0_ADDR       0x0040u
 #define CHX_PORT_STATE_1_ADDR       0x0044u
 #define CHX_VERSION_ADDR            0x004Cu
-#define CHX_MC_AGE_SHIFT_ADDR       0x0050u
-
-/* MC group table, group g at CHX_MC_GROUP_ADDR(g) */
-#define CHX_MC_GROUPS               128u
-#define CHX_MC_GROUP_BASE           0x0200u
-#define CHX_MC_GROUP_ADDR(g)        (CHX_MC_GROUP_BASE + 4u * (unsigned)(g))
 
 /* Per-port registers, port p at CHX_PORT_BASE(p) */
 #define CHX_PORT_BASE(p)            (0x1000u + 0x100u * (unsigned)(p))
@@ -47,12 +41,6 @@
 #define CHX_PROTOCOL_ERRORS_OFFSET  0x68u
 #define CHX_RECONCILES_OFFSET       0x6Cu
 #define CHX_DROPPED_EDGES_OFFSET    0x70u
-#define CHX_MC_FORWARDED_OFFSET     0x78u
-#define CHX_MC_LOST_EMPTY_OFFSET    0x7Cu
-#define CHX_MC_LOST_HEADER_OFFSET   0x80u
-#define CHX_MC_LOST_MISMATCH_OFFSET 0x84u
-#define CHX_MC_LOST_FENCED_OFFSET   0x88u
-#define CHX_MC_PROTOCOL_ERRORS_OFFSET 0x8Cu
 
 #define CHX_CREDIT_LIMIT_ADDR(p)    (CHX_PORT_BASE(p) + CHX_CREDIT_LIMIT_OFFSET)
 #define CHX_CELLS_RX_ADDR(p)        (CHX_PORT_BASE(p) + CHX_CELLS_RX_OFFSET)
@@ -68,12 +56,6 @@
 #define CHX_PROTOCOL_ERRORS_ADDR(p) (CHX_PORT_BASE(p) + CHX_PROTOCOL_ERRORS_OFFSET)
 #define CHX_RECONCILES_ADDR(p)      (CHX_PORT_BASE(p) + CHX_RECONCILES_OFFSET)
 #define CHX_DROPPED_EDGES_ADDR(p)   (CHX_PORT_BASE(p) + CHX_DROPPED_EDGES_OFFSET)
-#define CHX_MC_FORWARDED_ADDR(p)    (CHX_PORT_BASE(p) + CHX_MC_FORWARDED_OFFSET)
-#define CHX_MC_LOST_EMPTY_ADDR(p)   (CHX_PORT_BASE(p) + CHX_MC_LOST_EMPTY_OFFSET)
-#define CHX_MC_LOST_HEADER_ADDR(p)  (CHX_PORT_BASE(p) + CHX_MC_LOST_HEADER_OFFSET)
-#define CHX_MC_LOST_MISMATCH_ADDR(p) (CHX_PORT_BASE(p) + CHX_MC_LOST_MISMATCH_OFFSET)
-#define CHX_MC_LOST_FENCED_ADDR(p)  (CHX_PORT_BASE(p) + CHX_MC_LOST_FENCED_OFFSET)
-#define CHX_MC_PROTOCOL_ERRORS_ADDR(p) (CHX_PORT_BASE(p) + CHX_MC_PROTOCOL_ERRORS_OFFSET)
 
 /* ID */
 #define CHX_ID_NPORTS_SHIFT         0
@@ -148,8 +130,7 @@
 #define CHX_IRQ_DEGRADED            0x00000002u
 #define CHX_IRQ_PROTOCOL_ERROR      0x00000004u
 #define CHX_IRQ_COUNTER_SATURATION  0x00000008u
-#define CHX_IRQ_MC_PROTOCOL_ERROR   0x00000010u
-#define CHX_IRQ_MASK                0x0000001Fu
+#define CHX_IRQ_MASK                0x0000000Fu
 
 /* PORT_STATE_0 and PORT_STATE_1: two bits per port */
 #define CHX_PORT_STATE_ADDR(p)      (CHX_PORT_STATE_0_ADDR + 4u * ((unsigned)(p) / 16u))
@@ -166,15 +147,6 @@
 #define CHX_CREDIT_LIMIT_CLASS1_SHIFT 16
 #define CHX_CREDIT_LIMIT_CLASS1_MASK  0xFFFF0000u
 #define CHX_CREDIT_LIMIT_RESET      0x00400040u
-
-/* MC_AGE_SHIFT */
-#define CHX_MC_AGE_SHIFT_SHIFT      0
-#define CHX_MC_AGE_SHIFT_MASK       0x0000000Fu
-#define CHX_MC_AGE_SHIFT_RESET      0x00000000u
-
-/* MC_GROUP: bit p sends the group's copies to output p */
-#define CHX_MC_GROUP_OUTPUT(p)      (1u << (p))
-#define CHX_MC_GROUP_RESET          0x00000000u
 
 /* Counters */
 #define CHX_COUNTER_MAX             0xFFFFFFFFu
