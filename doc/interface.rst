@@ -299,7 +299,7 @@ The fabric looks at the cell that enters the crossbar in each slot on each input
      - forwarded (input), delivered (output)
    * - Bad CRC-16, a PCS error on word 0, or a reserved type
      - Dropped; its reports and freed counts are discarded; a grant for the slot is written off and its credit returned
-     - header error
+     - header error, and header loss (input) in a granted slot
    * - Good header, but destination, class or stamp differ from the grant
      - Dropped; grant written off, credit returned
      - mismatch
@@ -330,7 +330,7 @@ Every granted slot has exactly one fate, taken from the first of these that appl
 
 A slot without a grant counts a data cell with a good header as unexpected, or as fenced when the input is not scheduled. The fate of answer slot ``s`` uses the fence states of cycle ``4s``, so a fence transition at the start of slot ``s`` applies from slot ``s + 1``. For example, a data cell with no grant from a port that is not scheduled is fenced, and an idle cell, no cell, a header error or a mismatch in a reclaimed slot are fenced too, with the grant written off.
 
-The fate counters (``FORWARDED``, ``EMPTY_SLOTS``, ``MISMATCHES``, ``UNEXPECTED`` and ``FENCED``) count at most one fate a slot. ``CELLS_RX``, ``HEADER_ERRORS``, ``PAYLOAD_ERRORS``, ``FRAMING_ERRORS`` and ``PCS_ERRORS`` count at the receive link whatever the fate. A header error in a reclaimed slot is therefore counted as a header error and as fenced, and a data cell with a good header and a payload error counts as a payload error whether it is forwarded, mismatched, unexpected or fenced.
+The fate counters (``FORWARDED``, ``EMPTY_SLOTS``, ``MISMATCHES``, ``HEADER_LOSSES``, ``UNEXPECTED`` and ``FENCED``) count at most one fate a slot, and every granted slot counts in exactly one of them, ``HEADER_LOSSES`` taking the granted slots whose fate is a header error. ``CELLS_RX``, ``HEADER_ERRORS``, ``PAYLOAD_ERRORS``, ``FRAMING_ERRORS`` and ``PCS_ERRORS`` count at the receive link whatever the fate. A header error in a reclaimed slot is therefore counted as a header error and as fenced, and a data cell with a good header and a payload error counts as a payload error whether it is forwarded, mismatched, unexpected or fenced.
 
 Reports whose port is at or above ``NPORTS``, reports with an occupancy above the VOQ limit, and freed counts that would put freed ahead of granted are protocol errors. An occupancy above the limit is clamped to the limit and used; the other two are refused.
 

@@ -212,6 +212,11 @@ Port ``p`` has its registers at ``0x1000 + 0x100 * p`` plus the offset below. Po
      - counter
      - 0
      - Matched edges of input ``p`` that commit dropped
+   * - 0x74
+     - ``HEADER_LOSSES``
+     - counter
+     - 0
+     - Granted slots of input ``p`` whose fate is a header error, fragments cut late included
 
 Fields
 ------
@@ -376,6 +381,8 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears i
 ``MATCHINGS`` and ``CONVERGED`` count a matching, and ``DROPPED_EDGES`` the edges commit dropped from it, at the end of the cycle in which it is on ``trace_valid``. For a matching delivered to commit in slot ``m`` that is cycle ``4m + 7``, so a read whose setup cycle is ``4m + 8`` or later includes it and a read whose setup cycle is ``4m + 7`` does not.
 
 ``HEADER_ERRORS`` counts every uplink cell with a header error, whether or not the slot was granted. A header error in a granted slot also writes the grant off, but it is counted once.
+
+``HEADER_LOSSES`` counts the granted slots of input ``p`` whose fate is a header error (see "Fate of a cell" in the interface specification). These include a granted slot that takes a fragment cut after its slot had begun, with a header that is not a real one, which the receive link counts only in ``FRAMING_ERRORS``. A header error in a slot without a grant, or in a slot that is fenced, is not counted. Every granted slot of input ``p`` is counted exactly once, in one of ``FORWARDED``, ``EMPTY_SLOTS``, ``MISMATCHES``, ``HEADER_LOSSES`` and ``FENCED``, all five in the same cycle. ``FENCED`` also counts data cells without a grant while the input is not scheduled, so over a time in which input ``p`` stayed scheduled the five add up to the grants whose answer slots it holds.
 
 Interrupts
 ----------

@@ -145,7 +145,7 @@ module chx_csr
     logic                  mapped;
     logic                  read_only;
     logic [PORT_SEL_W-1:0] port;
-    logic [PAGE_W-1:0]     counter;
+    counter_sel_t          counter;
   } select_t;
 
   logic    [APB_ADDR_W-1:0] word_addr;
@@ -153,6 +153,8 @@ module chx_csr
   logic    [    PAGE_W-1:0] addr_offset;
   logic    [    PAGE_W-1:0] port_page_index;
   logic    [    PAGE_W-1:0] counter_offset;
+  logic    [    PAGE_W-1:0] counter_word;
+  logic                     counter_hit;
   logic                     port_hit;
   select_t                  select_next;
 
@@ -163,12 +165,15 @@ module chx_csr
     port_page_index = addr_page - PORT_PAGE_BASE;
     port_hit = addr_page >= PORT_PAGE_BASE && int'(port_page_index) < NPORTS;
     counter_offset = addr_offset - OFFSET_COUNTER_FIRST;
+    counter_word = counter_offset >> 2;
+    counter_hit = addr_offset >= OFFSET_COUNTER_FIRST && int'(counter_word) < PORT_COUNTERS;
     select_next = '0;
     select_next.port = port_page_index[PORT_SEL_W-1:0];
-    select_next.counter = counter_offset >> 2;
+    // The counter index stays within the counter array at every offset; an unmapped offset
+    // selects counter 0, whose word the read path then drops
+    select_next.counter = counter_hit ? counter_sel_t'(counter_word) : '0;
     select_next.credit_limit = port_hit && addr_offset == OFFSET_CREDIT_LIMIT;
-    select_next.port_counter = port_hit && addr_offset >= OFFSET_COUNTER_FIRST &&
-        int'(select_next.counter) < PORT_COUNTERS;
+    select_next.port_counter = port_hit && counter_hit;
     select_next.apply = word_addr == ADDR_APPLY;
     select_next.loop_latency = word_addr == ADDR_LOOP_LATENCY;
     select_next.epsilon = word_addr == ADDR_EPSILON;
@@ -475,7 +480,7 @@ module chx_csr
     for (int unsigned port = 0; port < NPORTS; port++) begin
       for (int unsigned index = 0; index < PORT_COUNTERS; index++) begin
         port_counter_clear[port][index] = write_access && select_q.port_counter &&
-            select_q.port == PORT_SEL_W'(port) && select_q.counter == PAGE_W'(index);
+            select_q.port == PORT_SEL_W'(port) && select_q.counter == counter_sel_t'(index);
       end
     end
     global_counter_clear[GLOBAL_MATCHINGS] = write_access && select_q.matchings;

@@ -2,6 +2,7 @@
 
 module chx_csr_checker
   import chx_pkg::*;
+  import chx_csr_pkg::*;
 #(
     parameter int unsigned NPORTS = 8
 ) (
@@ -24,7 +25,8 @@ module chx_csr_checker
     input logic                                        apply_request,
     input logic                                        request_latency_change,
     input logic                                        apply_latency_in_range,
-    input logic                                        apply_refused
+    input logic                                        apply_refused,
+    input counter_sel_t                                read_counter
 );
 
   localparam phase_t PHASE_FIRST = '0;
@@ -49,6 +51,10 @@ module chx_csr_checker
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pslverr |-> apb_prdata == '0)
   else $error("csr: read data %h with PSLVERR", apb_prdata);
+
+  // The read path's counter index names a counter at every address, mapped or not
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) int'(read_counter) < PORT_COUNTERS)
+  else $error("csr: read path indexes counter %0d of %0d", read_counter, PORT_COUNTERS);
 
   // Live configuration moves only at a slot boundary
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !$stable(
@@ -165,5 +171,6 @@ bind chx_csr chx_csr_checker #(
     .apply_request         (apply_request),
     .request_latency_change(request_latency_change),
     .apply_latency_in_range(apply_latency_in_range),
-    .apply_refused         (apply_refused)
+    .apply_refused         (apply_refused),
+    .read_counter          (select_next.counter)
 );

@@ -9,10 +9,7 @@ module chx_csr_counters
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     input  rx_events_t    [         NPORTS-1:0]                    rx_csr_events,
-    // Header errors are counted from link_rx, which sees every cell, granted or not.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_events_t  [         NPORTS-1:0]                    slot_csr_events,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  track_events_t [         NPORTS-1:0]                    track_csr_events,
     input  logic          [         NPORTS-1:0]                    credit_csr_freed_refused,
     input  logic          [         NPORTS-1:0]                    commit_csr_dropped_edge,
@@ -52,6 +49,10 @@ module chx_csr_counters
           event_count_t'(credit_csr_freed_refused[port]);
       port_event_count[port][PORT_RECONCILES] = event_count_t'(track_csr_events[port].reconcile);
       port_event_count[port][PORT_DROPPED_EDGES] = event_count_t'(commit_csr_dropped_edge[port]);
+      // Header errors of every cell, granted or not, are counted from link_rx; a granted slot whose
+      // fate is a header error is counted from slot_ctl as a header loss
+      port_event_count[port][PORT_HEADER_LOSSES] =
+          event_count_t'(slot_csr_events[port].header_error);
       port_protocol_event[port] = port_event_count[port][PORT_PROTOCOL_ERRORS] != '0;
     end
     global_event_count[GLOBAL_MATCHINGS] = event_count_t'(commit_csr_matching);

@@ -21,8 +21,12 @@ package chx_csr_pkg;
     PORT_PROTOCOL_ERRORS,
     PORT_RECONCILES,
     PORT_DROPPED_EDGES,
+    PORT_HEADER_LOSSES,
     PORT_COUNTERS
   } port_counter_e;
+
+  // Index of a per-port counter
+  typedef logic [$clog2(PORT_COUNTERS)-1:0] counter_sel_t;
 
   typedef enum int unsigned {
     GLOBAL_MATCHINGS,

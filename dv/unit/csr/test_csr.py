@@ -15,7 +15,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from csr_model import (COUNTER_MAX, CREDIT_LIMIT_RESET, GLOBAL_COUNTERS, IRQ_COUNTER_SATURATION, IRQ_DEGRADED,
                        IRQ_PROTOCOL_ERROR, IRQ_STATE_CHANGE, PORT_COUNTERS, SHADOW_MASKS, SHADOW_REGS, SHADOW_RESET,
-                       READ_ONLY_REGS, VERSION_WORD, Apb, CsrModel, Inputs, global_addr, port_addr, read_header)
+                       READ_ONLY_REGS, VERSION_WORD, HEADER, Apb, CsrModel, Inputs, global_addr, port_addr,
+                       read_header)
 
 CLOCK_NS = 2
 CFG_W = 89
@@ -34,7 +35,7 @@ CFG_FIELDS = [("loop_latency", 7, "LOOP_LATENCY", 0), ("eps_constant_mode", 1, "
 
 # Counter of each event bit: rx_events_t, slot_events_t and track_events_t, most significant bit first
 RX_EVENT_COUNTERS = ["CELLS_RX", "HEADER_ERRORS", "FRAMING_ERRORS", "PAYLOAD_ERRORS", "PCS_ERRORS"]
-SLOT_EVENT_COUNTERS = ["FORWARDED", "EMPTY_SLOTS", "MISMATCHES", None, "UNEXPECTED", "FENCED"]
+SLOT_EVENT_COUNTERS = ["FORWARDED", "EMPTY_SLOTS", "MISMATCHES", "HEADER_LOSSES", "UNEXPECTED", "FENCED"]
 TRACK_EVENT_COUNTERS = ["RECONCILES", "PROTOCOL_ERRORS", "PROTOCOL_ERRORS"]
 
 
@@ -848,7 +849,7 @@ async def test_pslverr(dut):
     """Unmapped addresses and writes to read-only registers end with PSLVERR and change nothing."""
     bench = Bench(dut, seed=27)
     await bench.start(2000)
-    unmapped = [0x003C, 0x0048, 0x0080, 0x0FFC, 0x1004, 0x103C, 0x1074, 0x10FC,
+    unmapped = [0x003C, 0x0048, 0x0080, 0x0FFC, 0x1004, 0x103C, 0x1078, 0x10FC,
                 0x1000 + 0x100 * bench.nports, 0x1040 + 0x100 * bench.nports, 0xFFFC, 0x8000]
     for addr in unmapped:
         for write in (False, True):
@@ -867,6 +868,24 @@ async def test_pslverr(dut):
     states = await bench.read(global_addr("PORT_STATE_0"))
     want = sum(state << (2 * port) for port, state in enumerate(bench.fence_state[:16]))
     assert states.rdata == want, f"PORT_STATE_0 0x{states.rdata:08X}, expected 0x{want:08X}"
+
+
+@cocotb.test()
+async def test_unmapped_port_offsets(dut):
+    """A read of every unmapped offset of every port's page ends with PSLVERR and zero data while every counter
+    counts; the checker asserts that the read path's counter index stays within the counter array."""
+    bench = Bench(dut, seed=30)
+    mapped = {HEADER["CREDIT_LIMIT_OFFSET"]} | {HEADER[f"{name}_OFFSET"] for name in PORT_COUNTERS}
+    offsets = [offset for offset in range(0, 0x100, 4) if offset not in mapped]
+    await bench.start(6 * len(offsets) * bench.nports + 400)
+    bench.event_rate = 0.3
+    for port in range(bench.nports):
+        for offset in offsets:
+            addr = 0x1000 + 0x100 * port + offset
+            transfer = await bench.read(addr)
+            assert transfer.error, f"read of unmapped port {port} offset 0x{offset:02X} without PSLVERR"
+            assert transfer.rdata == 0, f"read data 0x{transfer.rdata:08X} at unmapped 0x{addr:04X}"
+    dut._log.info(f"unmapped offsets: {len(offsets)} a port read on {bench.nports} ports")
 
 
 @cocotb.test()

@@ -309,6 +309,38 @@ async def test_every_classification(dut):
 
 
 @cocotb.test()
+async def test_one_fate_event_per_granted_slot(dut):
+    """Every granted slot raises exactly one of the forwarded, empty, mismatch, header-error and fenced events,
+    which csr counts in FORWARDED, EMPTY_SLOTS, MISMATCHES, HEADER_LOSSES and FENCED, and a slot without a grant
+    raises none of the first four, so a port's grants equal the sum of its five counts while it is scheduled."""
+    bench = Bench(dut, seed=17)
+    slots = 400
+    granted_bits = event_bit(FATE_FORWARDED) | event_bit(2) | event_bit(3) | event_bit(4) | event_bit(FATE_FENCED)
+    grant_only_bits = granted_bits & ~event_bit(FATE_FENCED)
+    header_bit = event_bit(4)
+    grants = [0] * bench.nports
+    header_losses = [0]
+
+    def check_slot(slot, answers):
+        events = int(dut.slot_csr_events.value)
+        for port, answer in enumerate(answers):
+            bits = (events >> (6 * port)) & 0x3F
+            if answer.granted:
+                assert bin(bits & granted_bits).count("1") == 1 and bits == bits & granted_bits, (
+                    f"slot {slot} input {port}: granted slot with events {bits:06b}")
+                grants[port] += 1
+                header_losses[0] += bool(bits & header_bit)
+            else:
+                assert bits & grant_only_bits == 0, f"slot {slot} input {port}: no grant, events {bits:06b}"
+
+    await bench.start(slots * 4)
+    await bench.run(slots, grant_density=0.7, strobe_rate=0.9, granted_mix=ALL_GRANTED, stray_mix=ALL_STRAY,
+                    fence_rate=0.1, check_slot=check_slot)
+    assert sum(grants) > 0 and header_losses[0] >= 10, f"{sum(grants)} granted slots, {header_losses[0]} header losses"
+    dut._log.info("granted slots %s, header losses %d", grants, header_losses[0])
+
+
+@cocotb.test()
 async def test_history_wrap_at_l64(dut):
     """At L = 64 with a full permutation granted on every slot, every answer slot finds its own grant."""
     bench = Bench(dut, seed=12)
