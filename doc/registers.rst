@@ -382,7 +382,7 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears i
 
 ``HEADER_ERRORS`` counts every uplink cell with a header error, whether or not the slot was granted. A header error in a granted slot also writes the grant off, but it is counted once.
 
-``HEADER_LOSSES`` counts the granted slots of input ``p`` whose fate is a header error (see "Fate of a cell" in the interface specification). These include a granted slot that takes a fragment cut after its slot had begun, with a header that is not a real one, which the receive link counts only in ``FRAMING_ERRORS``. A header error in a slot without a grant, or in a slot that is fenced, is not counted. Every granted slot of input ``p`` is counted exactly once, in one of ``FORWARDED``, ``EMPTY_SLOTS``, ``MISMATCHES``, ``HEADER_LOSSES`` and ``FENCED``, all five in the same cycle. ``FENCED`` also counts data cells without a grant while the input is not scheduled, so over a time in which input ``p`` stayed scheduled the five add up to the grants whose answer slots it holds.
+``HEADER_LOSSES`` counts the granted slots of input ``p`` whose fate is a header error. This includes a granted slot taken by a fragment that is cut after its slot has begun, which the receive link counts only in ``FRAMING_ERRORS``. A header error in a slot without a grant, or in a fenced slot, is not counted here. Each granted slot is counted once, in exactly one of ``FORWARDED``, ``EMPTY_SLOTS``, ``MISMATCHES``, ``HEADER_LOSSES`` and ``FENCED``, so you can reconcile a port's grants from these five counters. Note that ``FENCED`` also counts data cells that arrive without a grant while the input is not scheduled.
 
 Interrupts
 ----------
