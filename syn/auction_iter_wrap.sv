@@ -12,7 +12,8 @@ module chx_auction_iter_wrap
     parameter int unsigned RESULT_PINS = 1024
 ) (
     input logic clk,
-    // Timed as a data pin, as the unit's own reset is
+    // Resets the stage flags of stages 1 to 3 and is left untimed, as the unit's own reset is;
+    // stage 4 has no reset flop
     /* verilator lint_off UNUSEDSIGNAL */
     input logic rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -124,6 +125,7 @@ module chx_auction_iter_wrap
         .GROUP_LEVELS(GROUP_LEVELS)
     ) u_value (
         .clk(clk),
+        .rst_n(rst_n),
         .s1_snapshot(operands.snapshot),
         .s1_price(row_price),
         .s1_priority(operands.priority_row),
@@ -163,6 +165,7 @@ module chx_auction_iter_wrap
         .NGROUPS(NGROUPS)
     ) u_reduce (
         .clk(clk),
+        .rst_n(rst_n),
         .s2_group(operands.group),
         .s2_bidder(operands.bidder),
         .s2_lone(operands.lone),
@@ -208,6 +211,7 @@ module chx_auction_iter_wrap
         .NPORTS(NPORTS)
     ) u_increment (
         .clk(clk),
+        .rst_n(rst_n),
         .s3_choice(operands.choice),
         .s3_best_weight(operands.best_weight),
         .s3_own_candidate(operands.own_candidate),

@@ -470,6 +470,7 @@ module chx_auction
       .GROUP_LEVELS(GROUP_LEVELS)
   ) u_value (
       .clk(clk),
+      .rst_n(rst_n),
       .s1_snapshot(s1_snapshot_q),
       .s1_price(s1_row_price),
       .s1_priority(s1_row_priority_q),
@@ -493,6 +494,7 @@ module chx_auction
       .NGROUPS(NGROUPS)
   ) u_reduce (
       .clk(clk),
+      .rst_n(rst_n),
       .s2_group(s2_group),
       .s2_bidder(s2_bidder),
       .s2_lone(s2_row_lone_q),
@@ -528,9 +530,23 @@ module chx_auction
         if (s2_port_context_q[port_index][context_index]) begin
           s3_price_q[port_index] <= ctx_price_q[context_index][port_index];
           s3_priority_q[port_index] <= ctx_priority_q[context_index][port_index];
-          s3_assigned_q[port_index] <= ctx_assigned_q[context_index][port_index];
           s3_output_q[port_index] <= ctx_output_q[context_index][port_index];
           s3_held_weight_q[port_index] <= ctx_held_weight_q[context_index][port_index];
+        end
+      end
+    end
+  end
+
+  // Assignment copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_assigned_q <= '0;
+    end else begin
+      for (int unsigned port_index = 0; port_index < NPORTS; port_index++) begin
+        for (int unsigned context_index = 0; context_index < NCONTEXTS; context_index++) begin
+          if (s2_port_context_q[port_index][context_index]) begin
+            s3_assigned_q[port_index] <= ctx_assigned_q[context_index][port_index];
+          end
         end
       end
     end
@@ -540,15 +556,20 @@ module chx_auction
     s3_epsilon_q <= ctx_epsilon_q[s2_ctl_q.context_id];
   end
 
-  // Stage 4 context operands
-  always_ff @(posedge clk) begin
-    s4_scheduled_q <= ctx_scheduled_q[s3_ctl_q.context_id];
+  // Stage 4 scheduled mask
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_scheduled_q <= '0;
+    end else begin
+      s4_scheduled_q <= ctx_scheduled_q[s3_ctl_q.context_id];
+    end
   end
 
   chx_auction_increment #(
       .NPORTS(NPORTS)
   ) u_increment (
       .clk(clk),
+      .rst_n(rst_n),
       .s3_choice(s3_choice),
       .s3_best_weight(s3_best_weight),
       .s3_own_candidate(s3_own_candidate),
@@ -664,14 +685,25 @@ module chx_auction
     end
   end
 
-  // Holding register
-  always_ff @(posedge clk) begin
-    if (s4_finish) begin
+  // Holding register flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holding_context_q <= '0;
+      holding_converged_q <= 1'b0;
+      auction_commit_assigned <= '0;
+    end else if (s4_finish) begin
       holding_context_q <= s4_context_q;
       holding_converged_q <= assign_converged;
-      holding_epsilon_q <= ctx_epsilon_q[s4_context_q];
-      holding_weight_q <= assign_weight;
       auction_commit_assigned <= assign_assigned;
+    end
+  end
+
+  // Holding register data
+  // The delivery strobe and the assigned flags qualify these, so they are not reset.
+  always_ff @(posedge clk) begin
+    if (s4_finish) begin
+      holding_epsilon_q <= ctx_epsilon_q[s4_context_q];
+      holding_weight_q  <= assign_weight;
       for (int unsigned input_index = 0; input_index < NPORTS; input_index++) begin
         if (assign_assigned[input_index]) begin
           auction_commit_output[input_index] <= assign_output[input_index];

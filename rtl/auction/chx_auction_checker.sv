@@ -39,8 +39,28 @@ module chx_auction_checker
     input port_t [NPORTS-1:0] auction_commit_output,
     input logic s4_write,
     input logic [NPORTS-1:0] s4_won,
-    input logic [NPORTS-1:0] s4_keep
+    input logic [NPORTS-1:0] s4_keep,
+    input logic [NPORTS-1:0] s2_bidder,
+    input logic [NPORTS-1:0] s3_bidder,
+    input logic [NPORTS-1:0] s3_assigned_q,
+    input logic [NPORTS-1:0] s4_scheduled_q,
+    input logic [NPORTS-1:0][NPORTS-1:0] s4_choice_onehot,
+    input logic [NPORTS-1:0] s4_weight_select,
+    input logic [NPORTS-1:0][NCONTEXTS-1:0] s4_port_write
 );
+
+  // Track stage valids
+  // An iteration is valid when its context runs in its stage 1 cycle. The flags are reset, so an
+  // iteration cut by a reset never counts as valid.
+  logic [4:2] stage_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[3:2], ctx_running_q[frame_ctl_q.stage.context_id]};
+    end
+  end
 
   // Control follows the slot counter
   assert property (@(posedge clk) disable iff (!rst_n) frame_ctl_q == frame_control(frame))
@@ -218,6 +238,42 @@ module chx_auction_checker
   // The stage 4 weight terms are ORed on the strength of this.
   assert property (@(posedge clk) disable iff (!rst_n) s4_write |-> (s4_won & s4_keep) == '0)
   else $error("auction: inputs %b both won and kept an output", s4_won & s4_keep);
+
+  // Write back valid iterations only
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_port_write != '0 || s4_write |-> stage_valid_q[4])
+  else $error("auction: stage 4 of context %0d written back without a valid", s4_context_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) s4_finish |-> stage_valid_q[4])
+  else
+    $error(
+        "auction: stage 4 of context %0d loaded the holding register without a valid", s4_context_q
+    );
+
+  // Keep stage flags clear without a valid
+  assert property (@(posedge clk) disable iff (!rst_n) !stage_valid_q[2] |-> s2_bidder == '0)
+  else $error("auction: stage 2 bidder flags %b without a valid", s2_bidder);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_valid_q[3] |-> s3_bidder == '0 && s3_assigned_q == '0)
+  else
+    $error(
+        "auction: stage 3 bidder flags %b, assignment copy %b without a valid",
+        s3_bidder,
+        s3_assigned_q
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_valid_q[4] |-> s4_won == '0 && s4_keep == '0 && s4_choice_onehot == '0
+      && s4_weight_select == '0 && s4_scheduled_q == '0)
+  else
+    $error(
+        "auction: stage 4 winner %b, keep %b, weight select %b, scheduled %b without a valid",
+        s4_won,
+        s4_keep,
+        s4_weight_select,
+        s4_scheduled_q
+    );
 
   // Assigned outputs exist on builds with fewer ports than the port field can name
   if (NPORTS < (1 << PORT_W)) begin : g_output_range

@@ -7,6 +7,7 @@ module chx_auction_increment
     parameter int unsigned NPORTS = 8
 ) (
     input logic clk,
+    input logic rst_n,
     input port_t [NPORTS-1:0] s3_choice,
     input weight_t [NPORTS-1:0] s3_best_weight,
     input second_candidate_t [NPORTS-1:0] s3_own_candidate,
@@ -213,19 +214,31 @@ module chx_auction_increment
     end
   end
 
-  // Stage 4 registers
+  // Stage 4 operands
   always_ff @(posedge clk) begin
-    s4_won <= won;
     s4_choice <= s3_choice;
-    s4_choice_onehot <= choice_onehot;
     s4_bid_price <= bid_price;
-    s4_saturated <= saturated;
     s4_kept_price <= kept_price;
-    s4_keep <= keep;
     s4_output <= s3_output;
     s4_weight_choice <= s3_best_weight;
     s4_weight_kept <= s3_held_weight;
-    s4_weight_select <= weight_select;
+  end
+
+  // Stage 4 flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_won <= '0;
+      s4_choice_onehot <= '0;
+      s4_saturated <= '0;
+      s4_keep <= '0;
+      s4_weight_select <= '0;
+    end else begin
+      s4_won <= won;
+      s4_choice_onehot <= choice_onehot;
+      s4_saturated <= saturated;
+      s4_keep <= keep;
+      s4_weight_select <= weight_select;
+    end
   end
 
 endmodule

@@ -8,6 +8,7 @@ module chx_auction_reduce
     parameter int unsigned NGROUPS = 2
 ) (
     input logic clk,
+    input logic rst_n,
     input top_two_t [NPORTS-1:0][NGROUPS-1:0] s2_group,
     input logic [NPORTS-1:0] s2_bidder,
     input logic [NPORTS-1:0] s2_lone,
@@ -172,7 +173,7 @@ module chx_auction_reduce
     end
   end
 
-  // Stage 3 registers
+  // Stage 3 candidates
   always_ff @(posedge clk) begin
     s3_choice <= choice;
     s3_best_weight <= best_weight;
@@ -184,8 +185,17 @@ module chx_auction_reduce
         candidate_increment[input_index][RUNNER_UP], candidate_value[input_index][RUNNER_UP]
       };
     end
-    s3_take_own <= take_own;
-    s3_bidder   <= s2_bidder;
+  end
+
+  // Stage 3 select and bidder flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_take_own <= '0;
+      s3_bidder   <= '0;
+    end else begin
+      s3_take_own <= take_own;
+      s3_bidder   <= s2_bidder;
+    end
   end
 
 endmodule

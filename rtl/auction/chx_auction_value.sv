@@ -8,6 +8,7 @@ module chx_auction_value
     parameter int unsigned GROUP_LEVELS = 2
 ) (
     input logic clk,
+    input logic rst_n,
     input weight_t [NPORTS-1:0][NPORTS-1:0] s1_snapshot,
     // Stage 1 operands as seen by each input row, [input][output]
     input price_or_none_t [NPORTS-1:0][NPORTS-1:0] s1_price,
@@ -115,10 +116,18 @@ module chx_auction_value
     end
   end
 
-  // Stage 2 registers
+  // Stage 2 group fields
   always_ff @(posedge clk) begin
-    s2_group  <= group_top_two;
-    s2_bidder <= s1_bidder;
+    s2_group <= group_top_two;
+  end
+
+  // Stage 2 bidder flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_bidder <= '0;
+    end else begin
+      s2_bidder <= s1_bidder;
+    end
   end
 
 endmodule

@@ -15,7 +15,7 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from scipy.optimize import linear_sum_assignment
 
 from model import auction_model
@@ -139,14 +139,21 @@ class AuctionBench:
     def fail(self, message):
         raise AssertionError(f"cycle {self.cycle} slot {self.cycle // SLOT_CYCLES} phase {self.cycle % SLOT_CYCLES}: {message}")
 
-    async def reset(self):
-        """Hold reset, then release it so that the next cycle is cycle 0."""
+    async def reset(self, edges=RESET_CYCLES):
+        """Hold reset over `edges` rising clock edges, then release it so that the next cycle is cycle 0.
+
+        With no edge the reset is a pulse between two edges, so no flop without a reset is flushed."""
         dut = self.dut
+        if edges == 0:
+            await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         self.drive_cycle(0)
-        for _ in range(RESET_CYCLES):
+        for _ in range(edges):
             await RisingEdge(dut.clk)
-        await FallingEdge(dut.clk)
+        if edges == 0:
+            await Timer(CLOCK_NS / 4, unit="ns")
+        else:
+            await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.cycle = 0
         self.driven = {}
@@ -572,6 +579,26 @@ async def reset_mid_run(dut):
     await bench.reset()
     await bench.run(60 * SLOT_CYCLES)
     bench.report("reset_mid_run")
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def reset_between_edges(dut):
+    """A reset pulse between two clock edges in mid-matching, which flushes no stage, clears every stage flag;
+    the checker finds no stage value written back or flagged without a valid, and the matchings match the model."""
+
+    def stimulus(bench, cycle):
+        n, rng = bench.nports, bench.rng
+        return random_matrix(rng, n, 300), random_matrix(rng, n, 3), 4, all_ports(n)
+
+    start_clock(dut)
+    bench = AuctionBench(dut, nports_of(dut), stimulus, 10)
+    await bench.reset()
+    for cut in (37 * SLOT_CYCLES + 2, 23 * SLOT_CYCLES + 1, 41 * SLOT_CYCLES + 3):
+        await bench.run(cut)
+        dut._log.info("reset_between_edges: reset pulse at cycle %d", bench.cycle)
+        await bench.reset(edges=0)
+    await bench.run(60 * SLOT_CYCLES)
+    bench.report("reset_between_edges")
 
 
 def run_auction(nports, slots):
