@@ -52,7 +52,7 @@ async def start_env(dut, watchdog_slots, **kwargs):
 
 def unmapped_addresses(nports):
     """Addresses with no register: gaps in the global and per-port maps and the first port past NPORTS."""
-    return [0x003C, 0x0048, 0x0100, 0x0FFC, 0x1004, 0x1074, 0x1000 + 0x100 * nports, 0x1000 + 0x100 * nports + 0x44]
+    return [0x003C, 0x0048, 0x0100, 0x0FFC, 0x1004, 0x1078, 0x1000 + 0x100 * nports, 0x1000 + 0x100 * nports + 0x44]
 
 
 async def check_reset_values(env):
