@@ -259,7 +259,7 @@ In the one-subtractor forms the subtraction lies after the runner-up select and 
 
 At 32 ports stage 2 meets with +94.8 ps. In the run that gave +40.2 ps its worst path ran from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 meets with +26.0 ps. Its worst path runs from a candidate flop (99 loads) through the candidate select, the grouped pair compare, the OR of the loss terms and about 0.65 ns of wire buffers into a winner register. With the pair compare left to synthesis, stage 3 missed by 98.3 ps, because the compare was mapped as a chain of eight OAI221 gates. Stage 4 gives +212.2 ps as before, and stage 1 was not timed again, since its source is unchanged. Note that a rewrite of ``key_less`` through a shared unsigned compare, which gives the same function, moved the 8-port auction (``timing-auction8``) from +182.4 to -128.9 ps on a stage 1 path, so that function is kept in its original form.
 
-The stage flags take the active-low asynchronous reset: the bidder flags of stages 2 and 3, the stage 3 candidate select and assignment copy, and the stage 4 winner, bid, saturation, keep and weight-select flags and scheduled mask. Their data registers are not reset, because a flag qualifies each of them. ASAP7 has one reset flop (DFFASRHQNx1), with a single drive strength and a setup time of about 35 ps against 21 ps for the flop it replaces. Stage 1 meets with +40.9 ps, on a path from a partial minimum of the side tree through its last levels into the renormalization price register, logic that the reset does not touch. Stage 2 meets with +48.8 ps. Its worst path runs from a group's key flop through the group compare, the candidate select and the prefix into an increment register, none of it reset, with 0.64 ns of wire buffers, so the loss against +94.8 ps comes from placement. Stage 3 still meets, with +188.1 ps. Its worst path now runs from a take-own select flop through the candidate select and the pair compare into a weight-select flag, which is a reset flop, so the gain over +26.0 ps comes from placement. Note that the wrapper's operand flops have no reset, so a stage 3 path that starts at a take-own or bidder flag is timed from a plain flop. In the unit those flags are reset flops, which only the whole-unit run (``timing-auction32``) times. Stage 4 has no stage flop of its own in the wrapper and gives +212.2 ps as before. The 8-port auction (``timing-auction8``) moved from +182.4 to +101.6 ps. Its worst path runs from a stage 1 price copy through the value compare into a stage 2 group register, logic that the reset does not touch, with about 0.6 ns of wire buffers, so that loss also comes from placement.
+The stage flags take the active-low asynchronous reset: the bidder flags of stages 2 and 3, the stage 3 candidate select and assignment copy, the stage 4 winner, bid, saturation, keep and weight-select flags and scheduled mask, and the context, converged and assigned flags of the held matching. Their data registers are not reset, because a flag qualifies each of them. ASAP7 has one reset flop (DFFASRHQNx1), in a single drive strength. Its setup time is 34.5 ps at the stage 3 endpoint below, where the plain flops at the other endpoints show 14 to 26 ps. Stage 1 meets with +40.9 ps, on a path from a partial minimum of the side tree through its last levels into the renormalization price register, logic that the reset does not touch. Stage 2 meets with +48.8 ps. Its worst path runs from a group's key flop through the group compare, the candidate select and the prefix into an increment register, none of it reset, with 0.64 ns of wire buffers, so the loss against +94.8 ps comes from placement. Stage 3 still meets, with +188.1 ps. Its worst path now runs from a take-own select flop through the candidate select and the pair compare into a weight-select flag, which is a reset flop, so the gain over +26.0 ps comes from placement. Note that the wrapper's operand flops have no reset, so a stage 3 path that starts at a take-own or bidder flag is timed from a plain flop. In the unit those flags are reset flops, which only the whole-unit run (``timing-auction32``) times. Stage 4 has no stage flop of its own in the wrapper and gives +212.2 ps as before. The 8-port auction (``timing-auction8``) moved from +182.4 to +101.6 ps. Its worst path runs from a stage 1 price copy through the value compare into a stage 2 group register, logic that the reset does not touch, with about 0.6 ns of wire buffers, so that loss also comes from placement.
 
 The whole 32-port auction has not been timed. A ``timing-auction32`` run on the RTL before the stage flags were reset was ended by the kernel for lack of memory after 93 minutes, in ABC's mapping of 1,178,645 cells at 3.8 GB, while other large runs shared the machine.
 
