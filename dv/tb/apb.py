@@ -24,6 +24,7 @@ COUNTER_NAMES = (
     "PROTOCOL_ERRORS",
     "RECONCILES",
     "DROPPED_EDGES",
+    "HEADER_LOSSES",
 )
 GLOBAL_COUNTERS = ("MATCHINGS", "CONVERGED", "PRICE_SATURATIONS")
 # An accepted APPLY is staged at the next slot boundary and live from the one after it
