@@ -1,4 +1,4 @@
-"""Unit tests of the slot controller against the cycle model in slot_ctl_model.py.
+"""Unit tests of the slot controller against the slot controller reference model.
 
 Every cycle, every output of every port is compared with the model: slot phase and count, routes, answers
 and their strobe, forward decisions, counter events and the in-flight idle flags."""
@@ -11,8 +11,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from slot_ctl_model import (CELL_DATA, CELL_IDLE, CELL_RSVD2, FATE_FENCED, FATE_FENCED_SERVED, FATE_FORWARDED,
-                            FATE_NAMES, FATE_NONE, NO_GRANT, Answer, Cell, Grant, SlotCtlModel)
+from model.slot_ctl_model import (CELL_DATA, CELL_IDLE, CELL_RSVD2, FATE_EMPTY, FATE_FENCED, FATE_FENCED_SERVED,
+                                  FATE_FORWARDED, FATE_HEADER_ERROR, FATE_NAMES, FATE_UNEXPECTED, NO_GRANT, Answer,
+                                  Cell, Grant, SlotCtlModel)
+from model.slot_ctl_model import event_bits as event_bit
 
 PORT_W = 5
 STAMP_W = 8
@@ -27,16 +29,6 @@ CELL_FIELDS = [("present", 1), ("header_ok", 1), ("cell_type", 2), ("dest", PORT
 GRANT_FIELDS = [("valid", 1), ("port", PORT_W), ("cls", 1)]
 ROUTE_FIELDS = [("valid", 1), ("source", PORT_W), ("cls", 1)]
 ANSWER_FIELDS = [("granted", 1), ("port", PORT_W), ("cls", 1), ("fate", 3)]
-EVENT_FATES = [FATE_FORWARDED, 2, 3, 4, 5, FATE_FENCED]  # forwarded, empty, mismatch, header, unexpected, fenced
-
-
-def event_bit(fate):
-    """Counter event bit of a fate; a served cell that the fence dropped counts as fenced."""
-    if fate == FATE_NONE:
-        return 0
-    if fate == FATE_FENCED_SERVED:
-        fate = FATE_FENCED
-    return 1 << (5 - EVENT_FATES.index(fate))
 
 
 def width(fields):
@@ -389,12 +381,12 @@ async def test_fenced_served_cell(dut):
 # fragment that a stray start-of-cell opened stands in the slot with a header that fails its check
 LATE_CUT_FORMS = (
     ("data cell", "forward", "scheduled", FATE_FORWARDED),
-    ("idle cell", "idle", "scheduled", 2),
-    ("cell with a bad header", "bad_header", "scheduled", 4),
-    ("fragment", "bad_header", "scheduled", 4),
+    ("idle cell", "idle", "scheduled", FATE_EMPTY),
+    ("cell with a bad header", "bad_header", "scheduled", FATE_HEADER_ERROR),
+    ("fragment", "bad_header", "scheduled", FATE_HEADER_ERROR),
     ("data cell, grant reclaimed", "forward", "fenced", FATE_FENCED_SERVED),
     ("fragment, grant reclaimed", "bad_header", "fenced", FATE_FENCED),
-    ("data cell, grant dropped by a latency apply", "forward", "apply", 5),
+    ("data cell, grant dropped by a latency apply", "forward", "apply", FATE_UNEXPECTED),
 )
 
 

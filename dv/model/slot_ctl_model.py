@@ -1,5 +1,4 @@
-"""Cycle model of the slot controller, written from the contract's cycle timeline and the fate table of
-the interface specification.
+"""Slot controller reference model
 
 A grant strobed in cycle 4t-1 names answer slot t+L. The route of answer slot s is shown during slot s-1.
 The answer of slot s is classified in cycle 4s against the cell of slot s and the scheduled mask of that
@@ -10,13 +9,33 @@ in-flight counts at the end of c."""
 
 from dataclasses import dataclass
 
-SLOT_MOD = 1 << 16
-STAMP_MOD = 1 << 8
+# Import as part of the model package or as a flat module on the path
+try:
+    from .params import SLOT_MOD, STAMP_W
+except ImportError:
+    from params import SLOT_MOD, STAMP_W
+
+STAMP_MOD = 1 << STAMP_W
 
 CELL_IDLE, CELL_DATA, CELL_RSVD2, CELL_RSVD3 = range(4)
 (FATE_NONE, FATE_FORWARDED, FATE_EMPTY, FATE_MISMATCH, FATE_HEADER_ERROR, FATE_UNEXPECTED,
  FATE_FENCED, FATE_FENCED_SERVED) = range(8)
 FATE_NAMES = ["NONE", "FORWARDED", "EMPTY", "MISMATCH", "HEADER_ERROR", "UNEXPECTED", "FENCED", "FENCED_SERVED"]
+
+# Fates whose cell the card served, so the tracker keeps the grant charged
+SERVED_FATES = (FATE_FORWARDED, FATE_FENCED_SERVED)
+
+# Counter events of a slot, most significant bit first
+EVENT_FATES = (FATE_FORWARDED, FATE_EMPTY, FATE_MISMATCH, FATE_HEADER_ERROR, FATE_UNEXPECTED, FATE_FENCED)
+
+
+def event_bits(fate):
+    """Return the counter event bits of a fate; a served cell that the fence dropped counts as fenced."""
+    if fate == FATE_NONE:
+        return 0
+    if fate == FATE_FENCED_SERVED:
+        fate = FATE_FENCED
+    return 1 << (len(EVENT_FATES) - 1 - EVENT_FATES.index(fate))
 
 
 @dataclass(frozen=True)
