@@ -1,12 +1,17 @@
-"""VOQ tracker reference model per the interface specification, section VOQ tracking."""
+"""VOQ tracker reference model"""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, fields
 
 # Import as part of the model package or as a flat module on the path
 try:
     from .params import AGE_MOD, NCLASSES, OCC_MOD
 except ImportError:
     from params import AGE_MOD, NCLASSES, OCC_MOD
+
+# The tracker unit shows an event's estimate update this many cycles after it applies the event, one cycle
+# before weight makes it live, and its report-round flag one cycle after the event
+UPDATE_LATENCY = 2
+ROUND_LATENCY = 1
 
 
 @dataclass
@@ -44,15 +49,56 @@ class TrackerEvents:
     write_offs: int = 0
 
 
+@dataclass(frozen=True)
+class Update:
+    """Estimate and boost flag that an event leaves on one VOQ, as the tracker sends them to weight."""
+
+    output: int
+    cls: int
+    estimate: int
+    boost: bool
+
+
+@dataclass(frozen=True)
+class ReportOutcome:
+    """What one report field did: accepted, and the reconcile, clamp or bad-port event it raised."""
+
+    accepted: bool
+    reconcile: bool = False
+    clamp: bool = False
+    bad_port: bool = False
+
+
 class TrackerModel:
-    """Per VOQ Q, C, G, F, T and boost, updated in the specified event order."""
+    """Per VOQ Q, C, G, F, T and boost, updated in the specified event order.
+
+    The age threshold and VOQ limit are attributes, so a caller sets the values live when each event applies."""
 
     def __init__(self, nports, age_threshold=256, voq_limit=OCC_MOD - 1):
         self.nports = nports
         self.age_threshold = age_threshold
         self.voq_limit = voq_limit
-        self.records = [[[VoqRecord() for _ in range(NCLASSES)] for _ in range(nports)] for _ in range(nports)]
-        self.events = [TrackerEvents() for _ in range(nports)]
+        self.reset()
+
+    def reset(self):
+        """Clear every record and count, as a reset of the block does."""
+        n = self.nports
+        self.records = [[[VoqRecord() for _ in range(NCLASSES)] for _ in range(n)] for _ in range(n)]
+        self.events = [TrackerEvents() for _ in range(n)]
+        self.reported = [set() for _ in range(n)]
+
+    def totals(self):
+        """Return the event counts summed over every ingress port."""
+        return TrackerEvents(**{f.name: sum(getattr(e, f.name) for e in self.events) for f in fields(TrackerEvents)})
+
+    def round_done(self, ingress):
+        """True once every VOQ of `ingress` has been reported since reset or since the port entered RESYNC."""
+        return len(self.reported[ingress]) == self.nports * NCLASSES
+
+    def update(self, ingress, output, cls):
+        """Return the estimate and boost flag that the last event left on VOQ (ingress, output, cls)."""
+        record = self.records[ingress][output][cls]
+        return Update(output, cls, record.estimate(), record.boost)
 
     def record(self, ingress, output, cls):
         """Return the record of VOQ (ingress, output, cls)."""
@@ -84,7 +130,9 @@ class TrackerModel:
     def resync(self, ingress):
         """Mark every VOQ of `ingress` unreported as its port enters RESYNC. The records are kept and the live
         estimate and boost stay as the last event left them, and every event takes the estimate as zero
-        until the VOQ's next accepted report. An answer or grant in that time leaves an estimate of zero."""
+        until the VOQ's next accepted report. An answer or grant in that time leaves an estimate of zero.
+        The port's report round starts again."""
+        self.reported[ingress].clear()
         for output in range(self.nports):
             for record in self.records[ingress][output]:
                 if not record.unreported:
@@ -92,23 +140,26 @@ class TrackerModel:
                     record.unreported = True
 
     def report(self, ingress, output, cls, occupancy, grant_count, now):
-        """Apply one report field: clamp, reconcile G to C + F, take Q and C. Return False if refused."""
+        """Apply one report field: clamp, reconcile G to C + F, take Q and C. Return a ReportOutcome."""
         if output >= self.nports:
             self.events[ingress].bad_report_ports += 1
-            return False
+            return ReportOutcome(False, bad_port=True)
         record = self.records[ingress][output][cls]
         before = record.seen_by_event()
-        if occupancy > self.voq_limit:
+        clamp = occupancy > self.voq_limit
+        if clamp:
             occupancy = self.voq_limit
             self.events[ingress].occupancy_clamps += 1
-        if (record.charged - grant_count) % OCC_MOD != record.in_flight % OCC_MOD:
+        reconcile = (record.charged - grant_count) % OCC_MOD != record.in_flight % OCC_MOD
+        if reconcile:
             record.charged = (grant_count + record.in_flight) % OCC_MOD
             self.events[ingress].reconciles += 1
         record.occupancy = occupancy
         record.report_count = grant_count % OCC_MOD
         record.unreported = False
+        self.reported[ingress].add((output, cls))
         self._age(record, before, now, stamp=False)
-        return True
+        return ReportOutcome(True, reconcile=reconcile, clamp=clamp)
 
     def grant(self, ingress, output, cls, now):
         """Charge a grant: G and F rise and the age stamp restarts."""

@@ -329,7 +329,7 @@ def test_tracker_clamp_and_bad_port():
     tracker.report(3, 1, CLASS_HI, 200, 0, now=0)
     expect("clamped", tracker.estimate(3, 1, CLASS_HI), 100)
     expect("clamps", tracker.events[3].occupancy_clamps, 1)
-    expect("refused", tracker.report(3, 8, CLASS_HI, 1, 0, now=0), False)
+    expect("refused", tracker.report(3, 8, CLASS_HI, 1, 0, now=0).accepted, False)
     expect("bad ports", tracker.events[3].bad_report_ports, 1)
 
 

@@ -1,4 +1,4 @@
-"""Unit tests of the VOQ request tracker against the reference model in track_model.py.
+"""Unit tests of the VOQ request tracker against the tracker reference model.
 
 Every test compares every output of every port in every cycle with the model (track_bench.py). Each
 directed test also checks the hand-computed estimates of its scenario against the model's updates."""
@@ -8,11 +8,11 @@ from pathlib import Path
 
 import cocotb
 
+from model.params import GRANT_EST_MAX
 from track_bench import (FATE_EMPTY, FATE_FENCED, FATE_FENCED_SERVED, FATE_FORWARDED, FATE_HEADER_ERROR,
                          FATE_MISMATCH, PORT_LIMIT, SlotPlan, TrackBench, nports_from_env)
 
 LOOP_SLOTS = 4
-GRANT_EST_MAX = 6
 WATCHDOG_US = 400
 
 
@@ -80,7 +80,7 @@ def plan_at(table, slot):
 def updates_of(bench, port, output, cls):
     """Estimates the model sent for one VOQ, in order."""
     return [update.estimate for (p, update) in bench.history if p == port and
-            (update.port, update.cls) == (output, cls)]
+            (update.output, update.cls) == (output, cls)]
 
 
 async def started_bench(dut, cfg=None, seed=1):
@@ -113,7 +113,7 @@ async def grant_answer_report_sequence(dut):
     await bench.run(14, plans_from(table))
     estimates = updates_of(bench, 0, 2, 0)
     assert estimates == [5, 4, 3, 3, 3, 3, 3], f"port 0 VOQ 2/0: model estimates {estimates}"
-    assert bench.model.reconciles == 0, f"unexpected reconciles {bench.model.reconciles}"
+    assert bench.model.totals().reconciles == 0, f"unexpected reconciles {bench.model.totals().reconciles}"
     dut._log.info(f"checked {bench.checked_updates} updates")
 
 
@@ -146,7 +146,7 @@ async def write_off_on_empty_and_mismatch(dut):
     await bench.run(13, plans_from(table))
     estimates = updates_of(bench, 1, 4, 1)
     assert estimates == [5, 4, 3, 4, 5, 5], f"port 1 VOQ 4/1: model estimates {estimates}"
-    assert bench.model.reconciles == 0, f"unexpected reconciles {bench.model.reconciles}"
+    assert bench.model.totals().reconciles == 0, f"unexpected reconciles {bench.model.totals().reconciles}"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -187,7 +187,7 @@ async def reconcile_after_lost_grant_and_lost_report(dut):
     await bench.run(30, plans_from(table))
     estimates = updates_of(bench, 0, 1, 0)
     assert estimates == [5, 4, 5, 4, 3, 4, 4, 3, 2, 2, 2, 2], f"port 0 VOQ 1/0: model estimates {estimates}"
-    assert bench.model.reconciles == 1, f"model reconciles {bench.model.reconciles}, expected 1"
+    assert bench.model.totals().reconciles == 1, f"model reconciles {bench.model.totals().reconciles}, expected 1"
     assert bench.checked_events == 1, f"reconcile events seen {bench.checked_events}, expected 1"
 
 
@@ -204,7 +204,8 @@ async def occupancy_clamp(dut):
     await bench.run(8, plans_from(table))
     estimates = updates_of(bench, 2, 0, 1)
     assert estimates == [100, 100, 100, 99, 99], f"port 2 VOQ 0/1: model estimates {estimates}"
-    assert bench.model.clamps == 3, f"model clamps {bench.model.clamps}, expected 3"
+    got = bench.model.totals().occupancy_clamps
+    assert got == 3, f"model clamps {got}, expected 3"
     assert bench.checked_events == 3, f"clamp events seen {bench.checked_events}, expected 3"
 
 
@@ -234,7 +235,7 @@ async def config_apply_at_slot_boundary(dut):
 
     def updates(port, output, cls):
         return [(update.estimate, int(update.boost)) for (p, update) in bench.history
-                if p == port and (update.port, update.cls) == (output, cls)]
+                if p == port and (update.output, update.cls) == (output, cls)]
 
     dut._log.info("checking the hand-computed updates around each apply")
     assert updates(1, 3, 0) == [(5, 0), (5, 0), (5, 1)], f"port 1 VOQ 3/0: {updates(1, 3, 0)}"
@@ -242,7 +243,8 @@ async def config_apply_at_slot_boundary(dut):
     assert updates(2, 5, 1) == [(20, 0)], f"port 2 VOQ 5/1: {updates(2, 5, 1)}"
     assert updates(3, 6, 0) == [(3, 0), (2, 1)], f"port 3 VOQ 6/0: {updates(3, 6, 0)}"
     assert updates(3, 7, 0) == [(3, 1)], f"port 3 VOQ 7/0: {updates(3, 7, 0)}"
-    assert bench.model.clamps == 1, f"model clamps {bench.model.clamps}, expected 1"
+    got = bench.model.totals().occupancy_clamps
+    assert got == 1, f"model clamps {got}, expected 1"
     assert bench.checked_events == 1, f"clamp events seen {bench.checked_events}, expected 1"
 
 
@@ -267,7 +269,7 @@ async def config_apply_reaches_every_port(dut):
 
     def updates(port, output, cls):
         return [(update.estimate, int(update.boost)) for (p, update) in bench.history
-                if p == port and (update.port, update.cls) == (output, cls)]
+                if p == port and (update.output, update.cls) == (output, cls)]
 
     dut._log.info(f"checking report A and report B of all {nports} ports around both applies")
     for port in range(nports):
@@ -276,7 +278,8 @@ async def config_apply_reaches_every_port(dut):
         assert updates(port, other, 1) == [(20, 0)], f"port {port} VOQ {other}/1: {updates(port, other, 1)}"
         assert updates(port, port, 0) == [(3, 0)], f"port {port} VOQ {port}/0: {updates(port, port, 0)}"
         assert updates(port, other, 0) == [(3, 1)], f"port {port} VOQ {other}/0: {updates(port, other, 0)}"
-    assert bench.model.clamps == nports, f"model clamps {bench.model.clamps}, expected {nports}"
+    got = bench.model.totals().occupancy_clamps
+    assert got == nports, f"model clamps {got}, expected {nports}"
     assert bench.checked_events == nports, f"clamp events seen {bench.checked_events}, expected {nports}"
 
 
@@ -302,7 +305,8 @@ async def config_apply_back_to_back(dut):
     assert bench.applies == 2, f"apply strobes driven {bench.applies}, expected 2"
     got = [updates_of(bench, 0, output, 0) for output in (1, 2, 3, 4)]
     assert got == [[50], [30], [30], [20]], f"port 0 estimates of VOQs 1/0 to 4/0: {got}"
-    assert bench.model.clamps == 3, f"model clamps {bench.model.clamps}, expected 3"
+    got = bench.model.totals().occupancy_clamps
+    assert got == 3, f"model clamps {got}, expected 3"
     assert bench.checked_events == 3, f"clamp events seen {bench.checked_events}, expected 3"
 
 
@@ -320,7 +324,8 @@ async def bad_report_port(dut):
     await bench.run(12, plans_from(table))
     assert updates_of(bench, 0, nports - 1, 1) == [9], "boundary port report not accepted by the model"
     expected_bad = 2 * min(len(bad_ports), 8)
-    assert bench.model.bad_ports == expected_bad, f"model bad ports {bench.model.bad_ports}, expected {expected_bad}"
+    got = bench.model.totals().bad_report_ports
+    assert got == expected_bad, f"model bad ports {got}, expected {expected_bad}"
     assert bench.checked_events == expected_bad, f"bad-port events seen {bench.checked_events}"
     if not bad_ports:
         dut._log.info(f"NPORTS={nports}: the 5-bit port field holds no port at or above NPORTS")
@@ -349,7 +354,7 @@ async def count_wrap_with_report_and_grant_in_one_slot(dut):
     estimates = updates_of(bench, 3, *voq)
     assert estimates == [6, 5, 5, 5, 4, 4, 4, 4, 3, 3, 3], f"port 3 VOQ 5/0: model estimates {estimates}"
     # Only the first report reconciles, from the zero record to C = 4094
-    assert bench.model.reconciles == 1, f"model reconciles {bench.model.reconciles}, expected 1"
+    assert bench.model.totals().reconciles == 1, f"model reconciles {bench.model.totals().reconciles}, expected 1"
     assert bench.checked_events == 1, f"reconcile events seen {bench.checked_events}, expected 1"
 
 
@@ -472,9 +477,10 @@ async def random_traffic(dut):
     busy_slots = 1500 if bench.nports <= 8 else 300
     await random_run(dut, bench, seed=11, busy_slots=busy_slots)
     model = bench.model
-    dut._log.info(f"checked {bench.checked_updates} updates, reconciles {model.reconciles}, clamps {model.clamps}, "
-                  f"bad ports {model.bad_ports}")
-    assert model.reconciles > 0 and model.clamps > 0, "random traffic did not reach reconcile and clamp"
+    totals = model.totals()
+    dut._log.info(f"checked {bench.checked_updates} updates, reconciles {totals.reconciles}, clamps "
+                  f"{totals.occupancy_clamps}, bad ports {totals.bad_report_ports}")
+    assert totals.reconciles > 0 and totals.occupancy_clamps > 0, "random traffic did not reach reconcile and clamp"
     assert any(update.boost for (_, update) in bench.history), "random traffic never boosted a VOQ"
 
 
@@ -498,7 +504,7 @@ async def reset_in_mid_traffic(dut):
     await bench.run(4 + LOOP_SLOTS, plans_from(table))
     estimates = updates_of(bench, port, *voq)[-3:]
     assert estimates == [3, 2, 3], f"port {port} VOQ {voq} after reset: model estimates {estimates}"
-    assert bench.model.reconciles == 0, "a report after reset reconciled against stale state"
+    assert bench.model.totals().reconciles == 0, "a report after reset reconciled against stale state"
     await random_run(dut, bench, seed=9, busy_slots=300 if bench.nports <= 8 else 100)
 
 

@@ -2,8 +2,8 @@
 
 The bench plays slot_ctl, commit, link_rx and fence on the contract timeline: reports held for their
 slot, the answer registered at 4s+1 with its strobe, the grant strobed at 4s+3 and held. It feeds the
-same events to the reference model in the cycles the contract applies them and compares every output
-of every port in every cycle.
+same events to the tracker reference model in the cycles the contract applies them and compares every
+output of every port in every cycle.
 
 A configuration change is driven as csr drives it: the staged set changes at a slot boundary, the
 apply strobe is raised in the last cycle of that slot, and the new values are live from the next slot."""
@@ -14,8 +14,10 @@ import random
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from model.slot_ctl_model import (FATE_EMPTY, FATE_FENCED, FATE_FENCED_SERVED, FATE_FORWARDED,  # noqa: F401
+                                  FATE_HEADER_ERROR, FATE_MISMATCH, FATE_NONE, SERVED_FATES)
+from model.tracker_model import ROUND_LATENCY, UPDATE_LATENCY, TrackerModel
 from tb.packing import CFG_RESET, pack_array, pack_cfg
-from track_model import ROUND_LATENCY, UPDATE_LATENCY, TrackModel
 
 CLOCK_PS = 2084  # nearest even period to 480 MHz; the clock needs equal halves
 PORT_W = 5
@@ -30,14 +32,6 @@ ANSWER_PHASE = 2
 REPORT_A_PHASE = 3
 REPORT_B_PHASE = 0
 GRANT_PHASE = 1
-
-FATE_NONE = 0
-FATE_FORWARDED = 1
-FATE_EMPTY = 2
-FATE_MISMATCH = 3
-FATE_HEADER_ERROR = 4
-FATE_FENCED = 6
-FATE_FENCED_SERVED = 7
 
 def nports_from_env():
     return int(os.environ.get("CHX_NPORTS", "8"))
@@ -79,7 +73,7 @@ class SlotPlan:
 
 
 class TrackBench:
-    """Drives chx_req_track and checks it cycle by cycle against TrackModel."""
+    """Drives chx_req_track and checks it cycle by cycle against TrackerModel."""
 
     def __init__(self, dut, cfg=None, seed=1, log_every=0):
         self.dut = dut
@@ -90,7 +84,7 @@ class TrackBench:
         self._apply_slot = None
         self._loaded = None
         self.applies = 0
-        self.model = TrackModel(self.nports)
+        self.model = TrackerModel(self.nports)
         self.random = random.Random(seed)
         self.log_every = log_every
         self.cycle = 0
@@ -260,26 +254,34 @@ class TrackBench:
     def _expect(self, cycle, port, update=None, reconcile=False, clamp=False, bad_port=False):
         self._expected.setdefault(cycle + UPDATE_LATENCY, {})[port] = (update, reconcile, clamp, bad_port)
 
+    def _report(self, cycle, port, field, slot):
+        outcome = self.model.report(port, *field, slot)
+        update = self.model.update(port, field[0], field[1]) if outcome.accepted else None
+        self._expect(cycle, port, update, outcome.reconcile, outcome.clamp, outcome.bad_port)
+
     def _apply_model(self, cycle, phase, slot):
         plan = self._plans[slot]
         model = self.model
+        model.age_threshold = self.cfg["age_threshold"]
+        model.voq_limit = self.cfg["voq_limit"]
         for port, pulse_phase in plan.resync.items():
             if pulse_phase == phase:
-                model.resync_start(port)
+                model.resync(port)
         for port in range(self.nports):
             if phase == ANSWER_PHASE and port in plan.answers:
                 output, cls, fate = plan.answers[port]
-                self._expect(cycle, port, model.answer(port, output, cls, fate, slot, self.cfg))
+                assert model.record(port, output, cls).in_flight > 0, (
+                    f"stimulus error: answer on port {port} VOQ {output}/{cls} with F = 0")
+                model.answer(port, output, cls, forwarded=fate in SERVED_FATES, now=slot)
+                self._expect(cycle, port, model.update(port, output, cls))
             elif phase == REPORT_A_PHASE and port in plan.reports_a:
-                update, reconcile, clamp, bad = model.report(port, *plan.reports_a[port], slot, self.cfg)
-                self._expect(cycle, port, update, reconcile, clamp, bad)
+                self._report(cycle, port, plan.reports_a[port], slot)
             elif phase == REPORT_B_PHASE and slot - 1 in self._plans and port in self._plans[slot - 1].reports_b:
-                update, reconcile, clamp, bad = model.report(port, *self._plans[slot - 1].reports_b[port], slot,
-                                                             self.cfg)
-                self._expect(cycle, port, update, reconcile, clamp, bad)
+                self._report(cycle, port, self._plans[slot - 1].reports_b[port], slot)
             elif phase == GRANT_PHASE and slot - 1 in self._plans and port in self._plans[slot - 1].grants:
                 output, cls = self._plans[slot - 1].grants[port]
-                self._expect(cycle, port, model.grant(port, output, cls, slot, self.cfg))
+                model.grant(port, output, cls, slot)
+                self._expect(cycle, port, model.update(port, output, cls))
         self._round_expected[cycle + ROUND_LATENCY] = [model.round_done(port) for port in range(self.nports)]
 
     def _check_outputs(self, cycle):
@@ -298,7 +300,7 @@ class TrackBench:
                 got_port = (raw >> 14) & 0x1F
                 got = (got_port, (raw >> 13) & 1, (raw >> 1) & 0xFFF, raw & 1)
             update, reconcile, clamp, bad = expected.get(port, (None, False, False, False))
-            want = None if update is None else (update.port, update.cls, update.estimate, int(update.boost))
+            want = None if update is None else (update.output, update.cls, update.estimate, int(update.boost))
             where = f"cycle {cycle} (slot {slot} phase {phase}) port {port}"
             assert got == want, f"{where}: track_weight_update {got} expected {want} (output, class, estimate, boost)"
             if got is not None:
