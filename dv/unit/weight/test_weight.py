@@ -1,4 +1,4 @@
-"""Unit tests of the weight unit against the reference model in weight_model.py.
+"""Unit tests of the weight unit against the weight reference model.
 
 Every test compares the estimates, weights, pair cells and epsilon with the model in every cycle
 (weight_bench.py). Each directed test also checks the hand-computed values of its scenario."""
@@ -8,8 +8,9 @@ from pathlib import Path
 
 import cocotb
 
+from model.params import WEIGHT_MAX
+from model.weight_model import UPDATE_TO_WEIGHT, epsilon_latency, tree_stages
 from weight_bench import SLOT_CYCLES, WeightBench
-from weight_model import UPDATE_TO_WEIGHT, WEIGHT_MAX, epsilon_latency, tree_stages
 
 WATCHDOG_US = 400
 SETTLE_CYCLES = 6

@@ -1,7 +1,7 @@
 """Cycle driver and checker for the weight unit.
 
 Every cycle the bench drives the estimate updates, credit, scheduled mask and configuration that a
-stimulus function returns, and compares every output with the reference model at the unit's latencies.
+stimulus function returns, and compares every output with the weight reference model at the unit's latencies.
 A configuration change goes through the register block's apply sequence: the requested set is staged at
 the next slot boundary, cfg_apply is asserted in the last cycle of that slot, and the live set loads the
 staged one at the end of that cycle."""
@@ -11,9 +11,9 @@ import os
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from model.weight_model import MASK_LATENCY, WEIGHT_LATENCY, WeightRegisters, epsilon_latency, epsilon_of_peak
 from tb.packing import CFG_RESET, pack_cfg
 from tb.packing import unpack_array as unpack
-from weight_model import MASK_LATENCY, WEIGHT_LATENCY, WeightModel, epsilon, epsilon_latency
 
 CLOCK_PS = 2084  # nearest even period to 480 MHz; the clock needs equal halves
 WEIGHT_W = 13
@@ -51,12 +51,12 @@ class Inputs:
 
 
 class WeightBench:
-    """Drives chx_weight and checks it cycle by cycle against WeightModel."""
+    """Drives chx_weight and checks it cycle by cycle against WeightRegisters."""
 
     def __init__(self, dut, log_every=0):
         self.dut = dut
         self.nports = nports_from_env()
-        self.model = WeightModel(self.nports)
+        self.model = WeightRegisters(self.nports)
         self.log_every = log_every
         self.inputs = Inputs(self.nports, CFG_RESET)
         self.cycle = 0
@@ -202,8 +202,8 @@ class WeightBench:
         inputs = self._history[source]
         masked = self._history[mask]
         boost_add = inputs.held["boost_add"]
-        weights = WeightModel.matrix(self._states[source], inputs.credit, boost_add, masked.scheduled)
-        return weights, WeightModel.cells(self._states[source], inputs.credit)
+        weights = WeightRegisters.matrix(self._states[source], inputs.credit, boost_add, masked.scheduled)
+        return weights, WeightRegisters.cells(self._states[source], inputs.credit)
 
     def _check(self, cycle):
         n = self.nports
@@ -237,7 +237,9 @@ class WeightBench:
 
         source = cycle - epsilon_latency(n)
         if source in self._weights and cycle - 1 in self._history:
-            want_eps = epsilon(max(self._weights[source]), self._history[cycle - 1].cfg)
+            cfg = self._history[cycle - 1].cfg
+            want_eps = epsilon_of_peak(max(self._weights[source]), cfg["eps_constant_mode"], cfg["eps_shift"],
+                                       cfg["eps_const"])
             assert eps == want_eps, (f"cycle {cycle}: epsilon {eps} expected {want_eps} "
                                      f"(Q* {max(self._weights[source])} from cycle {source})")
         self.checked_cycles += 1
