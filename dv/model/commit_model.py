@@ -1,13 +1,50 @@
-"""Commit reference model per the interface specification, section Commit."""
+"""Commit reference model"""
 
 # Import as part of the model package or as a flat module on the path
 try:
-    from .params import CLASS_HI, CLASS_LO
+    from .params import CLASS_HI, CLASS_LO, COMMIT_CYCLES, COMMIT_TX_SLOT_AHEAD, GRANT_EST_MAX, SLOT_CYCLES
 except ImportError:
-    from params import CLASS_HI, CLASS_LO
+    from params import CLASS_HI, CLASS_LO, COMMIT_CYCLES, COMMIT_TX_SLOT_AHEAD, GRANT_EST_MAX, SLOT_CYCLES
 
 FILL_ITERATIONS = 2
 CLASS_ORDER = (CLASS_HI, CLASS_LO)
+DELIVERY_PHASE = 3
+
+# Commit reads the estimates, boost flags, credit and scheduled set in the cycle after the delivery
+READ_AFTER_DELIVERY = 1
+
+# Commit decides tx slot t on the reports of slot t - VIEW_SLOTS, less its own grants of the tx slots between
+VIEW_SLOTS = COMMIT_TX_SLOT_AHEAD + 1
+
+
+def delivery_cycle(slot):
+    """Return the cycle in which the matching of `slot` reaches commit."""
+    return SLOT_CYCLES * slot + DELIVERY_PHASE
+
+
+def read_cycle(slot):
+    """Return the cycle whose inputs the edge check and fill of the matching of `slot` use."""
+    return delivery_cycle(slot) + READ_AFTER_DELIVERY
+
+
+def strobe_cycle(slot):
+    """Return the cycle in which the grants of the matching of `slot` are strobed and traced."""
+    return delivery_cycle(slot) + COMMIT_CYCLES
+
+
+def mask_cycle(slot):
+    """Return the cycle whose scheduled set masks the grants of the matching of `slot` again."""
+    return strobe_cycle(slot) - 1
+
+
+def tx_slot_of(slot):
+    """Return the tx slot that carries the grants of the matching delivered in `slot`."""
+    return slot + COMMIT_TX_SLOT_AHEAD
+
+
+def delivery_slot_of(tx_slot):
+    """Return the slot whose matching gives the grants of `tx_slot`."""
+    return tx_slot - COMMIT_TX_SLOT_AHEAD
 
 
 def eligible_classes(i, o, effective, credit_available, scheduled):
@@ -88,3 +125,71 @@ class CommitModel:
                     self.grant_pointer[o] = (i + 1) % n
                     self.accept_pointer[i] = (o + 1) % n
         return dict(grants=grants, dropped=dropped, filled=filled)
+
+
+def mask_grants(outcome, scheduled):
+    """Remove the grants that name a port outside `scheduled`. A removed matching edge counts as dropped and a
+    removed fill grant is not filled again."""
+    grants = list(outcome["grants"])
+    dropped = list(outcome["dropped"])
+    filled = list(outcome["filled"])
+    for i, grant in enumerate(grants):
+        if grant is None or (scheduled[i] and scheduled[grant[0]]):
+            continue
+        grants[i] = None
+        dropped[i] = dropped[i] or not filled[i]
+        filled[i] = False
+    return dict(grants=grants, dropped=dropped, filled=filled)
+
+
+class CommitPipeline:
+    """Commit with its timing: each matching is decided on the inputs of its read cycle, less the grants of
+    earlier matchings that the estimate may not yet include, masked again with the scheduled set of the cycle
+    before its strobe and strobed for its tx slot.
+
+    A grant strobed in cycle x is in the live estimate from cycle x + GRANT_EST_MAX at the latest, so every
+    grant whose strobe is later than the read cycle less GRANT_EST_MAX is taken off, those of matchings not
+    yet strobed included. A grant that the second mask removes after a later read has been taken off there."""
+
+    def __init__(self, nports):
+        self.nports = nports
+        self.model = CommitModel(nports)
+        self.decisions = {}
+
+    def effective(self, slot, estimate):
+        """Return the live estimate [input][output][class] of the read cycle of `slot` less the grants of every
+        earlier matching that it may not include."""
+        read = read_cycle(slot)
+        effective = [[list(estimate[i][o]) for o in range(self.nports)] for i in range(self.nports)]
+        for decision in self.decisions.values():
+            if decision["slot"] >= slot or strobe_cycle(decision["slot"]) + GRANT_EST_MAX <= read:
+                continue
+            for i, grant in enumerate(decision["outcome"]["grants"]):
+                if grant is not None:
+                    effective[i][grant[0]][grant[1]] -= 1
+        return effective
+
+    def decide(self, slot, assigned, estimate, boost, credit_available, scheduled, info=None):
+        """Decide the matching delivered in `slot` on the inputs of its read cycle. Return its tx slot."""
+        outcome = self.model.commit(assigned, self.effective(slot, estimate), boost, credit_available, scheduled)
+        tx_slot = tx_slot_of(slot)
+        self.decisions[tx_slot] = dict(slot=slot, outcome=outcome, assigned=list(assigned), info=info, masked=False)
+        self._forget(slot)
+        return tx_slot
+
+    def mask(self, cycle, scheduled):
+        """Apply the scheduled set of `cycle` to the matching strobed in the next cycle, if there is one."""
+        for decision in self.decisions.values():
+            if mask_cycle(decision["slot"]) == cycle and not decision["masked"]:
+                decision["outcome"] = mask_grants(decision["outcome"], scheduled)
+                decision["masked"] = True
+
+    def strobed(self, tx_slot):
+        """Return the decision strobed for `tx_slot` (slot, outcome, assigned, info), or None without a matching."""
+        return self.decisions.get(tx_slot)
+
+    def _forget(self, slot):
+        """Drop decisions too old to reach the estimate or a strobe."""
+        horizon = read_cycle(slot) - GRANT_EST_MAX - COMMIT_CYCLES - 2 * SLOT_CYCLES
+        for tx_slot in [t for t, d in self.decisions.items() if strobe_cycle(d["slot"]) < horizon]:
+            del self.decisions[tx_slot]

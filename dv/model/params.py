@@ -33,6 +33,9 @@ STAGES = _PKG["STAGES"]
 L_MIN = _PKG["L_MIN"]
 L_MAX = _PKG["L_MAX"]
 GRANT_EST_MAX = _PKG["GRANT_EST_MAX"]
+TX_PHASE = _PKG["TX_PHASE"]
+COMMIT_CYCLES = _PKG["COMMIT_CYCLES"]
+COMMIT_TX_SLOT_AHEAD = _PKG["COMMIT_TX_SLOT_AHEAD"]
 
 # Derive the limits the package spells as all-ones
 WEIGHT_MAX = (1 << WEIGHT_W) - 1
@@ -42,3 +45,8 @@ CREDIT_MOD = 1 << CREDIT_W
 AGE_MOD = 1 << AGE_W
 SLOT_MOD = 1 << SLOT_W
 PAIR_CELLS_MAX = 3
+SLOT_CYCLES = 4
+
+# Commit strobes the grants of tx slot t in cycle 4t - 1, so its two distances must agree
+assert COMMIT_CYCLES == SLOT_CYCLES * COMMIT_TX_SLOT_AHEAD - SLOT_CYCLES, (
+    f"COMMIT_CYCLES {COMMIT_CYCLES} and COMMIT_TX_SLOT_AHEAD {COMMIT_TX_SLOT_AHEAD} name different strobe cycles")

@@ -4,11 +4,11 @@ import numpy as np
 import pytest
 from scipy.optimize import linear_sum_assignment
 
-from model import auction_memory_study, loop_model, mwm_model, weight_model
+from model import auction_memory_study, commit_model, loop_model, mwm_model, weight_model
 from model.auction_model import AuctionContexts, discount, run_matching
 from model.commit_model import CommitModel
 from model.credit_model import CreditModel
-from model.params import CLASS_HI, CLASS_LO, NITER, PRICE_MAX, WEIGHT_MAX
+from model.params import CLASS_HI, CLASS_LO, GRANT_EST_MAX, NITER, PRICE_MAX, WEIGHT_MAX
 from model.tracker_model import TrackerModel
 from tb import crc
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, PcsPort
@@ -549,6 +549,47 @@ def test_commit_fill_second_iteration_keeps_pointers():
     expect("filled", outcome["filled"], [True, True, False])
     expect("grant pointers", commit.grant_pointer, [1, 0, 0])
     expect("accept pointers", commit.accept_pointer, [1, 0, 0])
+
+
+@pytest.mark.parametrize("commit_cycles, tx_slot_ahead", ((4, 2), (8, 3)))
+def test_commit_pipeline_takes_off_grants_not_in_the_estimate(monkeypatch, commit_cycles, tx_slot_ahead):
+    """A VOQ reported once with 3 cells and picked by every matching gets exactly 3 grants, when the estimate
+    holds a grant from GRANT_EST_MAX cycles after its strobe. The matching of slot 4 is read in cycle 20 and
+    takes off every earlier grant strobed after cycle 14: those of slots 2 and 3 with a strobe 4 cycles on,
+    and those of slots 1, 2 and 3 with a strobe 8 cycles on, when the matching of slot 3 is not yet strobed."""
+    monkeypatch.setattr(commit_model, "COMMIT_CYCLES", commit_cycles)
+    monkeypatch.setattr(commit_model, "COMMIT_TX_SLOT_AHEAD", tx_slot_ahead)
+    n = 2
+    pipeline = commit_model.CommitPipeline(n)
+    boost = [[[False, False] for _ in range(n)] for _ in range(n)]
+    credit = [[True, True] for _ in range(n)]
+    strobed = []
+    seen_at_slot_4 = None
+    for slot in range(12):
+        read = commit_model.read_cycle(slot)
+        in_estimate = sum(1 for cycle in strobed if cycle + GRANT_EST_MAX <= read)
+        estimate = _zeros(n)
+        estimate[0][1][CLASS_HI] = 3 - in_estimate
+        if slot == 4:
+            seen_at_slot_4 = pipeline.effective(slot, estimate)[0][1][CLASS_HI]
+        tx_slot = pipeline.decide(slot, [1, None], estimate, boost, credit, [True, True])
+        expect(f"tx slot of the matching of slot {slot}", tx_slot, slot + tx_slot_ahead)
+        if pipeline.strobed(tx_slot)["outcome"]["grants"][0] is not None:
+            strobed.append(commit_model.strobe_cycle(slot))
+    expect("grants of a VOQ with 3 cells", len(strobed), 3)
+    expect("strobe cycles", strobed, [4 * slot + 3 + commit_cycles for slot in range(3)])
+    expect("estimate less grants not yet in it at slot 4", seen_at_slot_4, 0)
+
+
+def test_commit_second_mask_drops_edges_and_fills():
+    """A port that leaves the scheduled set between the read and the strobe loses its grants: a matching edge
+    is counted dropped, and a fill grant is removed without a second fill."""
+    outcome = dict(grants=[(1, CLASS_HI), (0, CLASS_LO), (2, CLASS_HI)], dropped=[False, False, False],
+                   filled=[False, True, False])
+    masked = commit_model.mask_grants(outcome, [True, False, True])
+    expect("grants", masked["grants"], [None, None, (2, CLASS_HI)])
+    expect("dropped", masked["dropped"], [True, False, False])
+    expect("filled", masked["filled"], [False, False, False])
 
 
 # Credit

@@ -1,4 +1,4 @@
-"""Unit tests of chx_commit against the reference model of the Commit section of the interface specification.
+"""Unit tests of chx_commit against the commit reference model
 
 The bench plays weight and credit by their contract: a grant strobed in cycle x leaves the estimate in cycle
 x + GRANT_EST_MAX, and credit_available reflects every grant strobed up to the previous cycle. Reports, credit
@@ -13,17 +13,15 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from commit_model import HIGH, LOW, CommitModel
+from model.commit_model import CommitPipeline, strobe_cycle, tx_slot_of
+from model.params import CLASS_HI as HIGH
+from model.params import CLASS_LO as LOW
+from model.params import GRANT_EST_MAX, NCLASSES, OCC_W, PORT_W, SLOT_CYCLES, SLOT_MOD
 
 NPORTS = int(os.environ.get("CHX_NPORTS", "8"))
-NCLASSES = 2
-OCC_W = 12
 OCC_MAX = (1 << OCC_W) - 1
-PORT_W = 5
 GRANT_W = 7
-GRANT_EST_MAX = 6
-SLOT_CYCLES = 4
-SLOT_MASK = 0xFFFF
+SLOT_MASK = SLOT_MOD - 1
 WATCHDOG_CYCLES = 100_000
 
 
@@ -38,7 +36,7 @@ class CommitBench:
     def __init__(self, dut, seed, estimate_delay=GRANT_EST_MAX, limit=4, exact=True):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = CommitModel(NPORTS, NCLASSES)
+        self.model = CommitPipeline(NPORTS)
         self.estimate_delay = estimate_delay
         self.exact = exact
         self.remaining = [[[0] * NCLASSES for _ in range(NPORTS)] for _ in range(NPORTS)]
@@ -49,7 +47,7 @@ class CommitBench:
         self.limit = [[limit] * NCLASSES for _ in range(NPORTS)]
         self.scheduled = [1] * NPORTS
         self.boost = [[[0] * NCLASSES for _ in range(NPORTS)] for _ in range(NPORTS)]
-        self.expected = {}
+        self.delivered = None
         self.cycle = 0
         self.strobes = 0
         self.grant_log = []
@@ -81,13 +79,14 @@ class CommitBench:
 
     # Inputs ---------------------------------------------------------------------------------------------
 
-    def estimate_value(self):
+    def estimate_view(self):
+        """Estimates [input][output][class] that weight shows: the cells left plus the grants it does not yet hold."""
         view = np.array(self.remaining, dtype=np.int64)
         for _, grants in self.unreflected:
             for i, grant in enumerate(grants):
                 if grant is not None:
                     view[i, grant[0], grant[1]] += 1
-        return pack_fields(np.minimum(view, OCC_MAX), OCC_W)
+        return np.minimum(view, OCC_MAX)
 
     def boost_value(self):
         return pack_fields(np.array(self.boost, dtype=np.int64), 1)
@@ -128,10 +127,20 @@ class CommitBench:
                     self.outstanding[o][c] += 1
             self.unreflected.append((self.cycle + self.estimate_delay, strobed_grants))
 
-        estimate = self.estimate_value()
+        view = self.estimate_view()
+        estimate = pack_fields(view, OCC_W)
         if estimate != self.last_estimate:
             dut.weight_estimate.value = estimate
             self.last_estimate = estimate
+
+        # Let the model decide the matching of the last cycle on this cycle's inputs, and mask the next strobe
+        if self.delivered is not None:
+            delivered_slot, assigned, output, info = self.delivered
+            matched = [output[i] if assigned[i] else None for i in range(NPORTS)]
+            self.model.decide(delivered_slot, matched, view.tolist(), self.boost, self.credit_ok(), self.scheduled,
+                              info=(info, assigned, output))
+            self.delivered = None
+        self.model.mask(self.cycle, self.scheduled)
 
         if matching is None:
             dut.auction_commit_info.value = 0
@@ -140,9 +149,7 @@ class CommitBench:
         dut.auction_commit_info.value = info
         dut.auction_commit_assigned.value = sum(bit << i for i, bit in enumerate(assigned))
         dut.auction_commit_output.value = sum(o << (i * PORT_W) for i, o in enumerate(output))
-        grants, dropped = self.model.commit(assigned, output, self.remaining, self.credit_ok(), self.scheduled,
-                                            self.boost)
-        self.expected[(slot + 2) & SLOT_MASK] = (grants, dropped, info, assigned, output)
+        self.delivered = (slot, assigned, output, info)
 
     # Outputs --------------------------------------------------------------------------------------------
 
@@ -161,19 +168,25 @@ class CommitBench:
         matching_pulse = int(dut.commit_csr_matching.value)
         converged_pulse = int(dut.commit_csr_converged.value)
         trace_valid = int(dut.trace_valid.value)
-        expected = self.expected.pop(tx_slot, None)
+        assert self.cycle % SLOT_CYCLES == SLOT_CYCLES - 1, f"cycle {self.cycle}: grant strobe outside phase 3"
+        expected = self.model.strobed(tx_slot & SLOT_MASK)
         if expected is None:
             assert all(g is None for g in grants), f"tx slot {tx_slot}: grants {grants} without a matching"
             assert dropped == 0 and not matching_pulse and not trace_valid, (
                 f"tx slot {tx_slot}: pulses without a matching (dropped {dropped:b}, matching {matching_pulse})")
             return grants
-        want_grants, want_dropped, info, assigned, output = expected
+        assert self.cycle == strobe_cycle(expected["slot"]), (
+            f"cycle {self.cycle}: strobe of the matching of slot {expected['slot']}, due in cycle "
+            f"{strobe_cycle(expected['slot'])}")
+        want_grants = expected["outcome"]["grants"]
+        want_dropped = expected["outcome"]["dropped"]
+        info, assigned, output = expected["info"]
         if self.exact:
             for i in range(NPORTS):
                 assert grants[i] == want_grants[i], (
                     f"tx slot {tx_slot} input {i}: grant {grants[i]}, model {want_grants[i]} "
                     f"(matching {'-' if not assigned[i] else output[i]}, all grants {grants}, model {want_grants})")
-            want_mask = sum(1 << i for i in want_dropped)
+            want_mask = sum(1 << i for i, bit in enumerate(want_dropped) if bit)
             assert dropped == want_mask, f"tx slot {tx_slot}: dropped edges {dropped:08b}, model {want_mask:08b}"
         converged = (info >> 31) & 1
         assert matching_pulse == 1 and trace_valid == 1, f"tx slot {tx_slot}: matching pulse or trace missing"
@@ -199,12 +212,16 @@ class CommitBench:
             if self.cycle > WATCHDOG_CYCLES:
                 raise AssertionError(f"watchdog: test still running after {WATCHDOG_CYCLES} cycles")
             strobed = None
+            tx_slot = (self.cycle // SLOT_CYCLES + 1) & SLOT_MASK
             if int(dut.commit_grant_strobe.value):
-                tx_slot = (self.cycle // SLOT_CYCLES + 1) & SLOT_MASK
                 strobed = self.check_strobe(tx_slot)
                 self.strobes += 1
                 self.grant_log.append((tx_slot, strobed))
                 self.check_safety(strobed)
+            else:
+                due = self.model.strobed(tx_slot)
+                assert due is None or strobe_cycle(due["slot"]) != self.cycle, (
+                    f"cycle {self.cycle}: no grant strobe for the matching of slot {due['slot']}")
             await FallingEdge(dut.clk)
             await self.drive_inputs(strobed)
 
@@ -427,7 +444,7 @@ async def fill_pointer_rules(dut):
     bench.phase3_hook = two_by_two_phase3
     await bench.start()
     await bench.run_slots(12)
-    grants = [grants[:2] for slot, grants in bench.grant_log if slot >= 3][:6]
+    grants = [grants[:2] for slot, grants in bench.grant_log if slot >= tx_slot_of(1)][:6]
     expected = [[(0, 0), (1, 0)], [(1, 0), (0, 0)]] * 3
     assert grants == expected, f"2x2 fill grants {grants}, expected {expected}"
 
