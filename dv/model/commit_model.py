@@ -155,6 +155,7 @@ class CommitPipeline:
         self.nports = nports
         self.model = CommitModel(nports)
         self.decisions = {}
+        self.masked_off = 0
 
     def effective(self, slot, estimate):
         """Return the live estimate [input][output][class] of the read cycle of `slot` less the grants of every
@@ -181,8 +182,10 @@ class CommitPipeline:
         """Apply the scheduled set of `cycle` to the matching strobed in the next cycle, if there is one."""
         for decision in self.decisions.values():
             if mask_cycle(decision["slot"]) == cycle and not decision["masked"]:
+                before = sum(grant is not None for grant in decision["outcome"]["grants"])
                 decision["outcome"] = mask_grants(decision["outcome"], scheduled)
                 decision["masked"] = True
+                self.masked_off += before - sum(grant is not None for grant in decision["outcome"]["grants"])
 
     def strobed(self, tx_slot):
         """Return the decision strobed for `tx_slot` (slot, outcome, assigned, info), or None without a matching."""

@@ -52,6 +52,7 @@ class CommitBench:
         self.strobes = 0
         self.grant_log = []
         self.phase3_hook = None
+        self.fence_hook = None
         self.last_estimate = None
         self.last_boost = None
 
@@ -106,6 +107,8 @@ class CommitBench:
         matching = None
         if phase == 3 and self.phase3_hook is not None:
             matching = self.phase3_hook(self, slot)
+        if phase == 1 and self.fence_hook is not None:
+            self.fence_hook(self, slot)
 
         credit = 0
         for o, row in enumerate(self.credit_ok()):
@@ -307,6 +310,38 @@ async def random_matchings(dut):
     assert bench.strobes >= 4 * block_slots - 5, f"only {bench.strobes} grant strobes in {4 * block_slots} slots"
 
 
+def steady_fence_phase3(bench, slot):
+    """Random traffic as random_phase3 with the scheduled set left to the fence hook."""
+    scheduled = list(bench.scheduled)
+    matching = random_phase3(bench, slot)
+    bench.scheduled = scheduled
+    return matching
+
+
+def fence_phase1(bench, slot):
+    """Take a port out of the scheduled set, or put one back, in the second cycle of a slot, where the fence
+    shows a new state."""
+    if bench.rng.random() < 0.25:
+        port = bench.rng.randrange(NPORTS)
+        bench.scheduled[port] ^= 1
+
+
+@cocotb.test()
+async def fence_change_before_strobe(dut):
+    """The scheduled set changes in the second cycle of a slot, as the fence shows it, so it can change after a
+    matching's edge check and before its grants are strobed. Grants and dropped edges match the model, which
+    masks the grant set again with the scheduled set of the cycle before the strobe, for 600 slots (200 on the
+    32-port build)."""
+    bench = CommitBench(dut, seed=17)
+    bench.phase3_hook = steady_fence_phase3
+    bench.fence_hook = fence_phase1
+    await bench.start()
+    await bench.run_slots(600 if NPORTS <= 8 else 200)
+    dut._log.info("fence_change_before_strobe: %d strobes, %d grants removed by the second mask", bench.strobes,
+                  bench.model.masked_off)
+    assert bench.model.masked_off > 0, "no grant met a scheduled-set change before its strobe"
+
+
 def single_cell_phase3(bench, slot):
     """VOQs (0,0,high) and (1,1,low) hold one cell, (2,2,high) two; every matching picks them again."""
     if slot == 2:
@@ -454,7 +489,7 @@ def test_commit():
 
     # The 32-port build runs the exact-compare tests that do not depend on the port count's square.
     for nports, cases in ((8, None), (32, ["random_matchings", "scoreboard_single_cell", "class_choice_with_boost",
-                                           "fill_pointer_rules"])):
+                                           "fill_pointer_rules", "fence_change_before_strobe"])):
         runner.run(name=f"commit_{nports}p", toplevel="chx_commit",
                    filelists=["rtl/common/common.f", "rtl/commit/commit.f", "rtl/commit/commit_checkers.f"],
                    test_module="test_commit", module_dir=Path(__file__).resolve().parent, testcase=cases,
