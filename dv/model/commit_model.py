@@ -149,7 +149,10 @@ class CommitPipeline:
 
     A grant strobed in cycle x is in the live estimate from cycle x + GRANT_EST_MAX at the latest, so every
     grant whose strobe is later than the read cycle less GRANT_EST_MAX is taken off, those of matchings not
-    yet strobed included. A grant that the second mask removes after a later read has been taken off there."""
+    yet strobed included. A grant that the second mask removes after a later read has been taken off there.
+
+    Credit counts a grant at its strobe. A class that a matching not yet strobed has granted therefore needs
+    a second credit, which credit shows as its credit of two."""
 
     def __init__(self, nports):
         self.nports = nports
@@ -170,9 +173,30 @@ class CommitPipeline:
                     effective[i][grant[0]][grant[1]] -= 1
         return effective
 
-    def decide(self, slot, assigned, estimate, boost, credit_available, scheduled, info=None):
+    def credit(self, slot, credit_available, credit_available_two=None):
+        """Return the credit [output][class] that the matching of `slot` may use: a class granted by an earlier
+        matching whose strobe is not before the read cycle needs a credit of two."""
+        read = read_cycle(slot)
+        pending = {}
+        for decision in self.decisions.values():
+            if decision["slot"] >= slot or strobe_cycle(decision["slot"]) < read:
+                continue
+            for grant in decision["outcome"]["grants"]:
+                if grant is not None:
+                    pending[grant] = pending.get(grant, 0) + 1
+        credit = [list(row) for row in credit_available]
+        for (o, c), count in pending.items():
+            if count > 1 or credit_available_two is None:
+                raise ValueError(f"matching of slot {slot}: {count} grants to output {o} class {c} not yet counted "
+                                 f"and {'no' if credit_available_two is None else 'only a'} credit of two")
+            credit[o][c] = credit_available_two[o][c]
+        return credit
+
+    def decide(self, slot, assigned, estimate, boost, credit_available, scheduled, info=None,
+               credit_available_two=None):
         """Decide the matching delivered in `slot` on the inputs of its read cycle. Return its tx slot."""
-        outcome = self.model.commit(assigned, self.effective(slot, estimate), boost, credit_available, scheduled)
+        credit = self.credit(slot, credit_available, credit_available_two)
+        outcome = self.model.commit(assigned, self.effective(slot, estimate), boost, credit, scheduled)
         tx_slot = tx_slot_of(slot)
         self.decisions[tx_slot] = dict(slot=slot, outcome=outcome, assigned=list(assigned), info=info, masked=False)
         self._forget(slot)

@@ -572,13 +572,41 @@ def test_commit_pipeline_takes_off_grants_not_in_the_estimate(monkeypatch, commi
         estimate[0][1][CLASS_HI] = 3 - in_estimate
         if slot == 4:
             seen_at_slot_4 = pipeline.effective(slot, estimate)[0][1][CLASS_HI]
-        tx_slot = pipeline.decide(slot, [1, None], estimate, boost, credit, [True, True])
+        tx_slot = pipeline.decide(slot, [1, None], estimate, boost, credit, [True, True], credit_available_two=credit)
         expect(f"tx slot of the matching of slot {slot}", tx_slot, slot + tx_slot_ahead)
         if pipeline.strobed(tx_slot)["outcome"]["grants"][0] is not None:
             strobed.append(commit_model.strobe_cycle(slot))
     expect("grants of a VOQ with 3 cells", len(strobed), 3)
     expect("strobe cycles", strobed, [4 * slot + 3 + commit_cycles for slot in range(3)])
     expect("estimate less grants not yet in it at slot 4", seen_at_slot_4, 0)
+
+
+def test_commit_pipeline_needs_two_credits_behind_a_matching_in_flight(monkeypatch):
+    """With grants strobed 8 cycles after the delivery, the matching of slot 1 is read before the grants of slot
+    0 are counted in credit, so a class that slot 0 granted takes its credit of two and any other class its
+    plain credit. With 4 cycles every earlier grant is counted by the read and the credit of two is unused."""
+    n = 2
+    boost = [[[False, False] for _ in range(n)] for _ in range(n)]
+    estimate = _zeros(n)
+    estimate[0][1][CLASS_HI] = 5
+    estimate[1][0][CLASS_HI] = 5
+    one = [[True, True], [True, True]]
+    two = [[True, True], [False, True]]
+    for commit_cycles, tx_slot_ahead, granted in ((8, 3, [None, (0, CLASS_HI)]), (4, 2, [(1, CLASS_HI), (0, CLASS_HI)])):
+        monkeypatch.setattr(commit_model, "COMMIT_CYCLES", commit_cycles)
+        monkeypatch.setattr(commit_model, "COMMIT_TX_SLOT_AHEAD", tx_slot_ahead)
+        pipeline = commit_model.CommitPipeline(n)
+        pipeline.decide(0, [1, 0], estimate, boost, one, [True, True], credit_available_two=two)
+        expect(f"{commit_cycles} cycles: credit of slot 1", pipeline.credit(1, one, two),
+               [[True, True], [False, True]] if commit_cycles == 8 else one)
+        tx_slot = pipeline.decide(1, [1, 0], estimate, boost, one, [True, True], credit_available_two=two)
+        expect(f"{commit_cycles} cycles: grants of slot 1", pipeline.strobed(tx_slot)["outcome"]["grants"], granted)
+    monkeypatch.setattr(commit_model, "COMMIT_CYCLES", 8)
+    monkeypatch.setattr(commit_model, "COMMIT_TX_SLOT_AHEAD", 3)
+    pipeline = commit_model.CommitPipeline(n)
+    pipeline.decide(0, [1, 0], estimate, boost, one, [True, True], credit_available_two=two)
+    with pytest.raises(ValueError):
+        pipeline.decide(1, [1, 0], estimate, boost, one, [True, True])
 
 
 def test_commit_second_mask_drops_edges_and_fills():

@@ -53,6 +53,11 @@ class CommitBench:
         self.grant_log = []
         self.phase3_hook = None
         self.fence_hook = None
+        # Credit shows whether two grants fit once commit has a matching in flight past its read cycle
+        try:
+            self.credit_two_port = dut.credit_available_two
+        except AttributeError:
+            self.credit_two_port = None
         self.last_estimate = None
         self.last_boost = None
 
@@ -70,6 +75,8 @@ class CommitBench:
         dut.weight_estimate.value = 0
         dut.weight_boost.value = 0
         dut.credit_available.value = 0
+        if self.credit_two_port is not None:
+            self.credit_two_port.value = 0
         dut.fence_scheduled.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -92,8 +99,9 @@ class CommitBench:
     def boost_value(self):
         return pack_fields(np.array(self.boost, dtype=np.int64), 1)
 
-    def credit_ok(self):
-        return [[int(self.outstanding[o][c] < self.limit[o][c]) for c in range(NCLASSES)] for o in range(NPORTS)]
+    def credit_ok(self, needed=1):
+        return [[int(self.outstanding[o][c] + needed <= self.limit[o][c]) for c in range(NCLASSES)]
+                for o in range(NPORTS)]
 
     async def drive_inputs(self, strobed_grants):
         """Write the inputs of the current cycle; `strobed_grants` are the grants strobed in it."""
@@ -110,11 +118,9 @@ class CommitBench:
         if phase == 1 and self.fence_hook is not None:
             self.fence_hook(self, slot)
 
-        credit = 0
-        for o, row in enumerate(self.credit_ok()):
-            for c, ok in enumerate(row):
-                credit |= ok << (o * NCLASSES + c)
-        dut.credit_available.value = credit
+        dut.credit_available.value = pack_fields(np.array(self.credit_ok(), dtype=np.int64), 1)
+        if self.credit_two_port is not None:
+            self.credit_two_port.value = pack_fields(np.array(self.credit_ok(2), dtype=np.int64), 1)
         dut.fence_scheduled.value = sum(bit << p for p, bit in enumerate(self.scheduled))
         boost = self.boost_value()
         if boost != self.last_boost:
@@ -141,7 +147,8 @@ class CommitBench:
             delivered_slot, assigned, output, info = self.delivered
             matched = [output[i] if assigned[i] else None for i in range(NPORTS)]
             self.model.decide(delivered_slot, matched, view.tolist(), self.boost, self.credit_ok(), self.scheduled,
-                              info=(info, assigned, output))
+                              info=(info, assigned, output),
+                              credit_available_two=self.credit_ok(2) if self.credit_two_port is not None else None)
             self.delivered = None
         self.model.mask(self.cycle, self.scheduled)
 
