@@ -147,7 +147,7 @@ class CommitBench:
             delivered_slot, assigned, output, info = self.delivered
             matched = [output[i] if assigned[i] else None for i in range(NPORTS)]
             self.model.decide(delivered_slot, matched, view.tolist(), self.boost, self.credit_ok(), self.scheduled,
-                              info=(info, assigned, output),
+                              info=(info, assigned, output, [list(row) for row in self.limit]),
                               credit_available_two=self.credit_ok(2) if self.credit_two_port is not None else None)
             self.delivered = None
         self.model.mask(self.cycle, self.scheduled)
@@ -190,7 +190,7 @@ class CommitBench:
             f"{strobe_cycle(expected['slot'])}")
         want_grants = expected["outcome"]["grants"]
         want_dropped = expected["outcome"]["dropped"]
-        info, assigned, output = expected["info"]
+        info, assigned, output, _ = expected["info"]
         if self.exact:
             for i in range(NPORTS):
                 assert grants[i] == want_grants[i], (
@@ -227,7 +227,8 @@ class CommitBench:
                 strobed = self.check_strobe(tx_slot)
                 self.strobes += 1
                 self.grant_log.append((tx_slot, strobed))
-                self.check_safety(strobed)
+                decision = self.model.strobed(tx_slot)
+                self.check_safety(strobed, self.limit if decision is None else decision["info"][3])
             else:
                 due = self.model.strobed(tx_slot)
                 assert due is None or strobe_cycle(due["slot"]) != self.cycle, (
@@ -238,7 +239,7 @@ class CommitBench:
     async def run_slots(self, count):
         await self.run_cycles(count * SLOT_CYCLES)
 
-    def check_safety(self, grants):
+    def check_safety(self, grants, limit):
         """Invariants that hold whatever the estimate delay: a partial permutation within cells and credit."""
         outputs = [g[0] for g in grants if g is not None]
         assert len(outputs) == len(set(outputs)), f"cycle {self.cycle}: output granted twice: {grants}"
@@ -249,9 +250,9 @@ class CommitBench:
             assert self.granted[i][o][c] + 1 <= self.added[i][o][c], (
                 f"cycle {self.cycle} input {i} output {o} class {c}: grant {self.granted[i][o][c] + 1} of a VOQ "
                 f"that received {self.added[i][o][c]} cells")
-            assert self.outstanding[o][c] < self.limit[o][c], (
+            assert self.outstanding[o][c] < limit[o][c], (
                 f"cycle {self.cycle} output {o} class {c}: grant with {self.outstanding[o][c]} outstanding, "
-                f"limit {self.limit[o][c]}")
+                f"limit {limit[o][c]} when commit read the credit")
             assert self.scheduled[i] and self.scheduled[o], f"cycle {self.cycle}: grant {i}->{o} to a fenced port"
 
     def add_cells(self, i, o, c, count):
@@ -457,7 +458,7 @@ async def fill_fairness(dut):
     bench.phase3_hook = saturated_phase3
     await bench.start()
     await bench.run_slots(20 * NPORTS)
-    log = [(slot, grants) for slot, grants in bench.grant_log if slot >= 2 * NPORTS + 3]
+    log = [(slot, grants) for slot, grants in bench.grant_log if slot >= tx_slot_of(2 * NPORTS + 1)]
     for slot, grants in log:
         count = sum(g is not None for g in grants)
         assert count == NPORTS, f"tx slot {slot}: {count} fill grants under saturation, expected {NPORTS}"
