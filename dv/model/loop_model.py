@@ -16,21 +16,20 @@ from scipy.optimize import linear_sum_assignment
 try:
     from . import weight_model
     from .auction_model import AuctionContexts, discount
-    from .commit_model import CommitModel
-    from .params import CLASS_HI, NCLASSES, NCONTEXTS, NITER, OCC_MOD, STAGES
+    from .commit_model import DELIVERY_PHASE, CommitModel, tx_slot_of
+    from .params import CLASS_HI, COMMIT_TX_SLOT_AHEAD, NCLASSES, NCONTEXTS, NITER, OCC_MOD, STAGES
     from .tracker_model import TrackerModel
 except ImportError:
     import weight_model
     from auction_model import AuctionContexts, discount
-    from commit_model import CommitModel
-    from params import CLASS_HI, NCLASSES, NCONTEXTS, NITER, OCC_MOD, STAGES
+    from commit_model import DELIVERY_PHASE, CommitModel, tx_slot_of
+    from params import CLASS_HI, COMMIT_TX_SLOT_AHEAD, NCLASSES, NCONTEXTS, NITER, OCC_MOD, STAGES
     from tracker_model import TrackerModel
 
 CYCLES_PER_SLOT = 4
 FRAME_CYCLES = NCONTEXTS * CYCLES_PER_SLOT
 CONTEXT_START_STRIDE = 5
-COMMIT_PHASE = 3
-COMMIT_TO_TX_SLOTS = 2
+COMMIT_PHASE = DELIVERY_PHASE
 
 
 @dataclass
@@ -259,11 +258,11 @@ class LoopModel:
 
     # Commit
     def _commit(self, slot, result):
-        """Grant the matching delivered in `slot` for tx slot slot + 2."""
+        """Grant the matching delivered in `slot` for its tx slot, COMMIT_TX_SLOT_AHEAD slots on."""
         cycle = slot * CYCLES_PER_SLOT + COMMIT_PHASE
         estimates, boosts, _ = self._visible(cycle, self.timing.commit_visible)
         seen_through = (cycle - self.timing.commit_visible) // CYCLES_PER_SLOT
-        tx_slot = slot + COMMIT_TO_TX_SLOTS
+        tx_slot = tx_slot_of(slot)
         effective = [[list(estimates[i][o]) for o in range(self.n)] for i in range(self.n)]
         for earlier in range(seen_through + 2, tx_slot):
             for i, grant in enumerate(self.grants_by_tx.get(earlier, [])):
@@ -337,7 +336,7 @@ class LoopModel:
                 total = sum(card.occupancy() for card in self.cards)
                 in_flight = sum(
                     1
-                    for t in range(slot - self.timing.loop_latency + 1, slot + COMMIT_TO_TX_SLOTS + 1)
+                    for t in range(slot - self.timing.loop_latency + 1, slot + COMMIT_TX_SLOT_AHEAD + 1)
                     for g in self.grants_by_tx.get(t, [])
                     if g is not None
                 )

@@ -1,9 +1,12 @@
 """Churu-XBAR package constants for the Python models."""
 
+import os
 import re
 from pathlib import Path
 
-PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "chx_pkg.sv"
+# Read the package of the RTL under test, which a run can point at another tree
+RTL_ROOT = Path(os.environ.get("CHX_RTL_ROOT", Path(__file__).resolve().parents[2]))
+PACKAGE = RTL_ROOT / "rtl" / "pkg" / "chx_pkg.sv"
 
 _INT_PARAM = re.compile(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*(\d+)\s*;")
 

@@ -27,6 +27,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, Timer
 
+from model.params import COMMIT_CYCLES
 from tb import crc
 from tb.apb import COUNTER_NAMES, ApbMaster, RegisterMap
 from tb.funcov import FunctionalCoverage
@@ -42,7 +43,7 @@ RESET_TRAFFIC_SLOTS = 8
 FRAME_CYCLES = 16
 MATCHING_CYCLES = 16
 CONTEXT_START_STEP = 5
-TRACE_AFTER_DELIVERY_CYCLES = 4
+TRACE_AFTER_DELIVERY_CYCLES = COMMIT_CYCLES
 # A matching latches epsilon in the cycle before its start, from the epsilon fields of the cycle before that
 EPSILON_FIELD_LEAD = 2
 
@@ -63,9 +64,9 @@ class TraceRecord:
 
 
 def matching_start(record):
-    """Start cycle of a traced matching, or None if none fits. Its grants are strobed in cycle 4m + 7 for the
-    matching delivered in slot m, the first phase-3 cycle at or after start + 16, and context k starts in
-    frame cycle 5k mod 16."""
+    """Start cycle of a traced matching, or None if none fits. Its grants are strobed COMMIT_CYCLES after the
+    matching is delivered, in the first phase-3 cycle at or after start + 16, and context k starts in frame
+    cycle 5k mod 16."""
     delivered = record.cycle - TRACE_AFTER_DELIVERY_CYCLES
     for start in range(delivered - MATCHING_CYCLES - 3, delivered - MATCHING_CYCLES + 1):
         if start % FRAME_CYCLES == CONTEXT_START_STEP * record.context % FRAME_CYCLES:

@@ -6,16 +6,18 @@ import os
 
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
+from model.params import COMMIT_TX_SLOT_AHEAD
 from tb import crc
 
 GRANT_COUNT_MAX = 4095
 GRANT_COUNT_HALF = 2048
-# A grant of the reported VOQ in the downlink header of tx slot s to s + 2 meets the report entering in slot s
-WRAP_GRANT_SLOTS = 3
+# A grant of the reported VOQ in the downlink header of tx slot s to s + COMMIT_TX_SLOT_AHEAD meets the report
+# entering in slot s
+WRAP_GRANT_SLOTS = COMMIT_TX_SLOT_AHEAD + 1
 # Grants in the last 16 tx slots make a fence transition one under traffic
 TRAFFIC_SLOTS = 16
-# Commit charges credit for grants that reach the pins up to two tx slots later
-CHARGE_AHEAD_SLOTS = 2
+# Commit charges credit for grants that reach the pins up to COMMIT_TX_SLOT_AHEAD tx slots later
+CHARGE_AHEAD_SLOTS = COMMIT_TX_SLOT_AHEAD
 CLASSES = (0, 1)
 _export_registered = []
 FENCE_NAMES = crc.FENCE_NAMES
@@ -172,7 +174,7 @@ class FunctionalCoverage:
         Credit in use is delivered minus freed from the output's header plus the grants to the output
         whose answer slot has not passed. Grants committed but not yet on the pins are missing from it,
         so a zero seen here is a true zero, and a full credit is confirmed only when no grant to the
-        pair follows in the next two tx slots."""
+        pair follows in the next CHARGE_AHEAD_SLOTS tx slots."""
         if grants:
             self.last_grant_slot = tx_slot
         self._match_wrap_reports(tx_slot, {port: grant[:2] for port, grant in grants.items()})

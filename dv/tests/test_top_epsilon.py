@@ -5,6 +5,7 @@ import os
 import cocotb
 import pytest
 
+from model.params import COMMIT_CYCLES, COMMIT_TX_SLOT_AHEAD
 from tb.env import Env
 from tb.top_run import BUILDS, run_top
 
@@ -23,7 +24,7 @@ CONSTANTS = (0, 1, 77, WEIGHT_MAX)
 STEP_SLOTS = 14
 PLAIN_SLOTS = 80
 # A matching traced this long after an apply started with the new epsilon and a Q* from the new weights
-SETTLE_CYCLES = 4 * 10
+SETTLE_CYCLES = 4 * 9 + COMMIT_CYCLES
 # The estimate that Q* reflects lies between the card's occupancy now less the grants in flight and its
 # occupancy this many slots before the trace, which covers the report, matching and commit delays
 ESTIMATE_LAG_SLOTS = 24
@@ -74,7 +75,7 @@ async def epsilon_modes(dut):
     records = await apply_and_trace(env, {"WEIGHT": PLAIN_WEIGHT, "EPSILON": PLAIN_SHIFT << EPS_SHIFT_SHIFT}, PLAIN_SLOTS)
     for record in records:
         slot = record.cycle // 4
-        least = max(1, (occupancy[slot] - env.latency - 2) >> PLAIN_SHIFT)
+        least = max(1, (occupancy[slot] - env.latency - COMMIT_TX_SLOT_AHEAD) >> PLAIN_SHIFT)
         most = max(1, occupancy[slot - ESTIMATE_LAG_SLOTS] >> PLAIN_SHIFT)
         if not least <= record.epsilon <= most:
             wrong.append(f"tx slot {record.slot}: epsilon {record.epsilon} with {occupancy[slot]} cells queued, expected {least} to {most}")
@@ -102,9 +103,10 @@ OTHER_CELLS = 100
 OTHER_STEP = 8
 LARGEST_TRACE_SLOTS = 120
 # A VOQ loaded at a round's start is reported within one full report round. Report B of slot s reaches
-# epsilon by cycle 4s + 14, a latch within four cycles more, and the matching's trace in slot s + 9.
+# epsilon by cycle 4s + 14, a latch within four cycles more, and the matching's trace in slot
+# s + 7 + COMMIT_TX_SLOT_AHEAD.
 REPORT_ROUND_SLOTS = {8: 16, 32: 32}
-REPORT_TO_TRACE_SLOTS = 9
+REPORT_TO_TRACE_SLOTS = 7 + COMMIT_TX_SLOT_AHEAD
 
 
 def largest_positions(nports):
@@ -151,7 +153,7 @@ async def epsilon_follows_largest_voq(dut):
         ]
         for record in records:
             slot = record.cycle // 4
-            least = max(1, largest[slot] - env.latency - 2)
+            least = max(1, largest[slot] - env.latency - COMMIT_TX_SLOT_AHEAD)
             most = max(1, max(largest[earlier] for earlier in range(slot - ESTIMATE_LAG_SLOTS, slot + 1)))
             if not least <= record.epsilon <= most:
                 wrong.append(

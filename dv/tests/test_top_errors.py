@@ -9,6 +9,7 @@ import cocotb
 import numpy as np
 import pytest
 
+from model.params import COMMIT_TX_SLOT_AHEAD
 from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
 from tb.linecard import GRANT_COUNT_MOD, Grant, LineCard
@@ -388,7 +389,8 @@ async def served_cell_header_lost(dut):
     """Ports 1 to 4 each get one cell for their own VOQ, and the answer that carries it has a header bit
     error, so the card serves the cell and the fabric drops it. The estimate then stays one cell high until
     the VOQ's next good report in slot r, which ports 3 and 4 send one and two slots after the drop. Every
-    later grant of the VOQ is answered idle and counted as an empty slot, none is in a tx slot after r + 2,
+    later grant of the VOQ is answered idle and counted as an empty slot, none is in a tx slot after
+    r + COMMIT_TX_SLOT_AHEAD,
     every grant found a nonzero estimate in commit's view, at least one grant fell on an excess and at
     least one was charged after the report had taken the excess off, and the lost cell is counted as a
     header error."""
@@ -451,8 +453,10 @@ async def served_cell_header_lost(dut):
             f"port {port}: cell dropped in slot {dropped[port]}, next good report in slot {good[0]}, "
             f"grants answered idle in tx slots {excess}"
         )
-        if last > good[0] + 2:
-            extra.append(f"port {port}: VOQ ({output}, {cls}) granted in tx slot {last}, after report slot {good[0]} + 2")
+        if last > good[0] + COMMIT_TX_SLOT_AHEAD:
+            extra.append(
+                f"port {port}: VOQ ({output}, {cls}) granted in tx slot {last}, after report slot {good[0]} + "
+                f"{COMMIT_TX_SLOT_AHEAD}")
     if not excess_total:
         extra.append("no grant fell on the excess of a dropped cell: the case was not exercised")
     if not monitor.counts["charged_below_zero"]:

@@ -7,8 +7,9 @@ import os
 import cocotb
 import pytest
 
+from model.params import SLOT_CYCLES
 from tb import crc
-from tb.env import Env, diagonal_rates, uniform_rates
+from tb.env import TRACE_AFTER_DELIVERY_CYCLES, Env, diagonal_rates, uniform_rates
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER
 from tb.top_run import cases, run_top
 
@@ -52,9 +53,12 @@ async def start_env(dut, watchdog_slots, **kwargs):
 
 def check_port_isolated(env, port, since_slot, method, until_slot):
     """From `since_slot` + 8 slots to `until_slot` no matching names `port`; from the detection bound of
-    `method` plus two slots to `until_slot`, no grant names it and no data cell moves to or from it."""
+    `method` plus two slots to `until_slot`, no grant names it and no data cell moves to or from it. A matching
+    counts from one slot after its delivery to commit, the shortest commit, so a longer commit pipeline
+    checks the same matchings."""
     for record in env.trace:
-        if not 4 * (since_slot + LEAVE_MATCHING_SLOTS) <= record.cycle < 4 * until_slot:
+        counted = record.cycle - TRACE_AFTER_DELIVERY_CYCLES + SLOT_CYCLES
+        if not 4 * (since_slot + LEAVE_MATCHING_SLOTS) <= counted < 4 * until_slot:
             continue
         inputs = [i for i, o in record.match.items() if i == port or o == port]
         granted = [i for i, (o, _) in record.grants.items() if i == port or o == port]

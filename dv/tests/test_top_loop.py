@@ -5,6 +5,7 @@ import os
 import cocotb
 import pytest
 
+from model.params import COMMIT_TX_SLOT_AHEAD
 from tb import crc
 from tb.env import Env
 from tb.linecard import GRANT_COUNT_MOD
@@ -19,8 +20,9 @@ SETTLE_SLOTS = 64
 REPORTED_OCCUPANCY_MAX = 4095
 WRAP_CELLS = 4400
 WRAP_WINDOW_SLOTS = 4200
-# Commit grants tx slot m + 2 in slot m from estimates that do not yet hold the reports of slot m
-REPORT_TO_GRANT_SLOTS = 2
+# Commit grants tx slot m + COMMIT_TX_SLOT_AHEAD in slot m from estimates that do not yet hold the reports of
+# slot m
+REPORT_TO_GRANT_SLOTS = COMMIT_TX_SLOT_AHEAD
 
 
 async def start_loop(dut, watchdog_slots):

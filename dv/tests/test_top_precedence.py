@@ -7,6 +7,7 @@ import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
+from model.params import COMMIT_TX_SLOT_AHEAD
 from tb import crc
 from tb.apb import APPLY_LIVE_SLOTS, apply_live_cycle
 from tb.env import Env, uniform_rates
@@ -799,8 +800,8 @@ async def refused_apply_after_accepted(dut):
 async def credit_limit_at_boundary(dut):
     """Inputs 1 and 3 hold backlogs for output 2, whose card holds every cell it receives, with a class-0
     credit limit of 4: output 2 takes 4 cells and no more. The limit is then raised to 5, live from slot v.
-    Commit reads the credit in the first cycle of slot v for the grants of tx slot v + 1, so exactly one
-    more grant to output 2 follows, in tx slot v + 1."""
+    Commit reads the credit in the first cycle of slot v for the grants of tx slot v - 1 + COMMIT_TX_SLOT_AHEAD,
+    so exactly one more grant to output 2 follows, in that tx slot."""
     env = await start_env(dut, 2000)
     monitor = ApplyMonitor(env)
     egress = env.cards[FREED_OUTPUT]
@@ -827,8 +828,9 @@ async def credit_limit_at_boundary(dut):
     ]
     env.log.info(f"slot {env.slot}: class-0 limit of output {FREED_OUTPUT} raised live from slot {live}, grants in tx slots {granted}")
     problems = []
-    if granted != [live + 1]:
-        problems.append(f"output {FREED_OUTPUT}: limit raised by one live from slot {live}, grants in tx slots {granted}, expected [{live + 1}]")
+    first_read = live - 1 + COMMIT_TX_SLOT_AHEAD
+    if granted != [first_read]:
+        problems.append(f"output {FREED_OUTPUT}: limit raised by one live from slot {live}, grants in tx slots {granted}, expected [{first_read}]")
     egress.drain_rate = float("inf")
     await env.drain()
     await env.check_accounting()
@@ -841,8 +843,9 @@ async def credit_limit_lowered_at_boundary(dut):
     """Input 1 holds a backlog for output 2, granted in every slot, and card 2 stops freeing cells, so the
     outstanding count of output 2 class 0 rises by one a slot under a limit of 64. The limit is lowered,
     live from slot v, to the outstanding count after the grants of tx slots up to v. Commit reads the
-    credit for the grants of tx slot v + 1 in the first cycle of slot v, so output 2 is granted in every
-    tx slot up to v and in none after it while card 2 holds its cells."""
+    credit for the grants of tx slot v - 1 + COMMIT_TX_SLOT_AHEAD in the first cycle of slot v, so output 2
+    is granted in every tx slot before that one, decided under the old limit, and in none after it while
+    card 2 holds its cells."""
     env = await start_env(dut, 2000)
     monitor = ApplyMonitor(env)
     egress = env.cards[FREED_OUTPUT]
@@ -879,7 +882,7 @@ async def credit_limit_lowered_at_boundary(dut):
         problems.append(f"card {output} freed cells while held: {freed} then {egress.freed()[0]}")
     if outstanding != lowered:
         problems.append(f"the grants up to tx slot {live} left {outstanding} outstanding, the limit was set to {lowered}, so the case missed its boundary")
-    expected = list(range(live - CREDIT_LOWER_HOLD_SLOTS, live + 1))
+    expected = list(range(live - CREDIT_LOWER_HOLD_SLOTS, live - 1 + COMMIT_TX_SLOT_AHEAD))
     if granted != expected:
         problems.append(f"output {output}: limit lowered to the outstanding count live from slot {live}, grants in tx slots {granted}, expected {expected}")
     egress.drain_rate = float("inf")
@@ -1084,7 +1087,8 @@ async def grant_against_latch(dut):
     4a + 6. While the VOQ holds at least three cells in the tracker's view (never discounted), every
     snapshot latched in cycle y weighs the pair at (16 - n + w) << 1, n being the grants in the weights by
     cycle y and w the write-offs. Round r places s at r mod 4 of the 16-cycle frame. At zero load the first
-    grant is a fill grant of tx slot s + 3, so its answer slot is s + 3 + L and each four rounds with an
+    grant is a fill grant of tx slot s + 1 + COMMIT_TX_SLOT_AHEAD, so its answer slot is that plus L and
+    each four rounds with an
     idle answer put the write-off's arrival at all four slots of the frame. The contexts latch in frame
     cycles 15, 4, 9 and 14, so the arrival in 4a + 6 then meets a latch in the cycle before it and in its
     own cycle."""
@@ -1303,8 +1307,9 @@ def send_freed_back(card, slots, back):
 def credit_violations(env, freed_by_slot, limit):
     """Tx slots with a grant to the freed output's class 0 at which the credit formula left none under every
     reading of when commit sees the freed count. The freed count taken in slot k is the one in the
-    downlink header of tx slot k + 1, and a grant of tx slot t is decided in slot t - 1 from the grants
-    of tx slots up to t - 1 and the freed count of slot t - 3, t - 2 or t - 1."""
+    downlink header of tx slot k + 1, and a grant of tx slot t is decided in slot d = t + 1 -
+    COMMIT_TX_SLOT_AHEAD from the grants of tx slots up to t - 1 and the freed count of slot d - 2, d - 1
+    or d."""
     grants = {}
     for card in env.cards:
         for grant in card.grant_log:
@@ -1314,7 +1319,8 @@ def credit_violations(env, freed_by_slot, limit):
     outstanding_max = 0
     for tx_slot in sorted(grants):
         granted_before = sum(count for slot, count in grants.items() if slot < tx_slot)
-        readings = [freed_by_slot[slot] for slot in (tx_slot - 3, tx_slot - 2, tx_slot - 1) if slot in freed_by_slot]
+        decided = tx_slot + 1 - COMMIT_TX_SLOT_AHEAD
+        readings = [freed_by_slot[slot] for slot in (decided - 2, decided - 1, decided) if slot in freed_by_slot]
         if not readings:
             continue
         outstanding = (granted_before - max(readings)) & crc.COUNT_MASK
@@ -1583,8 +1589,8 @@ async def port_leaves_at_boundary(env, monitor, port, problems):
 
 
 async def port_joins_at_boundary(env, port, problems):
-    """Enable `port` again and check that it is first granted two tx slots after the one whose header first
-    shows it UP. Returns True when it was granted in exactly that tx slot."""
+    """Enable `port` again and check that it is first granted COMMIT_TX_SLOT_AHEAD tx slots after the one whose
+    header first shows it UP. Returns True when it was granted in exactly that tx slot."""
     readmit = env.slot
     await env.configure(admin_enable=all_ports(env))
     history = env.cards[port].fence_history
@@ -1596,9 +1602,10 @@ async def port_joins_at_boundary(env, port, problems):
     await env.wait_slot(up + BOUNDARY_AFTER_SLOTS)
     granted = [slot for slot in range(readmit, up + BOUNDARY_AFTER_SLOTS) if names_port(env.grants_by_slot.get(slot, {}), port)]
     env.log.info(f"port {port} UP from tx slot {up}: granted in tx slots {granted[:4]}")
-    if granted and granted[0] < up + 2:
-        problems.append(f"port {port} UP from tx slot {up}: granted in tx slot {granted[0]}, before tx slot {up + 2}")
-    return bool(granted) and granted[0] == up + 2
+    first_allowed = up + COMMIT_TX_SLOT_AHEAD
+    if granted and granted[0] < first_allowed:
+        problems.append(f"port {port} UP from tx slot {up}: granted in tx slot {granted[0]}, before tx slot {first_allowed}")
+    return bool(granted) and granted[0] == first_allowed
 
 
 @cocotb.test()
@@ -1609,7 +1616,7 @@ async def scheduled_set_at_boundary(dut):
     slot u takes the fence state of cycle 4u, before the transition, so a cell answered in slot u is
     forwarded, every cell answered in slots u + 1 to u + L is dropped, and FENCED of each input rises by
     exactly its grants of tx slots u - L + 1 to u that name the port. The port is then enabled again, and
-    it is first granted two tx slots after the tx slot whose header first shows it UP."""
+    it is first granted COMMIT_TX_SLOT_AHEAD tx slots after the tx slot whose header first shows it UP."""
     env = await start_env(dut, 8000, latency=BOUNDARY_LATENCY)
     monitor = ApplyMonitor(env)
     problems = []

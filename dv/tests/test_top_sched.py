@@ -9,8 +9,8 @@ compares the pre-fill matching, its weight, converged flag and epsilon, and the 
 W* - n*eps on converged matchings. It replays each slot's answers,
 reports and grants through the tracker and credit models, with the RESYNC entries and the fenced answers
 that the downlink fence states give, and checks that every grant set is a
-partial permutation, and that each grant found a nonzero estimate as commit saw it three slots
-earlier, had credit at its output and found a cell in the card's true VOQ. Violations are collected
+partial permutation, and that each grant found a nonzero estimate as commit saw it, had credit at its
+output and found a cell in the card's true VOQ. Violations are collected
 per kind with the slot, port and values, so a run reports all its figures, and the test fails on any.
 """
 
@@ -27,9 +27,10 @@ from scipy.optimize import linear_sum_assignment
 
 from model import loop_model, mwm_model, weight_model
 from model.auction_model import run_matching, scheduled_ports
+from model.commit_model import VIEW_SLOTS
 from model.credit_model import CreditModel
 from model.params import (
-    AGE_MOD, NCLASSES, NCONTEXTS, NITER, OCC_MOD, PAIR_CELLS_MAX, PRICE_MAX, PRICE_W, SLOT_MOD, STAGES, WEIGHT_MAX,
+    AGE_MOD, COMMIT_CYCLES, COMMIT_TX_SLOT_AHEAD, NCLASSES, NCONTEXTS, NITER, OCC_MOD, PAIR_CELLS_MAX, PRICE_MAX, PRICE_W, SLOT_MOD, STAGES, WEIGHT_MAX,
     WEIGHT_W,
 )
 from model.tracker_model import TrackerModel
@@ -57,10 +58,10 @@ AGE_MARGIN_SLOTS = 8
 UNKNOWN = -1
 # A matching's trace follows its start by 16 cycles of iterations, up to 3 in the holding register, and
 # the commit pipeline; a start older than this window has lost its trace
-TRACE_WINDOW_CYCLES = 48
-# Commit decides the grants of tx slot t on the live estimates that hold the reports of slot t - 3, less
-# its own grants of tx slots t - 2 and t - 1 that those estimates do not yet include
-COMMIT_VIEW_SLOTS = 3
+TRACE_WINDOW_CYCLES = 44 + COMMIT_CYCLES
+# Commit decides the grants of tx slot t on the live estimates that hold the reports of slot t - VIEW_SLOTS,
+# less its own grants of the tx slots after it up to t - 1, which those estimates do not yet include
+COMMIT_VIEW_SLOTS = VIEW_SLOTS
 
 
 def unpack(value, count, width):
@@ -577,7 +578,8 @@ class SchedMonitor:
 
     def _check_commit_estimates(self, tx_slot):
         """Every grant of `tx_slot` must find a nonzero estimate as commit saw it: the estimate after the
-        reports of slot tx_slot - 3, less the grants of tx slots tx_slot - 2 and tx_slot - 1 on the VOQ.
+        reports of slot tx_slot - COMMIT_VIEW_SLOTS, less the grants of the later tx slots up to tx_slot - 1
+        on the VOQ.
 
         Reports of the two slots after that view can lower the estimate before the grant is charged (the
         report that follows a served cell the fabric dropped does), so the tracker's estimate at the grant
@@ -589,7 +591,7 @@ class SchedMonitor:
         if view is None:
             return
         for i, (o, c) in grants.items():
-            earlier = [self.granted.get(tx_slot - back, {}).get(i) for back in (2, 1)]
+            earlier = [self.granted.get(tx_slot - back, {}).get(i) for back in range(COMMIT_TX_SLOT_AHEAD, 0, -1)]
             pending = earlier.count((o, c))
 
             # Count the grants that a later report pushed below zero, which the rule allows
