@@ -9,7 +9,7 @@ from model.auction_model import AuctionContexts, discount, run_matching
 from model.commit_model import CommitModel
 from model.credit_model import CreditModel
 from model.params import CLASS_HI, CLASS_LO, GRANT_EST_MAX, NITER, PRICE_MAX, WEIGHT_MAX
-from model.tracker_model import TrackerModel
+from model.tracker_model import ReportOutcome, TrackerModel, Update
 from tb import crc
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, PcsPort
 
@@ -458,7 +458,50 @@ def test_tracker_unreported_after_resync():
     expect("other inputs untouched", tracker.record(3, 2, CLASS_HI).unreported, False)
 
 
+def test_tracker_report_round_and_updates():
+    """A port's round is done once all of its VOQs are reported since reset or RESYNC; a refused report counts
+    for nothing. Each event leaves the update weight takes, and a report says what it raised."""
+    tracker = TrackerModel(2, voq_limit=10)
+    for output in range(2):
+        for cls in (CLASS_HI, CLASS_LO):
+            expect(f"round before VOQ {output}/{cls}", tracker.round_done(1), False)
+            outcome = tracker.report(1, output, cls, 12 if output else 3, 0, now=5)
+    expect("round done", tracker.round_done(1), True)
+    expect("last report", outcome, ReportOutcome(True, reconcile=False, clamp=True))
+    expect("other port", tracker.round_done(0), False)
+    tracker.grant(1, 1, CLASS_LO, now=6)
+    expect("update after the grant", tracker.update(1, 1, CLASS_LO), Update(1, CLASS_LO, 9, False))
+    tracker.resync(1)
+    expect("round after RESYNC", tracker.round_done(1), False)
+    expect("refused", tracker.report(1, 3, CLASS_HI, 1, 0, now=7), ReportOutcome(False, bad_port=True))
+    expect("round after a refused report", tracker.round_done(1), False)
+    expect("totals", (tracker.totals().occupancy_clamps, tracker.totals().bad_report_ports), (2, 1))
+    tracker.reset()
+    expect("round after reset", tracker.round_done(1), False)
+
+
 # Weight
+
+
+def test_weight_registers_hold_high_terms():
+    """A held high term takes the hi_shift of the cycle its high-class estimate is written, and the sweep
+    visits output (c + i) mod n of row i in cycle c, so after a shift change a pair keeps its old term until
+    the sweep reaches it or its high-class estimate is written again."""
+    n = 2
+    registers = weight_model.WeightRegisters(n)
+    registers.apply({0: (1, CLASS_HI, 3, 0), 1: (1, CLASS_HI, 5, 0)}, 1, cycle=0)
+    expect("terms with shift 1", registers.high, [0, 6, 0, 10])
+    registers.apply({}, 4, cycle=2)
+    expect("sweep of cycle 2 reaches (0, 0) and (1, 1)", registers.high, [0, 6, 0, 80])
+    registers.apply({0: (1, CLASS_LO, 1, 1)}, 4, cycle=2)
+    expect("low-class update keeps the term", registers.high[1], 6)
+    registers.apply({}, 4, cycle=3)
+    expect("sweep of cycle 3 reaches (0, 1)", registers.high[1], 48)
+    credit = [[True, True], [True, True]]
+    weights = weight_model.WeightRegisters.matrix(registers.snapshot(), credit, 1024, [True, True])
+    expect("weights", weights, [0, 48 + 1 + 1024, 0, 80])
+    expect("pair cells", weight_model.WeightRegisters.cells(registers.snapshot(), credit), [0, 3, 0, 3])
+
 
 
 def test_weights_classes_credit_boost():
