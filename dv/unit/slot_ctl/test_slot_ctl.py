@@ -12,8 +12,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from model.slot_ctl_model import (CELL_DATA, CELL_IDLE, CELL_RSVD2, FATE_EMPTY, FATE_FENCED, FATE_FENCED_SERVED,
-                                  FATE_FORWARDED, FATE_HEADER_ERROR, FATE_NAMES, FATE_UNEXPECTED, NO_GRANT, Answer,
-                                  Cell, Grant, SlotCtlModel)
+                                  FATE_FORWARDED, FATE_HEADER_ERROR, FATE_MISMATCH, FATE_NAMES, FATE_UNEXPECTED,
+                                  NO_GRANT, Answer, Cell, Grant, SlotCtlModel)
 from model.slot_ctl_model import event_bits as event_bit
 
 PORT_W = 5
@@ -307,9 +307,10 @@ async def test_one_fate_event_per_granted_slot(dut):
     raises none of the first four, so a port's grants equal the sum of its five counts while it is scheduled."""
     bench = Bench(dut, seed=17)
     slots = 400
-    granted_bits = event_bit(FATE_FORWARDED) | event_bit(2) | event_bit(3) | event_bit(4) | event_bit(FATE_FENCED)
+    granted_bits = (event_bit(FATE_FORWARDED) | event_bit(FATE_EMPTY) | event_bit(FATE_MISMATCH)
+                    | event_bit(FATE_HEADER_ERROR) | event_bit(FATE_FENCED))
     grant_only_bits = granted_bits & ~event_bit(FATE_FENCED)
-    header_bit = event_bit(4)
+    header_bit = event_bit(FATE_HEADER_ERROR)
     grants = [0] * bench.nports
     header_losses = [0]
 
