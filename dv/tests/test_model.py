@@ -4,12 +4,12 @@ import numpy as np
 import pytest
 from scipy.optimize import linear_sum_assignment
 
-from model import auction_memory_study, loop_model, mwm_model, weight_model
+from model import auction_memory_study, commit_model, loop_model, mwm_model, weight_model
 from model.auction_model import AuctionContexts, discount, run_matching
 from model.commit_model import CommitModel
 from model.credit_model import CreditModel
-from model.params import CLASS_HI, CLASS_LO, NITER, PRICE_MAX, WEIGHT_MAX
-from model.tracker_model import TrackerModel
+from model.params import CLASS_HI, CLASS_LO, GRANT_EST_MAX, NITER, PRICE_MAX, WEIGHT_MAX
+from model.tracker_model import ReportOutcome, TrackerModel, Update
 from tb import crc
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, PcsPort
 
@@ -329,7 +329,7 @@ def test_tracker_clamp_and_bad_port():
     tracker.report(3, 1, CLASS_HI, 200, 0, now=0)
     expect("clamped", tracker.estimate(3, 1, CLASS_HI), 100)
     expect("clamps", tracker.events[3].occupancy_clamps, 1)
-    expect("refused", tracker.report(3, 8, CLASS_HI, 1, 0, now=0), False)
+    expect("refused", tracker.report(3, 8, CLASS_HI, 1, 0, now=0).accepted, False)
     expect("bad ports", tracker.events[3].bad_report_ports, 1)
 
 
@@ -458,7 +458,50 @@ def test_tracker_unreported_after_resync():
     expect("other inputs untouched", tracker.record(3, 2, CLASS_HI).unreported, False)
 
 
+def test_tracker_report_round_and_updates():
+    """A port's round is done once all of its VOQs are reported since reset or RESYNC; a refused report counts
+    for nothing. Each event leaves the update weight takes, and a report says what it raised."""
+    tracker = TrackerModel(2, voq_limit=10)
+    for output in range(2):
+        for cls in (CLASS_HI, CLASS_LO):
+            expect(f"round before VOQ {output}/{cls}", tracker.round_done(1), False)
+            outcome = tracker.report(1, output, cls, 12 if output else 3, 0, now=5)
+    expect("round done", tracker.round_done(1), True)
+    expect("last report", outcome, ReportOutcome(True, reconcile=False, clamp=True))
+    expect("other port", tracker.round_done(0), False)
+    tracker.grant(1, 1, CLASS_LO, now=6)
+    expect("update after the grant", tracker.update(1, 1, CLASS_LO), Update(1, CLASS_LO, 9, False))
+    tracker.resync(1)
+    expect("round after RESYNC", tracker.round_done(1), False)
+    expect("refused", tracker.report(1, 3, CLASS_HI, 1, 0, now=7), ReportOutcome(False, bad_port=True))
+    expect("round after a refused report", tracker.round_done(1), False)
+    expect("totals", (tracker.totals().occupancy_clamps, tracker.totals().bad_report_ports), (2, 1))
+    tracker.reset()
+    expect("round after reset", tracker.round_done(1), False)
+
+
 # Weight
+
+
+def test_weight_registers_hold_high_terms():
+    """A held high term takes the hi_shift of the cycle its high-class estimate is written, and the sweep
+    visits output (c + i) mod n of row i in cycle c, so after a shift change a pair keeps its old term until
+    the sweep reaches it or its high-class estimate is written again."""
+    n = 2
+    registers = weight_model.WeightRegisters(n)
+    registers.apply({0: (1, CLASS_HI, 3, 0), 1: (1, CLASS_HI, 5, 0)}, 1, cycle=0)
+    expect("terms with shift 1", registers.high, [0, 6, 0, 10])
+    registers.apply({}, 4, cycle=2)
+    expect("sweep of cycle 2 reaches (0, 0) and (1, 1)", registers.high, [0, 6, 0, 80])
+    registers.apply({0: (1, CLASS_LO, 1, 1)}, 4, cycle=2)
+    expect("low-class update keeps the term", registers.high[1], 6)
+    registers.apply({}, 4, cycle=3)
+    expect("sweep of cycle 3 reaches (0, 1)", registers.high[1], 48)
+    credit = [[True, True], [True, True]]
+    weights = weight_model.WeightRegisters.matrix(registers.snapshot(), credit, 1024, [True, True])
+    expect("weights", weights, [0, 48 + 1 + 1024, 0, 80])
+    expect("pair cells", weight_model.WeightRegisters.cells(registers.snapshot(), credit), [0, 3, 0, 3])
+
 
 
 def test_weights_classes_credit_boost():
@@ -549,6 +592,75 @@ def test_commit_fill_second_iteration_keeps_pointers():
     expect("filled", outcome["filled"], [True, True, False])
     expect("grant pointers", commit.grant_pointer, [1, 0, 0])
     expect("accept pointers", commit.accept_pointer, [1, 0, 0])
+
+
+@pytest.mark.parametrize("commit_cycles, tx_slot_ahead", ((4, 2), (8, 3)))
+def test_commit_pipeline_takes_off_grants_not_in_the_estimate(monkeypatch, commit_cycles, tx_slot_ahead):
+    """A VOQ reported once with 3 cells and picked by every matching gets exactly 3 grants, when the estimate
+    holds a grant from GRANT_EST_MAX cycles after its strobe. The matching of slot 4 is read in cycle 20 and
+    takes off every earlier grant strobed after cycle 14: those of slots 2 and 3 with a strobe 4 cycles on,
+    and those of slots 1, 2 and 3 with a strobe 8 cycles on, when the matching of slot 3 is not yet strobed."""
+    monkeypatch.setattr(commit_model, "COMMIT_CYCLES", commit_cycles)
+    monkeypatch.setattr(commit_model, "COMMIT_TX_SLOT_AHEAD", tx_slot_ahead)
+    n = 2
+    pipeline = commit_model.CommitPipeline(n)
+    boost = [[[False, False] for _ in range(n)] for _ in range(n)]
+    credit = [[True, True] for _ in range(n)]
+    strobed = []
+    seen_at_slot_4 = None
+    for slot in range(12):
+        read = commit_model.read_cycle(slot)
+        in_estimate = sum(1 for cycle in strobed if cycle + GRANT_EST_MAX <= read)
+        estimate = _zeros(n)
+        estimate[0][1][CLASS_HI] = 3 - in_estimate
+        if slot == 4:
+            seen_at_slot_4 = pipeline.effective(slot, estimate)[0][1][CLASS_HI]
+        tx_slot = pipeline.decide(slot, [1, None], estimate, boost, credit, [True, True], credit_available_two=credit)
+        expect(f"tx slot of the matching of slot {slot}", tx_slot, slot + tx_slot_ahead)
+        if pipeline.strobed(tx_slot)["outcome"]["grants"][0] is not None:
+            strobed.append(commit_model.strobe_cycle(slot))
+    expect("grants of a VOQ with 3 cells", len(strobed), 3)
+    expect("strobe cycles", strobed, [4 * slot + 3 + commit_cycles for slot in range(3)])
+    expect("estimate less grants not yet in it at slot 4", seen_at_slot_4, 0)
+
+
+def test_commit_pipeline_needs_two_credits_behind_a_matching_in_flight(monkeypatch):
+    """With grants strobed 8 cycles after the delivery, the matching of slot 1 is read before the grants of slot
+    0 are counted in credit, so a class that slot 0 granted takes its credit of two and any other class its
+    plain credit. With 4 cycles every earlier grant is counted by the read and the credit of two is unused."""
+    n = 2
+    boost = [[[False, False] for _ in range(n)] for _ in range(n)]
+    estimate = _zeros(n)
+    estimate[0][1][CLASS_HI] = 5
+    estimate[1][0][CLASS_HI] = 5
+    one = [[True, True], [True, True]]
+    two = [[True, True], [False, True]]
+    for commit_cycles, tx_slot_ahead, granted in ((8, 3, [None, (0, CLASS_HI)]), (4, 2, [(1, CLASS_HI), (0, CLASS_HI)])):
+        monkeypatch.setattr(commit_model, "COMMIT_CYCLES", commit_cycles)
+        monkeypatch.setattr(commit_model, "COMMIT_TX_SLOT_AHEAD", tx_slot_ahead)
+        pipeline = commit_model.CommitPipeline(n)
+        pipeline.decide(0, [1, 0], estimate, boost, one, [True, True], credit_available_two=two)
+        expect(f"{commit_cycles} cycles: credit of slot 1", pipeline.credit(1, one, two),
+               [[True, True], [False, True]] if commit_cycles == 8 else one)
+        tx_slot = pipeline.decide(1, [1, 0], estimate, boost, one, [True, True], credit_available_two=two)
+        expect(f"{commit_cycles} cycles: grants of slot 1", pipeline.strobed(tx_slot)["outcome"]["grants"], granted)
+    monkeypatch.setattr(commit_model, "COMMIT_CYCLES", 8)
+    monkeypatch.setattr(commit_model, "COMMIT_TX_SLOT_AHEAD", 3)
+    pipeline = commit_model.CommitPipeline(n)
+    pipeline.decide(0, [1, 0], estimate, boost, one, [True, True], credit_available_two=two)
+    with pytest.raises(ValueError):
+        pipeline.decide(1, [1, 0], estimate, boost, one, [True, True])
+
+
+def test_commit_second_mask_drops_edges_and_fills():
+    """A port that leaves the scheduled set between the read and the strobe loses its grants: a matching edge
+    is counted dropped, and a fill grant is removed without a second fill."""
+    outcome = dict(grants=[(1, CLASS_HI), (0, CLASS_LO), (2, CLASS_HI)], dropped=[False, False, False],
+                   filled=[False, True, False])
+    masked = commit_model.mask_grants(outcome, [True, False, True])
+    expect("grants", masked["grants"], [None, None, (2, CLASS_HI)])
+    expect("dropped", masked["dropped"], [True, False, False])
+    expect("filled", masked["filled"], [False, False, False])
 
 
 # Credit

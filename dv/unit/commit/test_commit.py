@@ -1,4 +1,4 @@
-"""Unit tests of chx_commit against the reference model of the Commit section of the interface specification.
+"""Unit tests of chx_commit against the commit reference model
 
 The bench plays weight and credit by their contract: a grant strobed in cycle x leaves the estimate in cycle
 x + GRANT_EST_MAX, and credit_available reflects every grant strobed up to the previous cycle. Reports, credit
@@ -13,17 +13,15 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from commit_model import HIGH, LOW, CommitModel
+from model.commit_model import CommitPipeline, strobe_cycle, tx_slot_of
+from model.params import CLASS_HI as HIGH
+from model.params import CLASS_LO as LOW
+from model.params import GRANT_EST_MAX, NCLASSES, OCC_W, PORT_W, SLOT_CYCLES, SLOT_MOD
 
 NPORTS = int(os.environ.get("CHX_NPORTS", "8"))
-NCLASSES = 2
-OCC_W = 12
 OCC_MAX = (1 << OCC_W) - 1
-PORT_W = 5
 GRANT_W = 7
-GRANT_EST_MAX = 6
-SLOT_CYCLES = 4
-SLOT_MASK = 0xFFFF
+SLOT_MASK = SLOT_MOD - 1
 WATCHDOG_CYCLES = 100_000
 
 
@@ -38,7 +36,7 @@ class CommitBench:
     def __init__(self, dut, seed, estimate_delay=GRANT_EST_MAX, limit=4, exact=True):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = CommitModel(NPORTS, NCLASSES)
+        self.model = CommitPipeline(NPORTS)
         self.estimate_delay = estimate_delay
         self.exact = exact
         self.remaining = [[[0] * NCLASSES for _ in range(NPORTS)] for _ in range(NPORTS)]
@@ -49,11 +47,17 @@ class CommitBench:
         self.limit = [[limit] * NCLASSES for _ in range(NPORTS)]
         self.scheduled = [1] * NPORTS
         self.boost = [[[0] * NCLASSES for _ in range(NPORTS)] for _ in range(NPORTS)]
-        self.expected = {}
+        self.delivered = None
         self.cycle = 0
         self.strobes = 0
         self.grant_log = []
         self.phase3_hook = None
+        self.fence_hook = None
+        # Credit shows whether two grants fit once commit has a matching in flight past its read cycle
+        try:
+            self.credit_two_port = dut.credit_available_two
+        except AttributeError:
+            self.credit_two_port = None
         self.last_estimate = None
         self.last_boost = None
 
@@ -71,6 +75,8 @@ class CommitBench:
         dut.weight_estimate.value = 0
         dut.weight_boost.value = 0
         dut.credit_available.value = 0
+        if self.credit_two_port is not None:
+            self.credit_two_port.value = 0
         dut.fence_scheduled.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -81,19 +87,21 @@ class CommitBench:
 
     # Inputs ---------------------------------------------------------------------------------------------
 
-    def estimate_value(self):
+    def estimate_view(self):
+        """Estimates [input][output][class] that weight shows: the cells left plus the grants it does not yet hold."""
         view = np.array(self.remaining, dtype=np.int64)
         for _, grants in self.unreflected:
             for i, grant in enumerate(grants):
                 if grant is not None:
                     view[i, grant[0], grant[1]] += 1
-        return pack_fields(np.minimum(view, OCC_MAX), OCC_W)
+        return np.minimum(view, OCC_MAX)
 
     def boost_value(self):
         return pack_fields(np.array(self.boost, dtype=np.int64), 1)
 
-    def credit_ok(self):
-        return [[int(self.outstanding[o][c] < self.limit[o][c]) for c in range(NCLASSES)] for o in range(NPORTS)]
+    def credit_ok(self, needed=1):
+        return [[int(self.outstanding[o][c] + needed <= self.limit[o][c]) for c in range(NCLASSES)]
+                for o in range(NPORTS)]
 
     async def drive_inputs(self, strobed_grants):
         """Write the inputs of the current cycle; `strobed_grants` are the grants strobed in it."""
@@ -107,12 +115,12 @@ class CommitBench:
         matching = None
         if phase == 3 and self.phase3_hook is not None:
             matching = self.phase3_hook(self, slot)
+        if phase == 1 and self.fence_hook is not None:
+            self.fence_hook(self, slot)
 
-        credit = 0
-        for o, row in enumerate(self.credit_ok()):
-            for c, ok in enumerate(row):
-                credit |= ok << (o * NCLASSES + c)
-        dut.credit_available.value = credit
+        dut.credit_available.value = pack_fields(np.array(self.credit_ok(), dtype=np.int64), 1)
+        if self.credit_two_port is not None:
+            self.credit_two_port.value = pack_fields(np.array(self.credit_ok(2), dtype=np.int64), 1)
         dut.fence_scheduled.value = sum(bit << p for p, bit in enumerate(self.scheduled))
         boost = self.boost_value()
         if boost != self.last_boost:
@@ -128,10 +136,21 @@ class CommitBench:
                     self.outstanding[o][c] += 1
             self.unreflected.append((self.cycle + self.estimate_delay, strobed_grants))
 
-        estimate = self.estimate_value()
+        view = self.estimate_view()
+        estimate = pack_fields(view, OCC_W)
         if estimate != self.last_estimate:
             dut.weight_estimate.value = estimate
             self.last_estimate = estimate
+
+        # Let the model decide the matching of the last cycle on this cycle's inputs, and mask the next strobe
+        if self.delivered is not None:
+            delivered_slot, assigned, output, info = self.delivered
+            matched = [output[i] if assigned[i] else None for i in range(NPORTS)]
+            self.model.decide(delivered_slot, matched, view.tolist(), self.boost, self.credit_ok(), self.scheduled,
+                              info=(info, assigned, output, [list(row) for row in self.limit]),
+                              credit_available_two=self.credit_ok(2) if self.credit_two_port is not None else None)
+            self.delivered = None
+        self.model.mask(self.cycle, self.scheduled)
 
         if matching is None:
             dut.auction_commit_info.value = 0
@@ -140,9 +159,7 @@ class CommitBench:
         dut.auction_commit_info.value = info
         dut.auction_commit_assigned.value = sum(bit << i for i, bit in enumerate(assigned))
         dut.auction_commit_output.value = sum(o << (i * PORT_W) for i, o in enumerate(output))
-        grants, dropped = self.model.commit(assigned, output, self.remaining, self.credit_ok(), self.scheduled,
-                                            self.boost)
-        self.expected[(slot + 2) & SLOT_MASK] = (grants, dropped, info, assigned, output)
+        self.delivered = (slot, assigned, output, info)
 
     # Outputs --------------------------------------------------------------------------------------------
 
@@ -161,19 +178,25 @@ class CommitBench:
         matching_pulse = int(dut.commit_csr_matching.value)
         converged_pulse = int(dut.commit_csr_converged.value)
         trace_valid = int(dut.trace_valid.value)
-        expected = self.expected.pop(tx_slot, None)
+        assert self.cycle % SLOT_CYCLES == SLOT_CYCLES - 1, f"cycle {self.cycle}: grant strobe outside phase 3"
+        expected = self.model.strobed(tx_slot & SLOT_MASK)
         if expected is None:
             assert all(g is None for g in grants), f"tx slot {tx_slot}: grants {grants} without a matching"
             assert dropped == 0 and not matching_pulse and not trace_valid, (
                 f"tx slot {tx_slot}: pulses without a matching (dropped {dropped:b}, matching {matching_pulse})")
             return grants
-        want_grants, want_dropped, info, assigned, output = expected
+        assert self.cycle == strobe_cycle(expected["slot"]), (
+            f"cycle {self.cycle}: strobe of the matching of slot {expected['slot']}, due in cycle "
+            f"{strobe_cycle(expected['slot'])}")
+        want_grants = expected["outcome"]["grants"]
+        want_dropped = expected["outcome"]["dropped"]
+        info, assigned, output, _ = expected["info"]
         if self.exact:
             for i in range(NPORTS):
                 assert grants[i] == want_grants[i], (
                     f"tx slot {tx_slot} input {i}: grant {grants[i]}, model {want_grants[i]} "
                     f"(matching {'-' if not assigned[i] else output[i]}, all grants {grants}, model {want_grants})")
-            want_mask = sum(1 << i for i in want_dropped)
+            want_mask = sum(1 << i for i, bit in enumerate(want_dropped) if bit)
             assert dropped == want_mask, f"tx slot {tx_slot}: dropped edges {dropped:08b}, model {want_mask:08b}"
         converged = (info >> 31) & 1
         assert matching_pulse == 1 and trace_valid == 1, f"tx slot {tx_slot}: matching pulse or trace missing"
@@ -199,19 +222,24 @@ class CommitBench:
             if self.cycle > WATCHDOG_CYCLES:
                 raise AssertionError(f"watchdog: test still running after {WATCHDOG_CYCLES} cycles")
             strobed = None
+            tx_slot = (self.cycle // SLOT_CYCLES + 1) & SLOT_MASK
             if int(dut.commit_grant_strobe.value):
-                tx_slot = (self.cycle // SLOT_CYCLES + 1) & SLOT_MASK
                 strobed = self.check_strobe(tx_slot)
                 self.strobes += 1
                 self.grant_log.append((tx_slot, strobed))
-                self.check_safety(strobed)
+                decision = self.model.strobed(tx_slot)
+                self.check_safety(strobed, self.limit if decision is None else decision["info"][3])
+            else:
+                due = self.model.strobed(tx_slot)
+                assert due is None or strobe_cycle(due["slot"]) != self.cycle, (
+                    f"cycle {self.cycle}: no grant strobe for the matching of slot {due['slot']}")
             await FallingEdge(dut.clk)
             await self.drive_inputs(strobed)
 
     async def run_slots(self, count):
         await self.run_cycles(count * SLOT_CYCLES)
 
-    def check_safety(self, grants):
+    def check_safety(self, grants, limit):
         """Invariants that hold whatever the estimate delay: a partial permutation within cells and credit."""
         outputs = [g[0] for g in grants if g is not None]
         assert len(outputs) == len(set(outputs)), f"cycle {self.cycle}: output granted twice: {grants}"
@@ -222,9 +250,9 @@ class CommitBench:
             assert self.granted[i][o][c] + 1 <= self.added[i][o][c], (
                 f"cycle {self.cycle} input {i} output {o} class {c}: grant {self.granted[i][o][c] + 1} of a VOQ "
                 f"that received {self.added[i][o][c]} cells")
-            assert self.outstanding[o][c] < self.limit[o][c], (
+            assert self.outstanding[o][c] < limit[o][c], (
                 f"cycle {self.cycle} output {o} class {c}: grant with {self.outstanding[o][c]} outstanding, "
-                f"limit {self.limit[o][c]}")
+                f"limit {limit[o][c]} when commit read the credit")
             assert self.scheduled[i] and self.scheduled[o], f"cycle {self.cycle}: grant {i}->{o} to a fenced port"
 
     def add_cells(self, i, o, c, count):
@@ -288,6 +316,38 @@ async def random_matchings(dut):
         dut._log.info("random_matchings: slot %d, %d strobes, %d grants", (block + 1) * block_slots, bench.strobes,
                       granted)
     assert bench.strobes >= 4 * block_slots - 5, f"only {bench.strobes} grant strobes in {4 * block_slots} slots"
+
+
+def steady_fence_phase3(bench, slot):
+    """Random traffic as random_phase3 with the scheduled set left to the fence hook."""
+    scheduled = list(bench.scheduled)
+    matching = random_phase3(bench, slot)
+    bench.scheduled = scheduled
+    return matching
+
+
+def fence_phase1(bench, slot):
+    """Take a port out of the scheduled set, or put one back, in the second cycle of a slot, where the fence
+    shows a new state."""
+    if bench.rng.random() < 0.25:
+        port = bench.rng.randrange(NPORTS)
+        bench.scheduled[port] ^= 1
+
+
+@cocotb.test()
+async def fence_change_before_strobe(dut):
+    """The scheduled set changes in the second cycle of a slot, as the fence shows it, so it can change after a
+    matching's edge check and before its grants are strobed. Grants and dropped edges match the model, which
+    masks the grant set again with the scheduled set of the cycle before the strobe, for 600 slots (200 on the
+    32-port build)."""
+    bench = CommitBench(dut, seed=17)
+    bench.phase3_hook = steady_fence_phase3
+    bench.fence_hook = fence_phase1
+    await bench.start()
+    await bench.run_slots(600 if NPORTS <= 8 else 200)
+    dut._log.info("fence_change_before_strobe: %d strobes, %d grants removed by the second mask", bench.strobes,
+                  bench.model.masked_off)
+    assert bench.model.masked_off > 0, "no grant met a scheduled-set change before its strobe"
 
 
 def single_cell_phase3(bench, slot):
@@ -398,7 +458,7 @@ async def fill_fairness(dut):
     bench.phase3_hook = saturated_phase3
     await bench.start()
     await bench.run_slots(20 * NPORTS)
-    log = [(slot, grants) for slot, grants in bench.grant_log if slot >= 2 * NPORTS + 3]
+    log = [(slot, grants) for slot, grants in bench.grant_log if slot >= tx_slot_of(2 * NPORTS + 1)]
     for slot, grants in log:
         count = sum(g is not None for g in grants)
         assert count == NPORTS, f"tx slot {slot}: {count} fill grants under saturation, expected {NPORTS}"
@@ -427,7 +487,7 @@ async def fill_pointer_rules(dut):
     bench.phase3_hook = two_by_two_phase3
     await bench.start()
     await bench.run_slots(12)
-    grants = [grants[:2] for slot, grants in bench.grant_log if slot >= 3][:6]
+    grants = [grants[:2] for slot, grants in bench.grant_log if slot >= tx_slot_of(1)][:6]
     expected = [[(0, 0), (1, 0)], [(1, 0), (0, 0)]] * 3
     assert grants == expected, f"2x2 fill grants {grants}, expected {expected}"
 
@@ -437,7 +497,7 @@ def test_commit():
 
     # The 32-port build runs the exact-compare tests that do not depend on the port count's square.
     for nports, cases in ((8, None), (32, ["random_matchings", "scoreboard_single_cell", "class_choice_with_boost",
-                                           "fill_pointer_rules"])):
+                                           "fill_pointer_rules", "fence_change_before_strobe"])):
         runner.run(name=f"commit_{nports}p", toplevel="chx_commit",
                    filelists=["rtl/common/common.f", "rtl/commit/commit.f", "rtl/commit/commit_checkers.f"],
                    test_module="test_commit", module_dir=Path(__file__).resolve().parent, testcase=cases,
