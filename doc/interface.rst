@@ -416,6 +416,149 @@ For slot ``s`` the answers are counted at the end of cycle ``4s + 1``, the freed
 
 Commit reads the credit in the edge-check cycle (``4m + 4`` for the matching delivered in slot ``m``), and its grants are counted three cycles later. A freed count taken between the two can be lower than the last freed count, and the outstanding count ``(granted - freed) mod 65536`` can then pass the limit when the grants are counted. The grants are issued and counted all the same, and the class has no credit until the outstanding count is below the limit again. Every grant is therefore within the credit that commit read, and the outstanding count at a grant is below the limit whenever no freed count has raised the outstanding count since commit read it. A new limit is live from the first cycle of a slot, so commit's edge check in that cycle already reads the credit of the new limit, and the limit cannot change between the edge check and the count of its grants.
 
+Multicast tracking
+~~~~~~~~~~~~~~~~~~
+
+The multicast tracker (``chx_mc_track``) keeps the fabric's side of the MC loop. It holds the group table, learns the groups of each card's MC cells from the MC reports, activates the cells at the head of each MC queue, and tells weight and commit which copy each input can send to each output. Commit's MC grants shrink the residues, and a cell whose residue is empty is released.
+
+For every input ``i`` and class ``c`` the tracker keeps:
+
+* the base ``B``, the number of cells released, mod 256. It is the released count that link_tx sends to card ``i``.
+* the known range, the groups of the cells ``B`` to ``B + 63``. Cell ``q`` is kept in entry ``q mod 64`` with a valid bit.
+* the active window, the cells ``B`` to ``B + 3``. Cell ``q`` is kept in window entry ``q mod 4``, which is its window index. An active cell has a residue (the outputs that still need a copy), a granted flag (at least one copy was granted) and an age. The active cells are always the first ``n`` cells from ``B``, with ``n`` from 0 to 4.
+
+The group table maps each of the 128 groups to a set of outputs. It is written by csr and read once per activation. A reset empties every group, sets every base to zero and clears every known and active cell.
+
+Ports
+^^^^^
+
+Bit ``j`` of an output set is output ``j``. Arrays are indexed ``[input][class][output]`` and ``[input][class][window index]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``slot_phase``
+     - in
+     - 2
+     - Phase of the current cycle
+   * - ``fence_state``
+     - in
+     - NPORTS x 2
+     - Fence state of each port, as the fence shows it
+   * - ``rx_mc_report``
+     - in
+     - NPORTS x 17
+     - MC report of the uplink cell of each input {valid, class, sequence number, group}, held for the cell's slot and sampled at phase 2
+   * - ``commit_mc_grant``
+     - in
+     - NPORTS x 12
+     - MC grant of each input {valid, class, window index, sequence number}, sampled with the strobe
+   * - ``commit_mc_grant_outputs``
+     - in
+     - NPORTS x NPORTS
+     - Output set ``S`` of each input's MC grant
+   * - ``commit_mc_grant_strobe``
+     - in
+     - 1
+     - The MC grants are valid (phase 3)
+   * - ``csr_mc_group_write``
+     - in
+     - 1
+     - Write strobe of the group table
+   * - ``csr_mc_group_index``, ``csr_mc_group_outputs``
+     - in
+     - 7, NPORTS
+     - Group written and its output set
+   * - ``mc_sched_grantable``
+     - out
+     - NPORTS x 2 x NPORTS
+     - An MC copy of input ``i``, class ``c`` to output ``j`` can be granted
+   * - ``mc_sched_window``
+     - out
+     - NPORTS x 2 x NPORTS x 2
+     - Window index of that copy's cell
+   * - ``mc_sched_cell``
+     - out
+     - NPORTS x 2 x 4 x 21
+     - Each window entry {active, sequence number, age}
+   * - ``mc_tx_released``
+     - out
+     - NPORTS x 2 x 8
+     - Released count ``B`` of each input and class
+   * - ``mc_csr_lost``
+     - out
+     - NPORTS x (``clog2(9 NPORTS + 1)``)
+     - Copies of the input's cells lost to the fence in one cycle, both classes
+   * - ``mc_csr_conflict``
+     - out
+     - NPORTS
+     - An MC report named a known cell with another group (pulse)
+   * - ``mc_csr_past_range``
+     - out
+     - NPORTS
+     - An MC report named a cell past the known range (pulse)
+
+Events
+^^^^^^
+
+Sequence numbers are compared mod 256. The offset of a reported cell ``q`` is ``(q - B) mod 256``.
+
+* Learning. A report with offset 0 to 63 stores the group of an unknown cell. A report of a known cell with the same group changes nothing, and one with another group is refused and counted as a conflict. A report with offset 64 to 95 is refused and counted as past the range. A report with offset 96 to 255 is stale and ignored without a count. The stale range reaches 160 cells below the base, which covers the releases of one loop at ``L_MAX``.
+* Activation. Each input activates at most one cell a slot. The candidate of a class is the first inactive cell of the window, cell ``B + n``, when ``n`` is below 4 and that cell is known. If both classes have a candidate, the input takes the class other than the one of its last activation (the high class after a reset). The activated cell's residue is its group's output set less the outputs that are not scheduled, its granted flag is cleared and its age is 0. The copies to outputs that are not scheduled are lost and counted. A group with an empty output set gives an empty residue, so the cell is released without a copy. An input activates only while it is scheduled.
+* Grant. An MC grant of input ``i`` names class ``c``, the window index and sequence number of an active cell and an output set ``S``. The cell's residue loses ``S`` and its granted flag is set. Commit must grant only copies that are grantable, so ``S`` is always part of the residue. A grant that names an inactive cell or a wrong sequence number is ignored.
+* Release. When the oldest active cell has an empty residue, it is released: ``B`` moves on by one and the cell's known entry and window entry are cleared. One cell of each input and class is released in a cycle at most, so a run of empty residues is released one cell a cycle.
+* Age. The age of every active cell rises by one at phase 0 of every slot and stops at 4095. It counts slots from activation, because the known range keeps no time stamps. A cell learned well ahead of the window is therefore not aged until it is activated.
+* Output fence. When output ``j`` leaves the scheduled set, ``j`` is removed from every residue of every input and class, and each copy removed is lost and counted.
+* Input fence. When input ``i`` leaves the scheduled set, which it does only by entering DOWN, the cells up to the youngest active cell with its granted flag set lose their residues, with each copy counted as lost. ``B`` then moves past every such cell and past the active cells that follow them with a residue left empty by the output fence of the same cycle. Note that the input's own port leaves the scheduled set as an output in the same cycle. The other active cells are deactivated without a count, because the card still holds them and no copy of them was granted.
+* DOWN. Whenever input ``i`` enters DOWN, from any state, every known cell of both classes is forgotten and every active cell is deactivated, after the input fence above. The base is kept, so a card that lost its MC queue numbers its next cell from the released count. Reports go on being learned in every fence state.
+
+A copy of cell ``s`` to output ``j`` is grantable when input ``i`` and output ``j`` are scheduled, ``j`` is in the residue of ``s``, and no older active cell of the same input and class has ``j`` in its residue. Every cell from ``B`` up to ``s`` is then known and active. Credit is not looked at here. Weight and commit mask the grantable flags with the credit of output ``j`` for class ``c``, which does not change which cell is grantable at ``j``. An output therefore receives the cells of one input and class in sequence order, and a copy is granted at most once.
+
+Order of events
+^^^^^^^^^^^^^^^
+
+The table gives the cycle in which each event is applied for slot ``s``. An event applied in cycle ``x`` reads the state that the events of cycles up to ``x - 1`` left. Events of one cycle all read that state, and their changes are merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Applied in cycle
+     - Rule
+   * - Grant
+     - ``4s``
+     - The grants that commit strobes at phase 3 of slot ``s - 1`` (cycle ``4s - 1``)
+   * - Age
+     - ``4s``
+     - Every cell active at the start of the cycle ages by one
+   * - Input and output fences, DOWN
+     - ``4s + 2``
+     - Taken when the fence state shown in cycle ``4s + 1`` differs from that shown in ``4s``, so a transition at the start of slot ``s`` is applied in ``4s + 2``
+   * - Learning
+     - ``4s + 3``
+     - The MC report of the uplink cell that entered in slot ``s``. The offset uses ``B`` at the start of the cycle, before that cycle's release.
+   * - Activation of input ``i``
+     - ``4s + (i mod 4)``
+     - The candidate and the class are chosen from the state at the start of cycle ``x - 2``, where ``x`` is the activation cycle, and the group table is read in ``x - 1``. The activation takes place if input ``i`` is scheduled in the fence state shown in ``x - 1``. The residue is masked with the scheduled outputs of that same fence state.
+   * - Release
+     - every cycle
+     - Judged on the residues at the start of the cycle, so a grant or a fence that empties the oldest residue in cycle ``x`` releases the cell in ``x + 1``
+
+A group table write strobed in cycle ``w`` is read by the activations of cycle ``w + 3`` and later. The candidate of an activation in cycle ``x`` sees the cells learned up to cycle ``x - 3``. A release between the choice and the activation does not change the candidate, which stays cell ``B + n`` of the base and window at the time of the choice. A DOWN entry between the choice and the activation cancels it, because the input is then not scheduled at the activation.
+
+The outputs show the state with a fixed delay:
+
+* ``mc_tx_released`` in cycle ``y`` shows ``B`` after the events of cycles up to ``y - 1``.
+* ``mc_sched_grantable``, ``mc_sched_window`` and ``mc_sched_cell`` in cycle ``y`` show the state after the events of cycles up to ``y - 2``, with the scheduled set of the fence state shown in cycle ``y - 2``. A grant strobed in cycle ``4s - 1`` is therefore seen in the flags from cycle ``4s + 2``, and a fence transition at the start of slot ``s`` masks the flags from cycle ``4s + 3``.
+* ``mc_csr_lost`` in cycle ``y`` counts the copies lost by the events of cycle ``y - 2``.
+* ``mc_csr_conflict`` and ``mc_csr_past_range`` in cycle ``y`` flag the report learned in cycle ``y - 1``.
+
+The flags of an inactive window entry are zero. The sequence number of window entry ``w`` is the cell of that index in ``B`` to ``B + 3``, shown also for an inactive entry, and its age is zero when the entry is inactive.
+
 Path of a cell
 ~~~~~~~~~~~~~~
 
