@@ -50,7 +50,7 @@ occupancy:
 # Every unit alone at the slow ASAP7 corner, 2,083 ps: each row runs, and the target fails at the end on any miss
 common := -f rtl/common/common.f
 TIMING_ROWS ?= link_rx link_tx xbar8 xbar_output32 slot_ctl32 commit8 commit32 credit32 csr32 fence32 \
-	req_track8 req_track32 weight8 weight32 auction8 auction32
+	req_track8 req_track32 weight8 weight32 auction8 auction32 mc_track8 mc_track32
 timing_link_rx       := chx_link_rx $(common) -f rtl/link_rx/link_rx.f
 timing_link_tx       := chx_link_tx $(common) -f rtl/link_tx/link_tx.f
 timing_xbar8         := chx_xbar -G NPORTS=8 $(common) -f rtl/xbar/xbar.f
@@ -67,6 +67,8 @@ timing_weight8       := chx_weight -G NPORTS=8 $(common) -f rtl/weight/weight.f
 timing_weight32      := chx_weight -G NPORTS=32 $(common) -f rtl/weight/weight.f
 timing_auction8      := chx_auction -G NPORTS=8 $(common) -f rtl/auction/auction.f
 timing_auction32     := chx_auction -G NPORTS=32 $(common) -f rtl/auction/auction.f
+timing_mc_track8     := chx_mc_track -G NPORTS=8 $(common) -f rtl/mc_track/mc_track.f
+timing_mc_track32    := chx_mc_track -G NPORTS=32 $(common) -f rtl/mc_track/mc_track.f
 
 # One row; the 8-port crossbar is placed at 10% utilization so that its 8,364 pins fit
 timing-%:
