@@ -34,14 +34,24 @@ module chx_mc_track
   localparam int unsigned INPUTS_PER_READ = CELL_WORDS;
   localparam int unsigned READ_PORTS = NPORTS / INPUTS_PER_READ;
 
-  // Phases of the slot's events: grants and ages in 0, reports sampled in 2 and learned in 3
+  // Phases of the slot's events: grants and ages in 0, reports sampled in 2 and learned in 3. A report
+  // is sampled only while its input is out of DOWN, in the fence state shown at phase 1.
   localparam phase_t GRANT_PHASE = 2'd0;
   localparam phase_t REPORT_SAMPLE_PHASE = 2'd2;
+
+  // Registered fence states, the view of the cycle before
+  logic [NPORTS-1:0] scheduled_q;
+  logic [NPORTS-1:0] scheduled_prev_q;
+  logic [NPORTS-1:0] down_q;
+  logic [NPORTS-1:0] down_prev_q;
 
   // Capture the grants with their strobe and apply them in the next cycle
   mc_grant_t [NPORTS-1:0] grant_q;
   logic [NPORTS-1:0][NPORTS-1:0] grant_outputs_q;
   mc_report_t [NPORTS-1:0] report_q;
+  logic report_sample;
+
+  assign report_sample = slot_phase == REPORT_SAMPLE_PHASE;
 
   for (genvar port = 0; port < NPORTS; port++) begin : g_capture
 
@@ -60,7 +70,7 @@ module chx_mc_track
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         report_q[port] <= '0;
-      end else if (slot_phase == REPORT_SAMPLE_PHASE && rx_mc_report[port].valid) begin
+      end else if (report_sample && rx_mc_report[port].valid && !down_q[port]) begin
         report_q[port] <= rx_mc_report[port];
       end else begin
         report_q[port].valid <= 1'b0;
@@ -70,10 +80,6 @@ module chx_mc_track
   end
 
   // Fence transitions, taken one cycle after the fence shows them
-  logic [NPORTS-1:0] scheduled_q;
-  logic [NPORTS-1:0] scheduled_prev_q;
-  logic [NPORTS-1:0] down_q;
-  logic [NPORTS-1:0] down_prev_q;
   logic [NPORTS-1:0] outputs_leaving;
   logic [NPORTS-1:0] down_entry;
   logic [NPORTS-1:0] input_leaving;
@@ -100,7 +106,7 @@ module chx_mc_track
 
   // Group table, read for each input in the cycle before its activation. The index is registered with
   // the input's choice, so that the read starts at a flop beside the table.
-  mc_request_t [NPORTS-1:0] request;
+  mc_group_t [NPORTS-1:0] request_group;
   mc_group_t [READ_PORTS-1:0] read_index_q;
   logic [READ_PORTS-1:0][NPORTS-1:0] read_outputs;
   logic [PHASE_W-1:0] read_member;
@@ -114,7 +120,7 @@ module chx_mc_track
       if (!rst_n) begin
         read_index_q[port] <= '0;
       end else begin
-        read_index_q[port] <= request[port*INPUTS_PER_READ+int'(read_member)].group;
+        read_index_q[port] <= request_group[port*INPUTS_PER_READ+int'(read_member)];
       end
     end
   end
@@ -176,7 +182,7 @@ module chx_mc_track
         .grant            (grant_q[port]),
         .grant_outputs    (grant_outputs_q[port]),
         .group_outputs    (read_outputs[port/INPUTS_PER_READ]),
-        .request          (request[port]),
+        .request_group    (request_group[port]),
         .grantable        (mc_sched_grantable[port]),
         .grantable_window (mc_sched_window[port]),
         .cells            (mc_sched_cell[port]),

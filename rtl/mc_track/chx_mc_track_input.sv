@@ -7,28 +7,28 @@ module chx_mc_track_input
     parameter int unsigned NPORTS = 8,
     parameter int unsigned LOST_W = $clog2(9 * NPORTS + 1)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      age_tick,
-    input  logic                                      request_select,
-    input  logic                                      activate_select,
-    input  logic                                      input_scheduled,
-    input  logic        [  NPORTS-1:0]                outputs_scheduled,
-    input  logic        [  NPORTS-1:0]                outputs_leaving,
-    input  logic                                      input_leaving,
-    input  logic                                      down_entry,
-    input  mc_report_t                                report,
-    input  mc_grant_t                                 grant,
-    input  logic        [  NPORTS-1:0]                grant_outputs,
-    input  logic        [  NPORTS-1:0]                group_outputs,
-    output mc_request_t                               request,
-    output logic        [NCLASSES-1:0][   NPORTS-1:0] grantable,
-    output mc_window_t  [NCLASSES-1:0][   NPORTS-1:0] grantable_window,
-    output mc_cell_t    [NCLASSES-1:0][MC_WINDOW-1:0] cells,
-    output mc_seq_t     [NCLASSES-1:0]                released,
-    output logic        [  LOST_W-1:0]                lost,
-    output logic                                      conflict,
-    output logic                                      past_range
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     age_tick,
+    input  logic                                     request_select,
+    input  logic                                     activate_select,
+    input  logic                                     input_scheduled,
+    input  logic       [  NPORTS-1:0]                outputs_scheduled,
+    input  logic       [  NPORTS-1:0]                outputs_leaving,
+    input  logic                                     input_leaving,
+    input  logic                                     down_entry,
+    input  mc_report_t                               report,
+    input  mc_grant_t                                grant,
+    input  logic       [  NPORTS-1:0]                grant_outputs,
+    input  logic       [  NPORTS-1:0]                group_outputs,
+    output mc_group_t                                request_group,
+    output logic       [NCLASSES-1:0][   NPORTS-1:0] grantable,
+    output mc_window_t [NCLASSES-1:0][   NPORTS-1:0] grantable_window,
+    output mc_cell_t   [NCLASSES-1:0][MC_WINDOW-1:0] cells,
+    output mc_seq_t    [NCLASSES-1:0]                released,
+    output logic       [  LOST_W-1:0]                lost,
+    output logic                                     conflict,
+    output logic                                     past_range
 );
 
   localparam int unsigned COUNT_W = $clog2(NPORTS + 1);
@@ -56,7 +56,6 @@ module chx_mc_track_input
     request_next.valid = |candidate_valid;
     request_next.cls = chosen;
     request_next.window = candidate_window[chosen];
-    request_next.group = candidate_group[chosen];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,7 +66,7 @@ module chx_mc_track_input
     end
   end
 
-  assign request  = request_next;
+  assign request_group = candidate_group[chosen];
 
   // Activate two cycles after the choice, once the group table has been read
   assign activate = activate_select && request_q.valid && input_scheduled;

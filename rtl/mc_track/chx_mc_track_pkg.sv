@@ -7,7 +7,7 @@ package chx_mc_track_pkg;
   typedef logic [MC_KNOWN_W-1:0] mc_known_t;
 
   // Offsets from the base: the known range, then the range refused as past it; the rest is stale
-  localparam int unsigned MC_PAST_RANGE = 32;
+  localparam int unsigned MC_PAST_RANGE = 64;
 
   // Terms of an input's lost-copy count: every window entry of both classes and one activation
   localparam int unsigned MC_LOST_TERMS = MC_WINDOW + 1;
@@ -32,7 +32,6 @@ package chx_mc_track_pkg;
     logic       valid;
     class_t     cls;
     mc_window_t window;
-    mc_group_t  group;
   } mc_request_t;
 
 endpackage

@@ -61,14 +61,14 @@ module chx_mc_track_queue
   logic [MC_KNOWN-1:0] known_valid_q;
   mc_group_t [MC_KNOWN-1:0] known_group_q;
   logic [MC_WINDOW-1:0] active_q;
-  logic [MC_WINDOW-1:0] granted_q;
+  logic [MC_WINDOW-1:0] spent_q;
   port_mask_t [MC_WINDOW-1:0] residue_q;
   age_t [MC_WINDOW-1:0] age_q;
 
   mc_seq_t base_next;
   logic [MC_KNOWN-1:0] known_valid_next;
   logic [MC_WINDOW-1:0] active_next;
-  logic [MC_WINDOW-1:0] granted_next;
+  logic [MC_WINDOW-1:0] spent_next;
   port_mask_t [MC_WINDOW-1:0] residue_next;
   age_t [MC_WINDOW-1:0] age_next;
 
@@ -134,10 +134,13 @@ module chx_mc_track_queue
     end
   end
 
-  // Release of the oldest cell, or the pass of an input fence
+  // Release of the oldest cell, or the pass of an input fence. A cell is spent once a copy of it has
+  // been granted or counted as lost, this cycle's output fence included, and the pass goes past the
+  // youngest spent cell, so that no copy of a cell that stays with the card was ever counted.
   logic [MC_WINDOW-1:0] residue_empty;
-  logic [MC_WINDOW-1:0] residue_empty_fenced;
-  logic [MC_WINDOW-1:0] covered_by_grant;
+  logic [MC_WINDOW-1:0] fenced_now;
+  logic [MC_WINDOW-1:0] spent;
+  logic [MC_WINDOW-1:0] spent_or_younger;
   logic [MC_WINDOW-1:0] pass_position;
   logic [MC_WINDOW-1:0] passed;
   logic release_oldest;
@@ -146,23 +149,18 @@ module chx_mc_track_queue
   always_comb begin
     for (int unsigned entry = 0; entry < MC_WINDOW; entry++) begin
       residue_empty[entry] = residue_q[entry] == '0;
-      residue_empty_fenced[entry] = (residue_q[entry] & ~outputs_leaving) == '0;
+      fenced_now[entry] = (residue_q[entry] & outputs_leaving) != '0;
+      spent[entry] = active_q[entry] && (spent_q[entry] || fenced_now[entry]);
     end
     release_oldest = active_q[base_window] && residue_empty[base_window];
 
-    // A position is covered when it or a younger position holds a granted cell
-    covered_by_grant[MC_WINDOW-1] = active_q[position_window[MC_WINDOW-1]] &&
-        granted_q[position_window[MC_WINDOW-1]];
+    spent_or_younger[MC_WINDOW-1] = spent[position_window[MC_WINDOW-1]];
     for (int position = MC_WINDOW - 2; position >= 0; position--) begin
-      covered_by_grant[position] = covered_by_grant[position+1] ||
-          (active_q[position_window[position]] && granted_q[position_window[position]]);
+      spent_or_younger[position] = spent_or_younger[position+1] || spent[position_window[position]];
     end
     for (int unsigned position = 0; position < MC_WINDOW; position++) begin
       pass_position[position] = active_q[position_window[position]] &&
-          (covered_by_grant[position] || residue_empty_fenced[position_window[position]]);
-      if (position > 0) begin
-        pass_position[position] = pass_position[position] && pass_position[position-1];
-      end
+          (spent_or_younger[position] || (position == 0 && release_oldest));
     end
 
     advance = '0;
@@ -184,20 +182,20 @@ module chx_mc_track_queue
       residue_next[entry] = residue_q[entry] & ~outputs_leaving &
           ~(grant_hit[entry] ? grant_outputs : '0);
       active_next[entry] = active_q[entry];
-      granted_next[entry] = granted_q[entry] || grant_hit[entry];
+      spent_next[entry] = spent_q[entry] || grant_hit[entry] || fenced_now[entry];
       age_next[entry] = age_q[entry];
       if (age_tick && active_q[entry] && age_q[entry] != AGE_MAX) begin
         age_next[entry] = age_q[entry] + 1'b1;
       end
       if (passed[entry] || down_entry) begin
         active_next[entry] = 1'b0;
-        granted_next[entry] = 1'b0;
+        spent_next[entry] = 1'b0;
         residue_next[entry] = '0;
         age_next[entry] = '0;
       end
       if (activate_hit[entry]) begin
         active_next[entry] = 1'b1;
-        granted_next[entry] = 1'b0;
+        spent_next[entry] = (activate_fanout & ~outputs_scheduled) != '0;
         residue_next[entry] = activate_fanout & outputs_scheduled;
         age_next[entry] = '0;
       end
@@ -245,12 +243,12 @@ module chx_mc_track_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= '0;
-      granted_q <= '0;
+      spent_q <= '0;
       residue_q <= '0;
       age_q <= '0;
     end else begin
       active_q <= active_next;
-      granted_q <= granted_next;
+      spent_q <= spent_next;
       residue_q <= residue_next;
       age_q <= age_next;
     end
@@ -328,7 +326,9 @@ module chx_mc_track_queue
     if (!rst_n) begin
       grantable_q <= '0;
       grantable_window_q <= '0;
-      cells_q <= '0;
+      for (int unsigned entry = 0; entry < MC_WINDOW; entry++) begin
+        cells_q[entry] <= '{active: 1'b0, seq: mc_seq_t'(entry), age: '0};
+      end
     end else begin
       grantable_q <= grantable_next;
       grantable_window_q <= grantable_window_next;

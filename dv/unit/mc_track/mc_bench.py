@@ -1,8 +1,10 @@
-"""Cycle driver for the multicast tracker.
+"""Cycle driver and checker for the multicast tracker.
 
 The bench plays link_rx, commit, fence and csr on the timeline of the interface specification: MC reports
 held for their slot, MC grants strobed at phase 3, fence states shown from phase 1 and group writes in any
-cycle. Cycle 0 is the cycle in which reset is released, and outputs are read in the cycle they are shown."""
+cycle. Cycle 0 is the cycle in which reset is released, and outputs are read in the cycle they are shown.
+Every cycle the same inputs go to the reference model's cycle timing, and every output of the unit is
+compared with the model's."""
 
 import os
 import random
@@ -11,6 +13,10 @@ from collections import deque
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from model.mc_model import PASS_DECIDED, PAST_SPAN_PROTO, McTrackCycles, McTrackModel
+
+# The loop latency names answer slots in the model's grant history, which this unit never answers
+MODEL_LATENCY = 8
 CLOCK_PS = 2084  # nearest even period to 480 MHz; the clock needs equal halves
 NCLASSES = 2
 WINDOW = 4
@@ -121,6 +127,9 @@ class McBench:
         self.past_ranges = [0] * self.nports
         self.listeners = []
         self._release = False
+        self.model = None
+        self.checked_cycles = 0
+        self._held_reports = [None] * self.nports
 
     # Stimulus, taken at the first cycle that can carry it
     def write_group(self, group, outputs):
@@ -165,7 +174,10 @@ class McBench:
         self._group_writes.clear()
         self._reports = {}
         self._grants = {}
+        self._held_reports = [None] * self.nports
         self._release = True
+        self.model = McTrackCycles(McTrackModel(self.nports, latency=MODEL_LATENCY, past_span=PAST_SPAN_PROTO,
+                                                pass_rule=PASS_DECIDED, learn_in_down=False, strict=True))
 
     def _drive_idle(self):
         dut = self.dut
@@ -181,9 +193,14 @@ class McBench:
 
     def _check_reset_outputs(self):
         outputs = Outputs(self.dut, self.nports)
-        busy = (outputs.grantable_bits | outputs.cell_bits | outputs.released_bits | outputs.lost_bits
-                | outputs.conflict_bits | outputs.past_range_bits)
+        busy = (outputs.grantable_bits | outputs.released_bits | outputs.lost_bits | outputs.conflict_bits
+                | outputs.past_range_bits)
         assert busy == 0, "outputs not at their reset values while in reset"
+        for port in range(self.nports):
+            for cls in range(NCLASSES):
+                for window in range(WINDOW):
+                    cell = outputs.cell(port, cls, window)
+                    assert cell == (0, window, 0), f"input {port} class {cls} entry {window} in reset: {cell}"
 
     async def cycles(self, count):
         for _ in range(count):
@@ -211,9 +228,38 @@ class McBench:
             self.lost_total[port] += self.now.lost(port)
             self.conflicts[port] += self.now.conflict(port)
             self.past_ranges[port] += self.now.past_range(port)
-        self._drive()
+        grants, group_write = self._drive()
+        expected = self.model.clock(list(self.fence), self._held_reports, grants, group_write)
+        self._compare(expected)
         for listener in self.listeners:
             listener(self)
+
+    def _compare(self, expected):
+        """Compare every output of this cycle with the model's."""
+        now = self.now
+        where = f"cycle {self.cycle} (slot {self.slot} phase {self.phase})"
+        for port in range(self.nports):
+            for cls in range(NCLASSES):
+                model_grantable = {output: expected.window[port][cls][output] for output in range(self.nports)
+                                   if expected.grantable[port][cls][output]}
+                assert now.grantable(port, cls) == model_grantable, (
+                    f"{where} input {port} class {cls}: grantable {now.grantable(port, cls)}, model {model_grantable}")
+                for window in range(WINDOW):
+                    got = now.cell(port, cls, window)
+                    active, seq, age = expected.cells[port][cls][window]
+                    assert got == (int(active), seq, age), (
+                        f"{where} input {port} class {cls} entry {window}: (active, seq, age) {got}, "
+                        f"model {(int(active), seq, age)}")
+                assert now.released(port, cls) == expected.released[port][cls], (
+                    f"{where} input {port} class {cls}: released {now.released(port, cls)}, "
+                    f"model {expected.released[port][cls]}")
+            assert now.lost(port) == expected.lost[port], (
+                f"{where} input {port}: lost {now.lost(port)}, model {expected.lost[port]}")
+            assert now.conflict(port) == int(expected.conflict[port]), (
+                f"{where} input {port}: conflict {now.conflict(port)}, model {int(expected.conflict[port])}")
+            assert now.past_range(port) == int(expected.past_range[port]), (
+                f"{where} input {port}: past range {now.past_range(port)}, model {int(expected.past_range[port])}")
+        self.checked_cycles += 1
 
     def _drive(self):
         dut = self.dut
@@ -231,8 +277,11 @@ class McBench:
             reports = []
             for port in range(nports):
                 if port in self._reports:
-                    reports.append(pack_report(1, *self._reports.pop(port)))
+                    cls, seq, group = self._reports.pop(port)
+                    self._held_reports[port] = (cls, seq % SEQ_MOD, group, None)
+                    reports.append(pack_report(1, cls, seq, group))
                 else:
+                    self._held_reports[port] = None
                     reports.append(pack_report(0, rng.randrange(2), rng.randrange(SEQ_MOD), rng.randrange(128)))
             dut.rx_mc_report.value = pack_array(reports, REPORT_W)
 
@@ -240,11 +289,13 @@ class McBench:
         strobe = self.phase == 3 and bool(self._grants)
         grants = []
         outputs = []
+        model_grants = [None] * nports if strobe else None
         for port in range(nports):
             if strobe and port in self._grants:
                 cls, window, seq, mask = self._grants.pop(port)
                 grants.append(pack_grant(1, cls, window, seq))
                 outputs.append(mask)
+                model_grants[port] = (cls, seq % SEQ_MOD, mask)
             else:
                 grants.append(pack_grant(int(not strobe and rng.random() < 0.5), rng.randrange(2), rng.randrange(4),
                                          rng.randrange(SEQ_MOD)))
@@ -253,12 +304,14 @@ class McBench:
         dut.commit_mc_grant_outputs.value = pack_array(outputs, nports)
         dut.commit_mc_grant_strobe.value = int(strobe)
 
+        group_write = None
         if self._group_writes:
-            group, mask = self._group_writes.popleft()
+            group_write = self._group_writes.popleft()
             dut.csr_mc_group_write.value = 1
-            dut.csr_mc_group_index.value = group
-            dut.csr_mc_group_outputs.value = mask
+            dut.csr_mc_group_index.value = group_write[0]
+            dut.csr_mc_group_outputs.value = group_write[1]
         else:
             dut.csr_mc_group_write.value = 0
             dut.csr_mc_group_index.value = rng.randrange(128)
             dut.csr_mc_group_outputs.value = rng.randrange(1 << nports)
+        return model_grants, group_write

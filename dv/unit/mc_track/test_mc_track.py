@@ -106,11 +106,21 @@ async def release_in_order(dut):
 
 @cocotb.test()
 async def learning_rules(dut):
-    """Reports in the known range are learned, conflicts and reports past the range count, stale ones do not."""
+    """Reports in the known range are learned, conflicts and reports past the range count, stale ones do not,
+    and reports from an input in DOWN are not judged."""
     bench = await started_bench(dut, scheduled=[])
     port = 5
     bench.write_group(3, {0})
     bench.write_group(4, {1})
+
+    # A port in DOWN learns nothing, so its reports cannot conflict
+    for group in (4, 3):
+        await bench.to_phase(3)
+        bench.report(port, LOW, 0, group)
+        await bench.cycles(1)
+    await bench.slots(2)
+    assert bench.conflicts[port] == 0, "a report from a port in DOWN was judged"
+    bench.set_fence(port, RESYNC)
 
     checks = [
         # (seq, group, conflict, past range)
@@ -120,8 +130,8 @@ async def learning_rules(dut):
         (63, 4, 0, 0),
         (63, 3, 1, 0),
         (64, 3, 0, 1),
-        (95, 3, 0, 1),
-        (96, 3, 0, 0),
+        (127, 3, 0, 1),
+        (128, 3, 0, 0),
         (255, 3, 0, 0),
     ]
     for seq, group, conflict, past in checks:
@@ -189,42 +199,56 @@ async def output_fence(dut):
 
 @cocotb.test()
 async def input_fence_and_readmission(dut):
-    """A fenced input passes its granted cells and forgets its groups, and its cells are learned again."""
+    """A fenced input passes its cells up to the youngest with a copy granted or lost and forgets its groups,
+    and the cells it keeps are learned again."""
     bench = await started_bench(dut)
     port = 2
     bench.write_group(5, {1, 3})
     bench.write_group(9, {2})
     bench.write_group(11, {4})
-    await report_cells(bench, port, HIGH, [(0, 5), (1, 9), (2, 5), (3, 9), (4, 5)])
+    await report_cells(bench, port, HIGH, [(0, 5), (1, 9), (2, 5), (3, 11), (4, 5)])
     await bench.slots(5)
-    assert grantable_cells(bench, port, HIGH) == {1: 0, 3: 0, 2: 1}
+    assert grantable_cells(bench, port, HIGH) == {1: 0, 3: 0, 2: 1, 4: 3}
 
     # Cell 1 is granted ahead of cell 0, which shares no output with it
     await grant_at_phase3(bench, port, HIGH, 1, {2})
     await bench.slots(2)
     assert bench.now.released(port, HIGH) == 0
 
-    # Port 2 goes DOWN: cells 0 and 1 are passed (cell 0 loses two copies), cell 3 loses its copy to output 2
-    # and cell 2 stays with the card
+    # Port 2 goes DOWN: cells 0 and 1 are passed and cell 0 loses two copies, cells 2 and 3 stay with the card
     await bench.to_phase(0)
     bench.set_fence(port, DOWN)
     await bench.to_phase(2)
     await bench.cycles(1)
     assert bench.now.released(port, HIGH) == 2, f"released {bench.now.released(port, HIGH)} in cycle 4s + 3"
     await bench.cycles(1)
-    assert bench.now.lost(port) == 3, f"lost {bench.now.lost(port)} in cycle 4s + 4"
+    assert bench.now.lost(port) == 2, f"lost {bench.now.lost(port)} in cycle 4s + 4"
     await bench.cycles(1)
     for window in range(WINDOW):
         assert not bench.now.cell(port, HIGH, window)[0], f"entry {window} still active after DOWN"
 
     # Readmission: cell 2 comes back with another group, which is no conflict, and cell 4 must be learned again
     bench.set_fence(port, RESYNC)
-    await report_cells(bench, port, HIGH, [(2, 11), (3, 9)])
+    await report_cells(bench, port, HIGH, [(2, 11), (3, 11)])
     bench.set_fence(port, UP)
     await bench.slots(4)
-    assert grantable_cells(bench, port, HIGH) == {4: 2, 2: 3}, f"{grantable_cells(bench, port, HIGH)}"
+    assert grantable_cells(bench, port, HIGH) == {4: 2}, f"{grantable_cells(bench, port, HIGH)}"
     assert bench.conflicts[port] == 0
-    assert all(not bench.now.cell(port, HIGH, 4 % WINDOW)[0] for _ in [0]), "cell 4 active without a report"
+    active = [bench.now.cell(port, HIGH, window)[0] for window in range(WINDOW)]
+    assert active == [0, 0, 1, 1], f"active entries {active}: cell 4 must be reported again"
+
+    # Output 4 goes DOWN: cells 2 and 3 lose their only copies and are released
+    await report_cells(bench, port, HIGH, [(4, 5), (5, 9)])
+    await bench.slots(3)
+    bench.set_fence(4, DOWN)
+    await bench.slots(2)
+    assert bench.lost_total[port] == 4 and bench.now.released(port, HIGH) == 4
+
+    # The copy to output 2 that the input's own fence removes makes the pass go past cell 5
+    bench.set_fence(port, DOWN)
+    await bench.slots(2)
+    assert bench.now.released(port, HIGH) == 6, f"released {bench.now.released(port, HIGH)}: cell 5 was spent"
+    assert bench.lost_total[port] == 7, f"lost {bench.lost_total[port]}: cell 4's two copies and cell 5's one"
 
 
 @cocotb.test()
