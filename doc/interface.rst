@@ -425,7 +425,7 @@ For every input ``i`` and class ``c`` the tracker keeps:
 
 * the base ``B``, the number of cells released, mod 256. It is the released count that link_tx sends to card ``i``.
 * the known range, the groups of the cells ``B`` to ``B + 63``. Cell ``q`` is kept in entry ``q mod 64`` with a valid bit.
-* the active window, the cells ``B`` to ``B + 3``. Cell ``q`` is kept in window entry ``q mod 4``, which is its window index. An active cell has a residue (the outputs that still need a copy), a granted flag (at least one copy was granted) and an age. The active cells are always the first ``n`` cells from ``B``, with ``n`` from 0 to 4.
+* the active window, the cells ``B`` to ``B + 3``. Cell ``q`` is kept in window entry ``q mod 4``, which is its window index. An active cell has a residue (the outputs that still need a copy), a spent flag (a copy of it was granted or counted as lost) and an age. The active cells are always the first ``n`` cells from ``B``, with ``n`` from 0 to 4.
 
 The group table maps each of the 128 groups to a set of outputs. It is written by csr and read once per activation. A reset empties every group, sets every base to zero and clears every known and active cell.
 
@@ -507,13 +507,13 @@ Events
 
 Sequence numbers are compared mod 256. The offset of a reported cell ``q`` is ``(q - B) mod 256``.
 
-* Learning. A report with offset 0 to 63 stores the group of an unknown cell. A report of a known cell with the same group changes nothing, and one with another group is refused and counted as a conflict. A report with offset 64 to 95 is refused and counted as past the range. A report with offset 96 to 255 is stale and ignored without a count. The stale range reaches 160 cells below the base, which covers the releases of one loop at ``L_MAX``.
-* Activation. Each input activates at most one cell a slot. The candidate of a class is the first inactive cell of the window, cell ``B + n``, when ``n`` is below 4 and that cell is known. If both classes have a candidate, the input takes the class other than the one of its last activation (the high class after a reset). The activated cell's residue is its group's output set less the outputs that are not scheduled, its granted flag is cleared and its age is 0. The copies to outputs that are not scheduled are lost and counted. A group with an empty output set gives an empty residue, so the cell is released without a copy. An input activates only while it is scheduled.
-* Grant. An MC grant of input ``i`` names class ``c``, the window index and sequence number of an active cell and an output set ``S``. The cell's residue loses ``S`` and its granted flag is set. Commit must grant only copies that are grantable, so ``S`` is always part of the residue. A grant that names an inactive cell or a wrong sequence number is ignored.
+* Learning. A report is judged only while its input is out of DOWN. A report with offset 0 to 63 stores the group of an unknown cell. A report of a known cell with the same group changes nothing, and one with another group is refused and counted as a conflict. A report with offset 64 to 127 is refused and counted as past the range. A report with offset 128 to 255 is stale and ignored without a count.
+* Activation. Each input activates at most one cell a slot. The candidate of a class is the first inactive cell of the window, cell ``B + n``, when ``n`` is below 4 and that cell is known. If both classes have a candidate, the input takes the class other than the one of its last activation (the high class after a reset). The activated cell's residue is its group's output set less the outputs that are not scheduled, and its age is 0. The copies to outputs that are not scheduled are lost and counted, and the cell is spent if there are any. A group with an empty output set gives an empty residue, so the cell is released without a copy. An input activates only while it is scheduled.
+* Grant. An MC grant of input ``i`` names class ``c``, the window index and sequence number of an active cell and an output set ``S``. The cell's residue loses ``S`` and the cell is spent. Commit must grant only copies that are grantable, so ``S`` is always part of the residue. A grant that names an inactive cell or a wrong sequence number is ignored.
 * Release. When the oldest active cell has an empty residue, it is released: ``B`` moves on by one and the cell's known entry and window entry are cleared. One cell of each input and class is released in a cycle at most, so a run of empty residues is released one cell a cycle.
 * Age. The age of every active cell rises by one at phase 0 of every slot and stops at 4095. It counts slots from activation, because the known range keeps no time stamps. A cell learned well ahead of the window is therefore not aged until it is activated.
-* Output fence. When output ``j`` leaves the scheduled set, ``j`` is removed from every residue of every input and class, and each copy removed is lost and counted.
-* Input fence. When input ``i`` leaves the scheduled set, which it does only by entering DOWN, the cells up to the youngest active cell with its granted flag set lose their residues, with each copy counted as lost. ``B`` then moves past every such cell and past the active cells that follow them with a residue left empty by the output fence of the same cycle. Note that the input's own port leaves the scheduled set as an output in the same cycle. The other active cells are deactivated without a count, because the card still holds them and no copy of them was granted.
+* Output fence. When output ``j`` leaves the scheduled set, ``j`` is removed from every residue of every input and class, each copy removed is lost and counted, and its cell is spent.
+* Input fence. When input ``i`` leaves the scheduled set, which it does only by entering DOWN, ``B`` moves past the youngest spent active cell, and every copy left in the residue of a cell that it passes is lost and counted. The other active cells are deactivated without a count, because the card still holds them and no copy of them was granted or counted. Every output fence of the same cycle is applied first, the input's own port as an output included, so a cell whose copy an output fence removes in that cycle is spent. A cell that would be released in that cycle is passed as well.
 * DOWN. Whenever input ``i`` enters DOWN, from any state, every known cell of both classes is forgotten and every active cell is deactivated, after the input fence above. The base is kept, so a card that lost its MC queue numbers its next cell from the released count. Reports go on being learned in every fence state.
 
 A copy of cell ``s`` to output ``j`` is grantable when input ``i`` and output ``j`` are scheduled, ``j`` is in the residue of ``s``, and no older active cell of the same input and class has ``j`` in its residue. Every cell from ``B`` up to ``s`` is then known and active. Credit is not looked at here. Weight and commit mask the grantable flags with the credit of output ``j`` for class ``c``, which does not change which cell is grantable at ``j``. An output therefore receives the cells of one input and class in sequence order, and a copy is granted at most once.
@@ -540,7 +540,7 @@ The table gives the cycle in which each event is applied for slot ``s``. An even
      - Taken when the fence state shown in cycle ``4s + 1`` differs from that shown in ``4s``, so a transition at the start of slot ``s`` is applied in ``4s + 2``
    * - Learning
      - ``4s + 3``
-     - The MC report of the uplink cell that entered in slot ``s``. The offset uses ``B`` at the start of the cycle, before that cycle's release.
+     - The MC report of the uplink cell that entered in slot ``s``, judged if the input is out of DOWN in the fence state shown in ``4s + 1``. The offset uses ``B`` at the start of the cycle, before that cycle's release.
    * - Activation of input ``i``
      - ``4s + (i mod 4)``
      - The candidate and the class are chosen from the state at the start of cycle ``x - 2``, where ``x`` is the activation cycle, and the group table is read in ``x - 1``. The activation takes place if input ``i`` is scheduled in the fence state shown in ``x - 1``. The residue is masked with the scheduled outputs of that same fence state.
@@ -557,7 +557,9 @@ The outputs show the state with a fixed delay:
 * ``mc_csr_lost`` in cycle ``y`` counts the copies lost by the events of cycle ``y - 2``.
 * ``mc_csr_conflict`` and ``mc_csr_past_range`` in cycle ``y`` flag the report learned in cycle ``y - 1``.
 
-The flags of an inactive window entry are zero. The sequence number of window entry ``w`` is the cell of that index in ``B`` to ``B + 3``, shown also for an inactive entry, and its age is zero when the entry is inactive.
+The flags of an inactive window entry are zero. The sequence number of window entry ``w`` is the cell of that index in ``B`` to ``B + 3``, shown also for an inactive entry and in reset, and its age is zero when the entry is inactive.
+
+Note that the released count of an input that enters DOWN at the start of slot ``t`` moves at the input fence in cycle ``4t + 2`` and is shown from ``4t + 3``, so the count of cycle ``4t + 1`` does not include the pass.
 
 Path of a cell
 ~~~~~~~~~~~~~~
