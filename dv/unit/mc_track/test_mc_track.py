@@ -296,13 +296,13 @@ async def two_ports_fenced_together(dut):
 class Card:
     """MC queues of one line card, numbered from 0 without wrap, and the copies granted to them."""
 
-    def __init__(self, rng, groups):
+    def __init__(self, rng, groups, released):
         self.random = rng
         self.groups = groups
-        self.arrived = [0] * NCLASSES
-        self.released = [0] * NCLASSES
+        self.arrived = list(released)
+        self.released = list(released)
         self.group_of = [dict() for _ in range(NCLASSES)]
-        self.reported = [0] * NCLASSES
+        self.reported = list(released)
         self.copies = 0
 
     def arrive(self, cls):
@@ -330,27 +330,25 @@ class Card:
         return None
 
 
-@cocotb.test(timeout_time=4000, timeout_unit="us")
-async def random_traffic(dut):
+async def random_run(dut, bench, seed, busy_slots, drain=True):
     """Random MC cells on half the inputs, random grants and fences of the other ports.
 
-    Every copy of a released cell must have been granted or counted as lost, and every cell must be released
-    once the traffic stops."""
-    bench = await started_bench(dut, seed=17)
+    With `drain`, the traffic stops after `busy_slots` and every copy of every cell must then have been
+    granted or counted as lost. Returns the cards."""
     nports = bench.nports
-    rng = random.Random(23)
+    rng = random.Random(seed)
     groups = {}
     for group in range(12):
         groups[group] = set(rng.sample(range(nports), rng.randrange(0, 4)))
         bench.write_group(group, groups[group])
     senders = list(range(nports // 2))
     others = list(range(nports // 2, nports))
-    cards = {port: Card(rng, groups) for port in senders}
+    cards = {port: Card(rng, groups, [bench.now.released(port, cls) for cls in range(NCLASSES)]) for port in senders}
     granted = {port: 0 for port in senders}
-    busy_slots = 800 if nports <= 8 else 200
+    lost_before = list(bench.lost_total)
     await bench.slots(8)
 
-    drain_slots = 1000
+    drain_slots = 1000 if drain else 0
     for slot in range(busy_slots + drain_slots):
         busy = slot < busy_slots
         if not busy and all(card.released == card.arrived for card in cards.values()):
@@ -394,11 +392,15 @@ async def random_traffic(dut):
                 bench.grant(port, cls, seq % WINDOW, seq, chosen)
         await bench.cycles(1)
         if slot % 200 == 0:
-            dut._log.info(f"slot {slot}: {sum(granted.values())} copies granted, lost {sum(bench.lost_total)}")
+            dut._log.info(f"slot {slot}: {sum(granted.values())} copies granted, lost {sum(bench.lost_total)}, "
+                          f"{bench.checked_cycles} cycles checked against the model")
+    if not drain:
+        return cards
 
     await bench.slots(4)
     for port in senders:
         card = cards[port]
+        lost = bench.lost_total[port] - lost_before[port]
         for cls in range(NCLASSES):
             card.read_released(cls, bench.now.released(port, cls))
             window = [bench.now.cell(port, cls, entry) for entry in range(WINDOW)]
@@ -406,17 +408,66 @@ async def random_traffic(dut):
                 f"input {port} class {cls}: {card.released[cls]} of {card.arrived[cls]} cells released, "
                 f"{card.reported[cls]} reported, window {window}, grantable {bench.now.grantable(port, cls)}, "
                 f"conflicts {bench.conflicts[port]}, past range {bench.past_ranges[port]}")
-        assert granted[port] + bench.lost_total[port] == card.copies, (
-            f"input {port}: {granted[port]} copies granted and {bench.lost_total[port]} lost of {card.copies}")
+        assert granted[port] + lost == card.copies, (
+            f"input {port}: {granted[port]} copies granted and {lost} lost of {card.copies}")
     for port in others:
-        assert bench.lost_total[port] == 0, f"input {port} sends no MC but lost {bench.lost_total[port]} copies"
+        assert bench.lost_total[port] == lost_before[port], f"input {port} sends no MC but lost copies"
     cells = sum(sum(card.arrived) for card in cards.values())
-    dut._log.info(f"{cells} MC cells, {sum(granted.values())} copies granted, {sum(bench.lost_total)} lost")
-    assert sum(bench.lost_total) > 0 and cells > 100, "random traffic did not reach fences and volume"
+    dut._log.info(f"{cells} MC cells, {sum(granted.values())} copies granted, "
+                  f"{sum(bench.lost_total) - sum(lost_before)} lost")
+    assert sum(bench.lost_total) > sum(lost_before) and cells > 100, "random traffic did not reach fences and volume"
+    return cards
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def random_traffic(dut):
+    """Random MC cells on half the inputs, random grants and fences of the other ports.
+
+    Every copy of a released cell must have been granted or counted as lost, and every cell must be released
+    once the traffic stops."""
+    bench = await started_bench(dut, seed=17)
+    await random_run(dut, bench, seed=23, busy_slots=800 if bench.nports <= 8 else 200)
+    dut._log.info(f"{bench.checked_cycles} cycles checked against the model")
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def reset_in_mid_traffic(dut):
+    """A reset in mid-traffic empties the group table and every queue, and the unit takes a group write and
+    a report in the first cycle after reset."""
+    bench = await started_bench(dut, seed=5)
+    await random_run(dut, bench, seed=29, busy_slots=150, drain=False)
+    await bench.cycles(bench.random.randrange(1, 4))
+    await bench.reset(cycles=3)
+
+    # Cycle 0: a group write and the report of slot 0
+    port = 1
+    bench.write_group(40, {0, 3})
+    bench.report(port, LOW, 0, 40)
+    bench.set_fence(port, UP)
+    bench.set_fence(0, UP)
+    await bench.cycles(1)
+    assert bench.cycle == 0
+    lost = bench.lost_total[port]
+    await bench.slots(4)
+    assert grantable_cells(bench, port, LOW) == {0: 0}, f"{grantable_cells(bench, port, LOW)}"
+    assert bench.lost_total[port] == lost + 1, "the copy to output 3, in DOWN at activation, was not counted"
+    for other in range(bench.nports):
+        for cls in range(NCLASSES):
+            assert bench.now.released(other, cls) == 0, f"input {other} class {cls}: released count kept over reset"
+            if (other, cls) != (port, LOW):
+                assert bench.now.grantable(other, cls) == {}, f"input {other} class {cls}: copies kept over reset"
+    for other in range(bench.nports):
+        bench.set_fence(other, UP)
+    await bench.slots(2)
+    assert grantable_cells(bench, port, LOW) == {0: 0}, "an output back in the scheduled set joined a residue"
+    await grant_at_phase3(bench, port, LOW, 0, {0})
+    await bench.slots(2)
+    assert bench.now.released(port, LOW) == 1
+    await random_run(dut, bench, seed=31, busy_slots=200)
 
 
 TESTCASES = ["release_in_order", "learning_rules", "output_fence", "input_fence_and_readmission",
-             "down_forgets_groups", "two_ports_fenced_together", "random_traffic"]
+             "down_forgets_groups", "two_ports_fenced_together", "random_traffic", "reset_in_mid_traffic"]
 KNOWN_ISSUES = {
     "two_ports_fenced_together": "the reference model applies the fences of one cycle port by port, so the "
     "input pass of the lower port runs before the output fence of the higher one",
