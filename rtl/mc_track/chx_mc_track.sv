@@ -41,9 +41,7 @@ module chx_mc_track
 
   // Registered fence states, the view of the cycle before
   logic [NPORTS-1:0] scheduled_q;
-  logic [NPORTS-1:0] scheduled_prev_q;
   logic [NPORTS-1:0] down_q;
-  logic [NPORTS-1:0] down_prev_q;
 
   // Capture the grants with their strobe and apply them in the next cycle
   mc_grant_t [NPORTS-1:0] grant_q;
@@ -79,30 +77,36 @@ module chx_mc_track
 
   end
 
-  // Fence transitions, taken one cycle after the fence shows them
-  logic [NPORTS-1:0] outputs_leaving;
-  logic [NPORTS-1:0] down_entry;
-  logic [NPORTS-1:0] input_leaving;
+  // Fence transitions, taken one cycle after the fence shows them. The transition masks are flops of
+  // their own, because they reach every residue of every queue.
+  logic [NPORTS-1:0] fence_scheduled;
+  logic [NPORTS-1:0] fence_down;
+  logic [NPORTS-1:0] outputs_leaving_q;
+  logic [NPORTS-1:0] down_entry_q;
+  logic [NPORTS-1:0] input_leaving_q;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NPORTS; port++) begin
+      fence_scheduled[port] = fence_state[port] == FENCE_UP || fence_state[port] == FENCE_DEGRADED;
+      fence_down[port] = fence_state[port] == FENCE_DOWN;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scheduled_q <= '0;
-      scheduled_prev_q <= '0;
       down_q <= '1;
-      down_prev_q <= '1;
+      outputs_leaving_q <= '0;
+      down_entry_q <= '0;
+      input_leaving_q <= '0;
     end else begin
-      for (int unsigned port = 0; port < NPORTS; port++) begin
-        scheduled_q[port] <= fence_state[port] == FENCE_UP || fence_state[port] == FENCE_DEGRADED;
-        down_q[port] <= fence_state[port] == FENCE_DOWN;
-      end
-      scheduled_prev_q <= scheduled_q;
-      down_prev_q <= down_q;
+      scheduled_q <= fence_scheduled;
+      down_q <= fence_down;
+      outputs_leaving_q <= scheduled_q & ~fence_scheduled;
+      down_entry_q <= fence_down & ~down_q;
+      input_leaving_q <= fence_down & ~down_q & scheduled_q;
     end
   end
-
-  assign outputs_leaving = scheduled_prev_q & ~scheduled_q;
-  assign down_entry = down_q & ~down_prev_q;
-  assign input_leaving = down_entry & scheduled_prev_q;
 
   // Group table, read for each input in the cycle before its activation. The index is registered with
   // the input's choice, so that the read starts at a flop beside the table.
@@ -175,9 +179,9 @@ module chx_mc_track
         .activate_select  (activate_select_q),
         .input_scheduled  (scheduled_q[port]),
         .outputs_scheduled(scheduled_q),
-        .outputs_leaving  (outputs_leaving),
-        .input_leaving    (input_leaving[port]),
-        .down_entry       (down_entry[port]),
+        .outputs_leaving  (outputs_leaving_q),
+        .input_leaving    (input_leaving_q[port]),
+        .down_entry       (down_entry_q[port]),
         .report           (report_q[port]),
         .grant            (grant_q[port]),
         .grant_outputs    (grant_outputs_q[port]),
