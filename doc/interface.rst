@@ -514,7 +514,7 @@ Sequence numbers are compared mod 256. The offset of a reported cell ``q`` is ``
 * Age. The age of every active cell rises by one at phase 0 of every slot and stops at 4095. It counts slots from activation, because the known range keeps no time stamps. A cell learned well ahead of the window is therefore not aged until it is activated.
 * Output fence. When output ``j`` leaves the scheduled set, ``j`` is removed from every residue of every input and class, each copy removed is lost and counted, and its cell is spent.
 * Input fence. When input ``i`` leaves the scheduled set, which it does only by entering DOWN, ``B`` moves past the youngest spent active cell, and every copy left in the residue of a cell that it passes is lost and counted. The other active cells are deactivated without a count, because the card still holds them and no copy of them was granted or counted. Every output fence of the same cycle is applied first, the input's own port as an output included, so a cell whose copy an output fence removes in that cycle is spent. A cell that would be released in that cycle is passed as well.
-* DOWN. Whenever input ``i`` enters DOWN, from any state, every known cell of both classes is forgotten and every active cell is deactivated, after the input fence above. The base is kept, so a card that lost its MC queue numbers its next cell from the released count. Reports go on being learned in every fence state.
+* DOWN. Whenever input ``i`` enters DOWN, from any state, every known cell of both classes is forgotten and every active cell is deactivated, after the input fence above. The base is kept, so a card that lost its MC queue numbers its next cell from the released count. Reports are judged again from the first slot in which the input shows RESYNC.
 
 A copy of cell ``s`` to output ``j`` is grantable when input ``i`` and output ``j`` are scheduled, ``j`` is in the residue of ``s``, and no older active cell of the same input and class has ``j`` in its residue. Every cell from ``B`` up to ``s`` is then known and active. Credit is not looked at here. Weight and commit mask the grantable flags with the credit of output ``j`` for class ``c``, which does not change which cell is grantable at ``j``. An output therefore receives the cells of one input and class in sequence order, and a copy is granted at most once.
 
