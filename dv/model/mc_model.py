@@ -38,9 +38,10 @@ STAMP_MOD = 1 << STAMP_W
 AGE_MAX = 4095
 PHASES = 4
 
-# Offsets from MC_KNOWN up to MC_KNOWN + past_span - 1 are past the known range, the rest are stale
-PAST_SPAN_TRACK = 32
+# Offsets from MC_KNOWN up to MC_KNOWN + past_span - 1 are past the known range, the rest are stale.
+# The loop rules and the tracker section of the specification give different spans.
 PAST_SPAN_PROTO = 64
+PAST_SPAN_TRACK = 32
 
 DOWN, RESYNC, UP, DEGRADED = 0, 1, 2, 3
 SCHEDULED_STATES = (UP, DEGRADED)
@@ -153,6 +154,8 @@ class McCounters:
     slot_fates: dict = field(default_factory=lambda: {r: 0 for r in (DELIVERED, UNEXPECTED) + LOST_REASONS})
     conflicts: int = 0
     past_range: int = 0
+
+    # Model-only figures
     learned: int = 0
     stale: int = 0
     stale_deepest: int = 0
@@ -192,7 +195,7 @@ class McQueueState:
 class McTrackModel:
     """MC state of one fabric, its grant history and the fate of every copy."""
 
-    def __init__(self, nports, latency, credit=None, known_range=MC_KNOWN, past_span=PAST_SPAN_TRACK,
+    def __init__(self, nports, latency, credit=None, known_range=MC_KNOWN, past_span=PAST_SPAN_PROTO,
                  pass_rule=PASS_DECIDED, learn_in_down=False, strict=True):
         self.nports = nports
         self.latency = latency
@@ -449,7 +452,7 @@ class McTrackModel:
 
     def answer(self, port, slot, cell, scheduled):
         """Give every copy of the MC grant of answer slot `slot` its fate, from the cell that entered and
-        the scheduled mask of cycle 4 slot. Return (slot fate or None, mask of outputs copied to)."""
+        the scheduled mask of cycle 4 * slot. Return (slot fate or None, mask of outputs copied to)."""
         grants = self.history.get(slot, {})
         grant = grants.pop(port, None)
         if not grants:
@@ -511,20 +514,20 @@ class McTrackOutputs:
 
 
 class McTrackCycles:
-    """Cycle timing of the MC tracker around McTrackModel.
+    """Cycle timing of the MC tracker around McTrackModel, from cycle `first_cycle` (0 out of reset).
 
     clock() takes the inputs of one cycle: the fence state each port shows, the MC report held for the
     slot's uplink cell (sampled at phase 2), the grants strobed at phase 3 and a group table write.
     It applies the events in their cycles and returns the outputs of that cycle."""
 
-    def __init__(self, model):
+    def __init__(self, model, first_cycle=0):
         self.model = model
         self.n = model.nports
-        self.cycle = -1
+        self.cycle = first_cycle - 1
         self.shown = {}
         self.reports = None
         self.grants = None
-        self.tables = {}
+        self.tables = {cycle: list(model.groups) for cycle in range(first_cycle - 3, first_cycle)}
         self.choices = {}
         self.snapshots = {}
         self.pulses = {}
@@ -580,7 +583,7 @@ class McTrackCycles:
                     model.fence(port, before[port], after[port])
 
         # Activate the inputs of this phase with the candidates chosen two cycles before
-        table = self.tables.get(x - 3, list(model.groups))
+        table = self.tables[x - 3]
         for port in range(phase, self.n, PHASES):
             model.activate(port, self.choices.pop((x, port), None), self.scheduled_shown(x - 1), table)
 

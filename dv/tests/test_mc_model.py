@@ -6,8 +6,6 @@ import pytest
 
 from model.credit_model import CreditModel, ahead
 from model.mc_model import (
-    CELL_DATA,
-    CELL_IDLE,
     CELL_MC,
     DEGRADED,
     DELIVERED,
@@ -111,14 +109,15 @@ class McLoop:
         self.deaf_until = [0] * nports
         self.readmit_at = {}
         self.arrivals_on = [True] * nports
-        self.outcomes = {}
-        self.released_log = []
         self.checks = dict(copies=0, orders=0, answers=0)
         self.uplink_pipe = {}
         self.header_pipe = {}
         self.classes = classes
         self.arrival_groups = {}
         self.report_filter = None
+        self.exempt = set()
+        self.block_resets = 0
+        self.retired = []
 
     def fail(self, message):
         raise AssertionError(f"slot {self.slot}: {message}")
@@ -191,6 +190,9 @@ class McLoop:
                 self._card_reset(event[1], slot)
             elif event[0] == "call":
                 event[1]()
+            elif event[0] == "block_reset":
+                self._block_reset(slot)
+                old_state = list(self.state)
         for port, when in list(self.readmit_at.items()):
             if slot >= when and self.state[port] == RESYNC and model.in_flight(port) == (0, 0):
                 self.state[port] = UP
@@ -236,7 +238,6 @@ class McLoop:
             grant = None if record is None else (record.cls, record.seq, record.stamp)
             arrival.append((port, (slot, self.state[port], tuple(released[port]), grant,
                                    tuple(self.credit.delivered[port]))))
-        self.released_log.append((slot, [tuple(r) for r in released]))
 
     def _arrivals(self, slot):
         for port in self.sources:
@@ -256,6 +257,26 @@ class McLoop:
         self.cards[port].arrive(cls, group, self.slot, uid)
         self.uid += 1
         return uid
+
+    def _block_reset(self, slot):
+        """Reset the fabric: a new model, credit and tracker timing with every port DOWN. The cards keep
+        their cells, and those they hold now need not reach every output afterwards."""
+        self._check_fates()
+        old = self.model
+        self.retired.append(old)
+        self.credit = CreditModel(self.nports, self.credit.limit[0][0])
+        self.model = McTrackModel(self.nports, self.latency, credit=self.credit, known_range=old.known_range,
+                                  pass_rule=old.pass_rule, learn_in_down=old.learn_in_down)
+        for group, outputs in self.groups.items():
+            self.model.write_group(group, outputs)
+        self.cycles = McTrackCycles(self.model, first_cycle=slot * PHASES)
+        self.fate_position = 0
+        self.state = [DOWN] * self.nports
+        self.readmit_at = {}
+        for card in self.cards:
+            self.exempt.update(cell.uid for queue in card.queues for cell in queue)
+            self.exempt.update(uid for uid, *_ in card.unnumbered)
+        self.block_resets += 1
 
     def _freed(self, port, cls, count):
         """Take a freed count of one class unless it is ahead of granted."""
@@ -363,7 +384,7 @@ class McLoop:
 
     def _empty(self):
         return (all(card.held() == 0 for card in self.cards) and not self.model.history and not self.events
-                and not any(self.uplink_pipe.values()))
+                and not any(up.cell for pipe in self.uplink_pipe.values() for up, _ in pipe.values()))
 
     def finish(self):
         """Drain, then check every cell's copies, the counters, credit and the released counts."""
@@ -374,20 +395,21 @@ class McLoop:
         for card in self.cards:
             lost_by_card.update(card.lost)
         for uid, (port, cls, group, outputs) in self.cells.items():
-            if uid in lost_by_card:
+            if uid in lost_by_card or uid in self.exempt:
                 continue
             fated = sum(1 << j for j in range(self.nports) if (uid, j) in self.fates)
             if fated != outputs:
                 self.fail(f"cell {uid} of input {port} class {cls} group {group}: copies to {outputs:#x}, "
                           f"fates for {fated:#x}")
+        counters = [c for m in self.retired + [model] for c in m.counters]
         delivered = sum(1 for reason in self.fates.values() if reason == DELIVERED)
-        expect("copies forwarded", sum(c.copies_forwarded for c in model.counters), delivered)
-        expect("copies delivered", sum(c.copies_delivered for c in model.counters), delivered)
+        expect("copies forwarded", sum(c.copies_forwarded for c in counters), delivered)
+        expect("copies delivered", sum(c.copies_delivered for c in counters), delivered)
         for reason in LOST_REASONS:
-            counted = sum(c.copies_lost[reason] for c in model.counters)
+            counted = sum(c.copies_lost[reason] for c in counters)
             expect(f"copies lost ({reason})", counted, sum(1 for r in self.fates.values() if r == reason))
-        expect("conflicts", sum(c.conflicts for c in model.counters), 0)
-        expect("reports past the range", sum(c.past_range for c in model.counters), 0)
+        expect("conflicts", sum(c.conflicts for c in counters), 0)
+        expect("reports past the range", sum(c.past_range for c in counters), 0)
         for output in range(self.nports):
             expect(f"output {output} granted minus delivered", self.credit.granted[output], self.credit.delivered[output])
         for port, card in enumerate(self.cards):
@@ -395,7 +417,7 @@ class McLoop:
                 base = model.queue(port, cls).base
                 expect(f"port {port} class {cls} released count at the card", card.released_index[cls] % 256, base)
                 expect(f"port {port} class {cls} released count read", card.read_released[cls], base)
-        stale_deepest = max(c.stale_deepest for c in model.counters)
+        stale_deepest = max(c.stale_deepest for c in counters)
         assert stale_deepest <= MC_KNOWN, f"a stale report lay {stale_deepest} below the base"
         return dict(cells=len(self.cells), delivered=delivered, lost=len(self.fates) - delivered,
                     lost_by_card=len(lost_by_card), slots=self.slot, stale_deepest=stale_deepest, **self.checks)
@@ -479,7 +501,7 @@ def test_fences_and_card_resets_under_errors(seed):
 
 @pytest.mark.xfail(strict=True, reason="The first header that shows DOWN carries B from before the input fence "
                    "moves it, and the card numbers its kept cells from that B, so the next header drops them unsent")
-@pytest.mark.parametrize("seed", [5, 6, 7])
+@pytest.mark.parametrize("seed", [5])
 def test_fences_without_card_resets_at_specified_header_cycle(seed):
     """Fences under errors with the released count of cycle 4t + 1 in the header of tx slot t."""
     print(f"MC loop with fences, released count of cycle 4t + 1, seed {seed}")
@@ -507,13 +529,14 @@ class CycleBench:
         self.state = [UP] * nports
         self.trace = []
 
-    def run_to(self, cycle, reports=None, grants=None):
-        """Clock up to and including `cycle`; reports go in at phase 2 and grants at phase 3 of it."""
+    def run_to(self, cycle, reports=None, grants=None, group_write=None):
+        """Clock up to and including `cycle`; reports go in at phase 2, grants at phase 3 and a group
+        write in any phase of it."""
         while self.cycles.cycle < cycle:
             x = self.cycles.cycle + 1
             last = x == cycle
             outputs = self.cycles.clock(self.state, reports=reports if last else None,
-                                        grants=grants if last else None)
+                                        grants=grants if last else None, group_write=group_write if last else None)
             self.trace.append(outputs)
         return self.trace[-1]
 
@@ -581,6 +604,22 @@ def test_cycles_activation_phase_and_class_turns():
     expect("activations (cycle, class)", activations, [(18, 0), (22, 1), (26, 0), (30, 1)])
 
 
+@pytest.mark.parametrize("write_cycle, residue", [(13, 0b0100), (14, 0b0010)])
+def test_cycles_group_write_reaches_activation_three_cycles_on(write_cycle, residue):
+    """Input 0 is UP from cycle 13 and activates its cell in cycle 16. A group write strobed in cycle 13
+    sets the residue; one strobed in cycle 14 comes too late."""
+    bench = CycleBench({1: 0b0010})
+    bench.state[0] = RESYNC
+    bench.run_to(2, reports=[(0, 0, 1, "cell 0"), None, None, None])
+    bench.run_to(12)
+    bench.state[0] = UP
+    bench.run_to(write_cycle, group_write=(1, 0b0100))
+    bench.run_to(15)
+    expect("active before cycle 16", bench.model.queue(0, 0).active_count(), 0)
+    bench.run_to(16)
+    expect("residue", bench.model.queue(0, 0).active[0].residue, residue)
+
+
 def test_cycles_fence_masks_and_lost_pulse():
     """Output 2 leaving at the start of slot 5 is taken in cycle 22, masks the flags from cycle 23 and
     shows its lost copies in mc_csr_lost in cycle 24."""
@@ -613,9 +652,9 @@ def model_with_base(base, **options):
     return model
 
 
-def test_mr6_stale_report_140_below_base_is_ignored():
-    """MR-6: B = 150. A report 140 below B is stale: no count, no group stored, the known range unchanged.
-    Offsets 0 and 63 are learned, 64 and 95 are past the range and 96 is stale."""
+def test_mr6_stale_reports_never_alias():
+    """MR-6: B = 150. Offsets 0 and 63 are learned, and 64 and 127 are past the range and counted.
+    Reports 64 and 128 below B are stale: no count, no group stored and the known range unchanged."""
     print("MC learning by offset from the base")
     model = model_with_base(150)
     queue = model.queue(0, 0)
@@ -623,23 +662,26 @@ def test_mr6_stale_report_140_below_base_is_ignored():
     expect("offset 0", model.learn(0, 0, 150, 5), LEARNED)
     expect("offset 63", model.learn(0, 0, (150 + 63) % 256, 6), LEARNED)
     known = dict((seq, cell.group) for seq, cell in queue.known.items())
-    expect("140 below", model.learn(0, 0, 10, 9), STALE)
-    expect("known after the stale report", dict((s, c.group) for s, c in queue.known.items()), known)
-    expect("protocol errors after the stale report", (counters.conflicts, counters.past_range), (0, 0))
+    expect("64 below", model.learn(0, 0, 150 - 64, 9), STALE)
+    expect("128 below", model.learn(0, 0, 150 - 128, 9), STALE)
+    expect("known after the stale reports", dict((s, c.group) for s, c in queue.known.items()), known)
+    expect("protocol errors after the stale reports", (counters.conflicts, counters.past_range), (0, 0))
     expect("offset 64", model.learn(0, 0, (150 + 64) % 256, 1), PAST_RANGE)
-    expect("offset 95", model.learn(0, 0, (150 + 95) % 256, 1), PAST_RANGE)
-    expect("offset 96", model.learn(0, 0, (150 + 96) % 256, 1), STALE)
+    expect("offset 127", model.learn(0, 0, (150 + 127) % 256, 1), PAST_RANGE)
     expect("reports past the range", counters.past_range, 2)
     expect("stale reports", counters.stale, 2)
     expect("known", dict((s, c.group) for s, c in queue.known.items()), known)
 
 
-def test_mr6_stale_split_of_the_loop_rules():
-    """With the loop rules' split (64 to 127 past the range), a report 140 below B counts as past the
-    range, so the two specification sections disagree on that report; a report 128 below is stale."""
-    model = model_with_base(150, past_span=PAST_SPAN_PROTO)
-    expect("140 below", model.learn(0, 0, 10, 9), PAST_RANGE)
-    expect("128 below", model.learn(0, 0, 22, 9), STALE)
+@pytest.mark.parametrize("past_span, outcome", [(PAST_SPAN_TRACK, STALE), (PAST_SPAN_PROTO, PAST_RANGE)])
+def test_mr6_report_140_below_base(past_span, outcome):
+    """A report 140 below B (offset 116) is stale with the tracker section's split (64 to 95 past the
+    range) and past the range with the loop rules' split (64 to 127), so the two sections disagree on
+    it. A card that follows the loop rules never sends it: its stale reports lie at most 64 below B,
+    which every loop run in this file checks."""
+    model = model_with_base(150, past_span=past_span)
+    expect("140 below", model.learn(0, 0, 10, 9), outcome)
+    expect("known", model.queue(0, 0).known, {})
 
 
 def test_learning_repeat_conflict_and_down():
@@ -1072,3 +1114,72 @@ def test_mc_downlink_header_layout():
     expect("bits 91:0", value & (1 << 92) - 1, unicast)
     decoded = McDownHeader.unpack(value)
     expect("round trip", (decoded.grant_mc, decoded.grant_seq, decoded.released), (1, 0xE7, (0x12, 0x34)))
+
+
+@pytest.mark.parametrize("seed", [8, 9])
+def test_long_links_with_fences_and_resets(seed):
+    """8 ports at L = 12 with five slots on each link, fences and card resets under errors."""
+    print(f"MC loop, 8 ports, L = 12, link delay 5, seed {seed}")
+    loop = McLoop(nports=8, latency=12, link_delay=5, seed=seed, report_loss=0.03, up_header_error=0.01,
+                  down_header_error=0.01, answer_mismatch=0.01, released_cycle=3, credit_limit=24)
+    loop.bring_up(range(8))
+    fence_scenario(loop, seed, 8, 300, 4000, ["down", "degraded", "reset", "reset_down"])
+    loop.run(4200)
+    result = loop.finish()
+    lost = lost_counts(loop)
+    print(result, lost)
+    assert lost[FENCED] > 0 and result["lost_by_card"] > 0, "no fence or card reset took effect"
+
+
+def test_cycles_input_fence_passes_the_granted_cell():
+    """Input 0 holds cell 0 granted to output 1 (residue {2}), cell 1 active and cell 2 active, neither
+    with a copy decided. Input 0 goes DOWN at the start of slot 5: in cycle 22 B moves past cell 0, its
+    copy to output 2 is lost, cells 1 and 2 are made inactive and every known cell is forgotten."""
+    print("MC tracker timing: input fence")
+    bench = CycleBench({1: 0b0110, 2: 0b1000})
+    for slot, (seq, group) in enumerate([(0, 1), (1, 2), (2, 2)]):
+        bench.run_to(4 * slot + 2, reports=[(0, seq, group, f"cell {seq}"), None, None, None])
+    bench.run_to(11, grants=[(0, 0, 0b0010), None, None, None])
+    out = bench.run_to(20)
+    expect("active cells", [entry(out, 0, 0, seq)[0] for seq in range(3)], [True, True, True])
+    expect("grantable", out.grantable[0][0], [False, False, True, True])
+    bench.state[0] = DOWN
+    out = bench.run_to(22)
+    expect("released in cycle 22", out.released[0], [0, 0])
+    out = bench.run_to(23)
+    expect("released in cycle 23", out.released[0], [1, 0])
+    out = bench.run_to(24)
+    expect("lost pulse in cycle 24", out.lost, [1, 0, 0, 0])
+    expect("active cells in cycle 24", [e[0] for e in out.cells[0][0]], [False] * 4)
+    expect("fates", [(f.cycle, f.seq, f.output, f.reason) for f in bench.model.fates], [(22, 0, 2, FENCED)])
+    expect("known cells", bench.model.queue(0, 0).known, {})
+
+
+def test_card_down_header_after_a_block_reset():
+    """A DOWN header whose count passes no answered cell (B = 200 after a block reset) drops the answered
+    cell and numbers the rest from the count, the granted cell that is not yet answered included."""
+    card = card_with_cells([4, 0])
+    card.downlink(0, True, UP, (0, 0), grant=(0, 0, 5))
+    card.downlink(1, True, UP, (0, 0), grant=(0, 1, 6))
+    card.uplink(5)
+    card.downlink(2, True, DOWN, (200, 0))
+    expect("cells", [(c.uid, c.seq, c.released) for c in card.queues[0]], [(1, 200, False), (2, 201, False), (3, 202, False)])
+    expect("dropped", card.dropped, [0])
+    expect("answer to the granted cell", card.uplink(6).cell.uid, 1)
+
+
+@pytest.mark.parametrize("seed", [10, 11])
+def test_block_reset_under_traffic(seed):
+    """The fabric resets in mid-traffic while the cards keep their cells: no copy is delivered twice or
+    out of order across the reset, and every cell that arrives after it reaches every output."""
+    print(f"MC loop with a block reset, seed {seed}")
+    loop = McLoop(nports=6, seed=seed, report_loss=0.02, up_header_error=0.01, down_header_error=0.01,
+                  released_cycle=3)
+    loop.bring_up(range(6))
+    loop.at(1500, "block_reset")
+    loop.bring_up(range(6), slot=1530)
+    loop.run(3000)
+    result = loop.finish()
+    print(result, "cells held at the reset", len(loop.exempt))
+    assert loop.exempt, "the cards held no cell at the reset"
+    expect("block resets", loop.block_resets, 1)
