@@ -255,24 +255,31 @@ module chx_mc_track_queue
   end
 
   // Copies lost to the fence: an input fence loses the whole residue of a passed cell, an output
-  // fence the leaving outputs of every residue, and an activation the outputs not scheduled
-  port_mask_t [MC_LOST_TERMS-1:0] lost_mask;
+  // fence the leaving outputs of every residue, and an activation the outputs not scheduled. Both
+  // counts of an entry are formed at once and the pass picks one, because the pass decision is too
+  // late in the cycle to select the mask ahead of the adder tree.
+  count_t [MC_WINDOW-1:0] residue_count;
+  count_t [MC_WINDOW-1:0] leaving_count;
+  count_t activation_count;
   logic [MC_LOST_TERMS-1:0][COUNT_W-1:0] lost_counts_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < MC_WINDOW; entry++) begin
-      lost_mask[entry] = residue_q[entry] & (input_leaving && passed[entry] ? '1 : outputs_leaving);
+      residue_count[entry] = popcount(residue_q[entry]);
+      leaving_count[entry] = popcount(residue_q[entry] & outputs_leaving);
     end
-    lost_mask[MC_WINDOW] = activate_valid ? activate_fanout & ~outputs_scheduled : '0;
+    activation_count = popcount(activate_fanout & ~outputs_scheduled);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_counts_q <= '0;
     end else begin
-      for (int unsigned term = 0; term < MC_LOST_TERMS; term++) begin
-        lost_counts_q[term] <= popcount(lost_mask[term]);
+      for (int unsigned entry = 0; entry < MC_WINDOW; entry++) begin
+        lost_counts_q[entry] <= input_leaving && passed[entry] ? residue_count[entry] :
+            leaving_count[entry];
       end
+      lost_counts_q[MC_WINDOW] <= activate_valid ? activation_count : '0;
     end
   end
 
