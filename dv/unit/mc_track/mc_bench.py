@@ -56,10 +56,6 @@ def mask_of(outputs):
     return mask
 
 
-def outputs_of(mask, nports):
-    return {output for output in range(nports) if mask >> output & 1}
-
-
 def pack_report(valid, cls, seq, group):
     return (valid << 16) | (cls << 15) | ((seq % SEQ_MOD) << 7) | group
 

@@ -1,8 +1,9 @@
 """Unit tests of the multicast tracker.
 
-The directed tests check the rules and cycles of the interface specification's multicast tracking section
-on small hand-made cases. The random test checks that every copy of every cell is either granted once or
-counted as lost, while the bound checkers watch order per output, residues and the released count."""
+Every output of the unit is compared in every cycle with the reference model (mc_bench.py). The directed
+tests also check hand-worked values of the interface specification's multicast tracking rules, and the
+random tests check that every copy of every cell is either granted once or counted as lost, while the
+bound checkers watch order per output, residues and the released count."""
 
 import random
 from pathlib import Path
@@ -10,7 +11,7 @@ from pathlib import Path
 import cocotb
 import pytest
 
-from mc_bench import DEGRADED, DOWN, NCLASSES, RESYNC, UP, WINDOW, McBench, outputs_of
+from mc_bench import DEGRADED, DOWN, NCLASSES, RESYNC, UP, WINDOW, McBench
 
 HIGH, LOW = 0, 1
 
