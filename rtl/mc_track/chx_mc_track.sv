@@ -77,11 +77,9 @@ module chx_mc_track
 
   end
 
-  // Fence transitions, taken one cycle after the fence shows them. The transition masks are flops of
-  // their own, because they reach every residue of every queue.
+  // Fence transitions, taken one cycle after the fence shows them
   logic [NPORTS-1:0] fence_scheduled;
   logic [NPORTS-1:0] fence_down;
-  logic [NPORTS-1:0] outputs_leaving_q;
   logic [NPORTS-1:0] down_entry_q;
   logic [NPORTS-1:0] input_leaving_q;
 
@@ -96,13 +94,11 @@ module chx_mc_track
     if (!rst_n) begin
       scheduled_q <= '0;
       down_q <= '1;
-      outputs_leaving_q <= '0;
       down_entry_q <= '0;
       input_leaving_q <= '0;
     end else begin
       scheduled_q <= fence_scheduled;
       down_q <= fence_down;
-      outputs_leaving_q <= scheduled_q & ~fence_scheduled;
       down_entry_q <= fence_down & ~down_q;
       input_leaving_q <= fence_down & ~down_q & scheduled_q;
     end
@@ -168,6 +164,28 @@ module chx_mc_track
       end
     end
 
+    // Keep a copy of the scheduled outputs and of the outputs leaving in every input, because each
+    // bit reaches every residue of the input. A copy loads only when it differs from the fence, which
+    // keeps synthesis from merging the copies into one flop that drives the whole die.
+    logic [NPORTS-1:0] outputs_scheduled_q;
+    logic [NPORTS-1:0] outputs_leaving_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outputs_scheduled_q <= '0;
+      end else if (outputs_scheduled_q != fence_scheduled) begin
+        outputs_scheduled_q <= fence_scheduled;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outputs_leaving_q <= '0;
+      end else begin
+        outputs_leaving_q <= outputs_scheduled_q & ~fence_scheduled;
+      end
+    end
+
     chx_mc_track_input #(
         .NPORTS(NPORTS),
         .LOST_W(LOST_W)
@@ -177,8 +195,8 @@ module chx_mc_track
         .age_tick         (age_tick_q),
         .request_select   (request_select_q),
         .activate_select  (activate_select_q),
-        .input_scheduled  (scheduled_q[port]),
-        .outputs_scheduled(scheduled_q),
+        .input_scheduled  (outputs_scheduled_q[port]),
+        .outputs_scheduled(outputs_scheduled_q),
         .outputs_leaving  (outputs_leaving_q),
         .input_leaving    (input_leaving_q[port]),
         .down_entry       (down_entry_q[port]),
