@@ -475,10 +475,22 @@ KNOWN_ISSUES = {
 }
 
 
-@pytest.mark.parametrize("testcase", [
-    pytest.param(name, marks=[pytest.mark.xfail(reason=f"known issue: {KNOWN_ISSUES[name]}", strict=False)]
-                 if name in KNOWN_ISSUES else []) for name in TESTCASES])
-@pytest.mark.parametrize("nports", [8])
+# The 32-port simulator takes long to compile, so its cases run outside the CI test target
+LONG_32 = ["release_in_order", "input_fence_and_readmission", "random_traffic"]
+
+
+def case_marks(nports, name):
+    marks = []
+    if nports == 32:
+        marks.append(pytest.mark.long)
+    if name in KNOWN_ISSUES:
+        marks.append(pytest.mark.xfail(reason=f"known issue: {KNOWN_ISSUES[name]}", strict=False))
+    return marks
+
+
+@pytest.mark.parametrize("nports, testcase", [
+    pytest.param(nports, name, marks=case_marks(nports, name))
+    for nports, names in ((8, TESTCASES), (32, LONG_32)) for name in names])
 def test_mc_track(nports, testcase):
     from tb import runner
     here = Path(__file__).resolve().parent
