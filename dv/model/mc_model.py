@@ -374,13 +374,23 @@ class McTrackModel:
 
     def fence(self, port, before, after):
         """Apply the fence transition of `port` from state `before` to `after`."""
-        if before in SCHEDULED_STATES and after not in SCHEDULED_STATES:
-            emptied = self._output_leaves(port)
+        self.fences({port: (before, after)})
+
+    def fences(self, transitions):
+        """Apply the fence transitions of one cycle, {port: (before, after)}: every output that leaves the
+        scheduled set first, then the input passes, then the groups forgotten on entry to DOWN."""
+        leaving = [port for port, (before, after) in sorted(transitions.items())
+                   if before in SCHEDULED_STATES and after not in SCHEDULED_STATES]
+        emptied = set()
+        for port in leaving:
+            emptied |= self._output_leaves(port)
+        for port in leaving:
             self._input_leaves(port, emptied)
-        if after == DOWN and before != DOWN:
-            for queue in self.queues[port]:
-                queue.known.clear()
-                queue.active.clear()
+        for port, (before, after) in sorted(transitions.items()):
+            if after == DOWN and before != DOWN:
+                for queue in self.queues[port]:
+                    queue.known.clear()
+                    queue.active.clear()
 
     def _output_leaves(self, output):
         """Remove the output from every residue; return the cells whose residue it emptied."""
@@ -578,9 +588,7 @@ class McTrackCycles:
         if phase == 2:
             before = self.shown.get(x - 2, [DOWN] * self.n)
             after = self.shown[x - 1]
-            for port in range(self.n):
-                if before[port] != after[port]:
-                    model.fence(port, before[port], after[port])
+            model.fences({port: (before[port], after[port]) for port in range(self.n) if before[port] != after[port]})
 
         # Activate the inputs of this phase with the candidates chosen two cycles before
         table = self.tables[x - 3]

@@ -469,10 +469,7 @@ async def reset_in_mid_traffic(dut):
 
 TESTCASES = ["release_in_order", "learning_rules", "output_fence", "input_fence_and_readmission",
              "down_forgets_groups", "two_ports_fenced_together", "random_traffic", "reset_in_mid_traffic"]
-KNOWN_ISSUES = {
-    "two_ports_fenced_together": "the reference model applies the fences of one cycle port by port, so the "
-    "input pass of the lower port runs before the output fence of the higher one",
-}
+KNOWN_ISSUES = {}
 
 
 # The 32-port simulator takes long to compile, so its cases run outside the CI test target
