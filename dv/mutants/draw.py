@@ -29,6 +29,7 @@ UNITS = {
     "auction": "dv/unit/auction",
     "commit": "dv/unit/commit",
     "credit": "dv/unit/credit",
+    "mc_track": "dv/unit/mc_track",
 }
 
 # Fixed operator list, tried in this order on a drawn line; the first that applies is used
