@@ -398,12 +398,40 @@ Finished matchings are delivered to commit at phase 3, one a slot, in the order 
 Commit
 ~~~~~~
 
-Commit turns the matching it receives at phase 3 of slot ``m`` into the grants of tx slot ``m + 2``.
+Commit turns the matching it receives at phase 3 of slot ``m`` into the grants of tx slot ``m + 3``. It decides a matching in eight cycles and takes one every slot, so two matchings are in flight: the matching of slot ``m + 1`` makes its edge check before the grants of slot ``m`` are strobed and counted.
 
-1. Edge check. For each matched input ``i`` with output ``o``, a class is eligible when its live estimate, less the grants commit issued for that VOQ that the estimate does not yet include, is nonzero, the output has credit for the class, and both ports are scheduled. Commit picks a boosted eligible class first, then high, then low. An edge with no eligible class is dropped and counted.
+1. Edge check. For each matched input ``i`` with output ``o``, a class is eligible when its live estimate, less the grants commit issued for that VOQ that the estimate does not yet include and less the grant that the matching of slot ``m - 1`` decided for it, is nonzero, the output has credit for the class after the grant that the matching of slot ``m - 1`` decided there, and both ports are scheduled. Commit picks a boosted eligible class first, then high, then low. An edge with no eligible class is dropped and counted.
 2. Fill. Inputs and outputs left idle are matched by two iterations of round-robin request, grant and accept over eligible pairs. Outputs grant the first requesting input at or after their grant pointer, inputs accept the first granting output at or after their accept pointer, and both pointers move one past the partner only on first-iteration accepts. The class is chosen as in the edge check.
 
-The edge check and the fill of the matching delivered in slot ``m`` use the scheduled set that the fence shows in cycles ``4m + 3`` and ``4m + 4``, which is the same in both, and the grant set is masked again with the scheduled set of cycle ``4m + 6`` before it is issued in cycle ``4m + 7``. The fence shows a new state from the second cycle of a slot. A port that enters the scheduled set at the start of slot ``u``, as at readmission, is therefore first granted in tx slot ``u + 2``. A port that leaves it at the start of slot ``u`` is granted for the last time in tx slot ``u``. In tx slot ``u + 1`` its matching edges are dropped and counted, and its fill grants are removed with no second fill.
+The edge check and the fill read the live estimates, boost flags, credit and scheduled set of cycle ``4m + 4``. At that cycle the grants of slot ``m - 1`` are decided but not counted: the credit counts them at the end of cycle ``4m + 7``, and the estimate less commit's own grants takes them off only from the capture of slot ``m + 1``. The matching of slot ``m - 1`` grants at most one cell per VOQ and one per output, so commit forms every edge and pair flag in two forms, as if that matching granted nothing there and as if it took one cell there: the estimate less the own grants must be above zero or above one, and the output must have credit for one cell (``credit_available``) or for two (``credit_available_two``) in the class. Each flag takes the form that the grant of slot ``m - 1`` on its VOQ and on its output and class selects. That grant is taken as the matching decided it, before the mask of its strobe below, so a grant that the mask removes has still been taken off for the matching of slot ``m``. The first-iteration accepts of slot ``m - 1`` move the fill pointers before the fill of slot ``m`` reads them. The grants are therefore those that commit would issue if the grants of slot ``m - 1`` had been counted before cycle ``4m + 4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - ``4m + 3``
+     - Capture of the matching; estimates compared with the own grants issued so far, and with one more
+   * - ``4m + 4``
+     - Both credit flags; the edge check reads its inputs of this cycle
+   * - ``4m + 5``
+     - Edge and pair flags in both forms; the edges and first-iteration grants of slot ``m - 1`` choose between the forms
+   * - ``4m + 6``
+     - The second-iteration grants of slot ``m - 1`` choose between the forms; first-iteration grant
+   * - ``4m + 7``
+     - First-iteration accept
+   * - ``4m + 8``
+     - Second-iteration grant
+   * - ``4m + 9``
+     - Second-iteration accept; the pointers move
+   * - ``4m + 10``
+     - Grant encode and mask with the scheduled set
+   * - ``4m + 11``
+     - Grant strobe; ``trace_valid``, and ``MATCHINGS``, ``CONVERGED`` and ``DROPPED_EDGES`` count
+
+The edge check and the fill of the matching delivered in slot ``m`` use the scheduled set that the fence shows in cycles ``4m + 3`` and ``4m + 4``, which is the same in both, and the grant set is masked again with the scheduled set of cycle ``4m + 10`` before it is strobed in cycle ``4m + 11``. The fence shows a new state from the second cycle of a slot. A port that enters the scheduled set at the start of slot ``u``, as at readmission, is therefore first granted in tx slot ``u + 3``. A port that leaves it at the start of slot ``u`` is granted for the last time in tx slot ``u``. In tx slots ``u + 1`` and ``u + 2`` its matching edges are dropped and counted, and its fill grants are removed with no second fill.
+
+The matching, its grants and its counts are on the trace ports, and counted in ``MATCHINGS``, ``CONVERGED`` and ``DROPPED_EDGES``, in its strobe cycle ``4m + 11``, so a read whose setup cycle is ``4m + 12`` or later includes it.
 
 Every grant set is a partial permutation: at most one grant per input and per output. Commit issues a grant set in every slot, empty when no matching arrived.
 
@@ -414,7 +442,7 @@ Per output and class the fabric keeps 16-bit wrapping counts ``granted``, ``deli
 
 For slot ``s`` the answers are counted at the end of cycle ``4s + 1``, the freed counts of the uplink cells that entered in slot ``s`` are checked in cycle ``4s + 2``, and the grants that commit issues in slot ``s`` are counted at the end of cycle ``4s + 3``. A freed count is ahead of ``granted`` when ``(freed - granted) mod 65536`` is between 1 and 32767, so a count equal to ``granted`` is taken, and a count is never refused for being lower than the last freed count. The two classes are checked separately, so a class that is ahead is refused while the other class is taken. A header with one or both classes refused counts one protocol error. Freed counts are taken whatever the fence state of the egress port.
 
-Commit reads the credit in the edge-check cycle (``4m + 4`` for the matching delivered in slot ``m``), and its grants are counted three cycles later. A freed count taken between the two can be lower than the last freed count, and the outstanding count ``(granted - freed) mod 65536`` can then pass the limit when the grants are counted. The grants are issued and counted all the same, and the class has no credit until the outstanding count is below the limit again. Every grant is therefore within the credit that commit read, and the outstanding count at a grant is below the limit whenever no freed count has raised the outstanding count since commit read it. A new limit is live from the first cycle of a slot, so commit's edge check in that cycle already reads the credit of the new limit, and the limit cannot change between the edge check and the count of its grants.
+``credit_available_two`` shows, per output and class, that the class has credit for two cells: ``limit - ((granted - freed) mod 65536)`` is at least 2. It changes in the same cycles as ``credit_available``. Commit reads both in the edge-check cycle (``4m + 4`` for the matching delivered in slot ``m``), and its grants are counted seven cycles later. The grants of the matching of slot ``m - 1`` are counted between the two, at the end of cycle ``4m + 7``, and commit takes the second flag for an output and class in which that matching decided a grant. A freed count taken between the read and the count can be lower than the last freed count, and the outstanding count ``(granted - freed) mod 65536`` can then pass the limit when the grants are counted. The grants are issued and counted all the same, and the class has no credit until the outstanding count is below the limit again. Every grant is therefore within the credit that commit read, less the grant of the matching before, and the outstanding count at a grant is below the limit whenever no freed count has raised the outstanding count since commit read it and the limit has not been lowered. A new limit is live from the first cycle of a slot, so commit's edge check in that cycle already reads the credit of the new limit. A limit applied at the start of slot ``m + 2`` is live from cycle ``4m + 8``, after the edge check of slot ``m`` and before the count of its grants: those grants are within the old limit and are counted all the same, like the grants after a freed count that moves back, and the matching of slot ``m + 1`` reads the new limit.
 
 Path of a cell
 ~~~~~~~~~~~~~~
@@ -455,11 +483,11 @@ This section follows one cell from its arrival at the ingress card to its depart
      - first phase-3 cycle at or after start + 16
      - The wait is 3, 2, 1 or 0 cycles for contexts 0, 1, 2 and 3. The matching is delivered to commit in slot ``m``.
    * - Commit
-     - ``4m + 3`` to ``4m + 7``
-     - Capture in ``4m + 3``, edge check and fill in ``4m + 4`` to ``4m + 6``, grant strobe in ``4m + 7``.
+     - ``4m + 3`` to ``4m + 11``
+     - Capture in ``4m + 3``, edge check and fill in ``4m + 4`` to ``4m + 9``, grant encode in ``4m + 10``, grant strobe in ``4m + 11``.
    * - link_tx
-     - ``4(m + 2) + 3``
-     - Word 0 of the downlink cell of tx slot ``t = m + 2`` carries the grant with answer slot ``a = t + L``.
+     - ``4(m + 3) + 3``
+     - Word 0 of the downlink cell of tx slot ``t = m + 3`` carries the grant with answer slot ``a = t + L``.
    * - Answer
      - ``4t + 4L - 2 - p``
      - Word 0 of the answer cell is on the receive pins. The cell enters the crossbar in slot ``a``.
@@ -467,9 +495,9 @@ This section follows one cell from its arrival at the ingress card to its depart
      - ``4(a + 1) + 3``
      - The cell leaves on its output in tx slot ``a + 1``.
 
-Report to grant-out through the auction therefore takes ``37 + p`` cycles from the uplink start-of-cell, or ``41 + p`` for report B when ``s mod 4`` is 2, and the cell leaves the crossbar ``L + 9`` or ``L + 10`` slots after slot ``s``.
+Report to grant-out through the auction therefore takes ``41 + p`` cycles from the uplink start-of-cell, or ``45 + p`` for report B when ``s mod 4`` is 2, and the cell leaves the crossbar ``L + 10`` or ``L + 11`` slots after slot ``s``.
 
-At zero load the pair is idle in every matching, so the grant usually comes from commit's fill before any matching that holds the cell is delivered. Commit captures the live estimates at phase 3 (cycle ``4s + 7`` holds both reports of slot ``s``), fills in slot ``s + 2`` and the grant leaves in tx slot ``s + 3``, 17 + ``p`` cycles after the uplink start-of-cell.
+At zero load the pair is idle in every matching, so the grant usually comes from commit's fill before any matching that holds the cell is delivered. Commit captures the live estimates at phase 3 (cycle ``4s + 7`` holds both reports of slot ``s``), fills in slots ``s + 2`` and ``s + 3`` and the grant leaves in tx slot ``s + 4``, 21 + ``p`` cycles after the uplink start-of-cell.
 
 Fence
 -----

@@ -1,9 +1,9 @@
 # Commit: every grant set is a partial permutation, no grant to or from an unscheduled port, and a
 # VOQ holding one cell is granted once (scoreboard, DR-4). NPORTS = 4, unbounded proof by
-# k-induction (depth 24).
+# k-induction (depth 28).
 [options]
 mode prove
-depth 24
+depth 28
 
 [engines]
 smtbmc yices

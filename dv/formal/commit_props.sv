@@ -12,6 +12,7 @@ module chx_commit_props
     input occ_t        [NPORTS-1:0][  NPORTS-1:0][NCLASSES-1:0] weight_estimate,
     input logic        [NPORTS-1:0][  NPORTS-1:0][NCLASSES-1:0] weight_boost,
     input logic        [NPORTS-1:0][NCLASSES-1:0]               credit_available,
+    input logic        [NPORTS-1:0][NCLASSES-1:0]               credit_available_two,
     input logic        [NPORTS-1:0]                             fence_scheduled,
     input port_t                                                tracked_input,
     input port_t                                                tracked_output,
@@ -76,6 +77,7 @@ module chx_commit_props
       .weight_estimate        (weight_estimate),
       .weight_boost           (weight_boost),
       .credit_available       (credit_available),
+      .credit_available_two   (credit_available_two),
       .fence_scheduled        (fence_scheduled),
       .commit_grant           (commit_grant),
       .commit_grant_strobe    (commit_grant_strobe),
@@ -168,6 +170,7 @@ module chx_commit_props
       assume (int'(tracked_input) < NPORTS);
       assume (int'(tracked_output) < NPORTS);
       assume (!auction_commit_info.valid || slot_phase == STROBE_PHASE);
+      assume ((credit_available_two & ~credit_available) == '0);
       for (int unsigned port = 0; port < NPORTS; port++) begin
         assume (!auction_commit_assigned[port] || int'(auction_commit_output[port]) < NPORTS);
         assume ((match_to_output[port] & (match_to_output[port] - 1'b1)) == '0);
@@ -214,14 +217,22 @@ module chx_commit_props
   end
 
   // Same rule on every VOQ with free estimates, as the bound checker states it: the strobe cycle
-  // captures the next set, and the grants of this strobe and the one before may both be missing
-  // from the estimate then
-  logic [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] granted_hit;
-  logic [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] granted_before_q;
-  logic [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] exhausted_q;
+  // captures the matching strobed two strobes later, and the grants of this strobe, the one
+  // before and the one between may all be missing from the estimate it reads. The cells left
+  // are signed counts; at most three own grants are taken off, so an estimate above four is
+  // held as four.
+  localparam int unsigned LEFT_W = 4;
+  localparam int unsigned LEFT_CAP = 4;
+
+  typedef logic signed [LEFT_W-1:0] left_t;
+
+  logic  [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] granted_hit;
+  logic  [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] granted_before_q;
+  left_t [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] estimate_capped;
+  left_t [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] left_next_q;
+  left_t [NPORTS-1:0][NPORTS-1:0][NCLASSES-1:0] left_due_q;
 
   always_comb begin
-    granted_hit = '0;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
         for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
@@ -229,6 +240,9 @@ module chx_commit_props
               && commit_grant[input_port].valid
               && commit_grant[input_port].port == port_t'(output_port)
               && commit_grant[input_port].cls == class_t'(cls);
+          estimate_capped[input_port][output_port][cls] =
+              weight_estimate[input_port][output_port][cls] > occ_t'(LEFT_CAP) ?
+              left_t'(LEFT_CAP) : left_t'(weight_estimate[input_port][output_port][cls]);
         end
       end
     end
@@ -237,16 +251,19 @@ module chx_commit_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       granted_before_q <= '0;
-      exhausted_q      <= '0;
+      left_next_q      <= {NPORTS{{NPORTS{{NCLASSES{left_t'(LEFT_CAP)}}}}}};
+      left_due_q       <= {NPORTS{{NPORTS{{NCLASSES{left_t'(LEFT_CAP)}}}}}};
     end else if (commit_grant_strobe) begin
       granted_before_q <= granted_hit;
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
         for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
           for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
-            exhausted_q[input_port][output_port][cls] <=
-                weight_estimate[input_port][output_port][cls]
-                <= occ_t'(granted_hit[input_port][output_port][cls])
-                 + occ_t'(granted_before_q[input_port][output_port][cls]);
+            left_next_q[input_port][output_port][cls] <=
+                estimate_capped[input_port][output_port][cls]
+                - left_t'(granted_hit[input_port][output_port][cls])
+                - left_t'(granted_before_q[input_port][output_port][cls]);
+            left_due_q[input_port][output_port][cls] <= left_next_q[input_port][output_port][cls]
+                - left_t'(granted_hit[input_port][output_port][cls]);
           end
         end
       end
@@ -255,7 +272,14 @@ module chx_commit_props
 
   always_comb begin
     if (rst_n) begin
-      assert ((granted_hit & exhausted_q) == '0);
+      for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+        for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
+          for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
+            assert (!granted_hit[input_port][output_port][cls]
+                    || left_due_q[input_port][output_port][cls] > left_t'(0));
+          end
+        end
+      end
     end
   end
 

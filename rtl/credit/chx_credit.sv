@@ -20,6 +20,7 @@ module chx_credit
     input  logic    [NPORTS-1:0]               rx_credit_freed_valid,
     input  credit_t [NPORTS-1:0][NCLASSES-1:0] rx_credit_freed,
     output logic    [NPORTS-1:0][NCLASSES-1:0] credit_available,
+    output logic    [NPORTS-1:0][NCLASSES-1:0] credit_available_two,
     output credit_t [NPORTS-1:0][NCLASSES-1:0] credit_tx_delivered,
     output credit_t [NPORTS-1:0][NCLASSES-1:0] credit_tx_freed,
     output logic    [NPORTS-1:0]               credit_csr_freed_refused
@@ -73,6 +74,8 @@ module chx_credit
   credit_t [NPORTS-1:0][NCLASSES-1:0] outstanding_q;
   logic    [NPORTS-1:0][NCLASSES-1:0] available_q;
   logic    [NPORTS-1:0][NCLASSES-1:0] available_next;
+  logic    [NPORTS-1:0][NCLASSES-1:0] available_two_q;
+  logic    [NPORTS-1:0][NCLASSES-1:0] available_two_next;
   logic    [NPORTS-1:0][NCLASSES-1:0] freed_ahead;
   logic    [NPORTS-1:0][NCLASSES-1:0] freed_accept;
   credit_t [NPORTS-1:0][NCLASSES-1:0] outstanding_next;
@@ -180,15 +183,28 @@ module chx_credit
   // possible event is made in parallel so the event decode only selects.
   // On cfg_apply the flag is loaded against the staged limit, which is live
   // from the next edge, so commit's first read of a new limit already sees it.
+  // The second flag, available with at least two, is the same compare with
+  // one more outstanding cell, one bit wider so that it never wraps. Commit
+  // reads it where the matching before may still take one cell.
   always_comb begin
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
         credit_t limit;
         credit_t freed_outstanding;
+        credit_t outstanding_after;
         limit = cfg_apply ? cfg_staged_credit_limit[output_port][cls]
             : cfg_credit_limit[output_port][cls];
         freed_outstanding = granted_q[output_port][cls] - rx_credit_freed[output_port][cls];
         available_load[output_port][cls] = outstanding_load[output_port][cls] || cfg_apply;
+        if (freed_accept[output_port][cls]) begin
+          outstanding_after = freed_outstanding;
+        end else if (grant_hit[output_port][cls]) begin
+          outstanding_after = outstanding_q[output_port][cls] + 1'b1;
+        end else if (return_hit[output_port][cls]) begin
+          outstanding_after = outstanding_q[output_port][cls] - 1'b1;
+        end else begin
+          outstanding_after = outstanding_q[output_port][cls];
+        end
         if (freed_accept[output_port][cls]) begin
           available_next[output_port][cls] = freed_outstanding < limit;
         end else if (grant_hit[output_port][cls]) begin
@@ -198,6 +214,8 @@ module chx_credit
         end else begin
           available_next[output_port][cls] = outstanding_q[output_port][cls] < limit;
         end
+        available_two_next[output_port][cls] =
+            {1'b0, outstanding_after} + (CREDIT_W + 1)'(1) < {1'b0, limit};
       end
     end
   end
@@ -205,12 +223,14 @@ module chx_credit
   // The live limit leaves reset at CREDIT_LIMIT_RESET with nothing outstanding
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      available_q <= {NPORTS{{NCLASSES{CREDIT_LIMIT_RESET != '0}}}};
+      available_q     <= {NPORTS{{NCLASSES{CREDIT_LIMIT_RESET != '0}}}};
+      available_two_q <= {NPORTS{{NCLASSES{CREDIT_LIMIT_RESET > credit_t'(1)}}}};
     end else begin
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
         for (int unsigned cls = 0; cls < NCLASSES; cls++) begin
           if (available_load[output_port][cls]) begin
-            available_q[output_port][cls] <= available_next[output_port][cls];
+            available_q[output_port][cls]     <= available_next[output_port][cls];
+            available_two_q[output_port][cls] <= available_two_next[output_port][cls];
           end
         end
       end
@@ -230,6 +250,7 @@ module chx_credit
   end
 
   assign credit_available = available_q;
+  assign credit_available_two = available_two_q;
   assign credit_tx_delivered = delivered_q;
   assign credit_tx_freed = freed_q;
   assign credit_csr_freed_refused = freed_refused_q;

@@ -17,11 +17,14 @@ module chx_credit_checker
     input logic                               freed_take_q,
     input logic    [NPORTS-1:0][NCLASSES-1:0] grant_hit,
     input credit_t [NPORTS-1:0][NCLASSES-1:0] outstanding_q,
-    input logic    [NPORTS-1:0][NCLASSES-1:0] credit_available
+    input logic    [NPORTS-1:0][NCLASSES-1:0] credit_available,
+    input logic    [NPORTS-1:0][NCLASSES-1:0] credit_available_two
 );
 
-  // Commit reads availability in phase 0 and strobes its grants in phase 3
-  localparam int unsigned CHOICE_TO_GRANT = 3;
+  // Commit reads availability in phase 0 and strobes its grants in phase 3 of
+  // the next slot, and the grants of the matching before are counted between
+  localparam int unsigned CHOICE_TO_GRANT = 7;
+  localparam int unsigned STROBE_CYCLES = 4;
 
   // Grants and answers per output
   logic [NPORTS-1:0][NPORTS-1:0] grant_to_output;
@@ -40,14 +43,21 @@ module chx_credit_checker
     end
   end
 
-  // Availability as commit read it
+  // Availability as commit read it, with one cell and with two, and the grants
+  // of the strobe before
   logic [CHOICE_TO_GRANT-1:0][NPORTS-1:0][NCLASSES-1:0] available_seen_q;
+  logic [CHOICE_TO_GRANT-1:0][NPORTS-1:0][NCLASSES-1:0] available_two_seen_q;
+  logic [  STROBE_CYCLES-1:0][NPORTS-1:0][NCLASSES-1:0] grant_hit_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      available_seen_q <= '0;
+      available_seen_q     <= '0;
+      available_two_seen_q <= '0;
+      grant_hit_seen_q     <= '0;
     end else begin
-      available_seen_q <= {available_seen_q[CHOICE_TO_GRANT-2:0], credit_available};
+      available_seen_q     <= {available_seen_q[CHOICE_TO_GRANT-2:0], credit_available};
+      available_two_seen_q <= {available_two_seen_q[CHOICE_TO_GRANT-2:0], credit_available_two};
+      grant_hit_seen_q     <= {grant_hit_seen_q[STROBE_CYCLES-2:0], grant_hit};
     end
   end
 
@@ -110,14 +120,34 @@ module chx_credit_checker
             cfg_credit_limit[output_port][cls]
         );
 
-      // Every grant had the credit commit saw when it chose it
-      // The outstanding count itself may pass the limit at such a grant, because
-      // a freed count that moves freed back is taken after commit's choice.
+      // The second flag is the first with one more cell outstanding
       assert property (@(posedge clk) disable iff (!rst_n)
-          grant_hit[output_port][cls] |-> available_seen_q[CHOICE_TO_GRANT-1][output_port][cls])
+          credit_available_two[output_port][cls]
+          == ({1'b0, outstanding_q[output_port][cls]} + 1'b1
+              < {1'b0, cfg_credit_limit[output_port][cls]}))
       else
         $error(
-            "credit output %0d class %0d: granted without credit three cycles before",
+            "credit output %0d class %0d: available with two %0b at %0d outstanding, limit %0d",
+            output_port,
+            cls,
+            credit_available_two[output_port][cls],
+            outstanding_q[output_port][cls],
+            cfg_credit_limit[output_port][cls]
+        );
+
+      // Every grant had the credit commit saw when it chose it: one cell, or two
+      // when the strobe before granted the same output and class
+      // The outstanding count itself may pass the limit at such a grant, because
+      // a freed count that moves freed back, or a lower limit, is taken after
+      // commit's choice.
+      assert property (@(posedge clk) disable iff (!rst_n)
+          grant_hit[output_port][cls] |->
+          (grant_hit_seen_q[STROBE_CYCLES-1][output_port][cls]
+           ? available_two_seen_q[CHOICE_TO_GRANT-1][output_port][cls]
+           : available_seen_q[CHOICE_TO_GRANT-1][output_port][cls]))
+      else
+        $error(
+            "credit output %0d class %0d: granted without the credit read seven cycles before",
             output_port,
             cls
         );
@@ -142,5 +172,6 @@ bind chx_credit chx_credit_checker #(
     .freed_take_q           (freed_take_q),
     .grant_hit              (grant_hit),
     .outstanding_q          (outstanding_q),
-    .credit_available       (credit_available)
+    .credit_available       (credit_available),
+    .credit_available_two   (credit_available_two)
 );

@@ -52,8 +52,8 @@ package chx_pkg;
   localparam int unsigned GRANT_EST_MAX = 6;
   // Commit: cycles from a matching's strobe (phase 3 of slot m) to its grant strobe, and the tx slot
   // of those grants counted from m
-  localparam int unsigned COMMIT_CYCLES = 4;
-  localparam int unsigned COMMIT_TX_SLOT_AHEAD = 2;
+  localparam int unsigned COMMIT_CYCLES = 8;
+  localparam int unsigned COMMIT_TX_SLOT_AHEAD = 3;
 
   // Auction
   localparam int unsigned NCONTEXTS = 4;

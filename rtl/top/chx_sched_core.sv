@@ -68,6 +68,7 @@ module chx_sched_core
   est_update_t [NPORTS-1:0] track_weight_update;
   logic [NPORTS-1:0] track_fence_round_done;
   logic [NPORTS-1:0][NCLASSES-1:0] credit_available;
+  logic [NPORTS-1:0][NCLASSES-1:0] credit_available_two;
   weight_t [NPORTS-1:0][NPORTS-1:0] weight_matrix;
   pair_cells_t [NPORTS-1:0][NPORTS-1:0] weight_pair_cells;
   weight_t weight_epsilon;
@@ -201,6 +202,7 @@ module chx_sched_core
       .weight_estimate        (weight_estimate),
       .weight_boost           (weight_boost),
       .credit_available       (credit_available),
+      .credit_available_two   (credit_available_two),
       .fence_scheduled        (fence_scheduled),
       .commit_grant           (commit_grant),
       .commit_grant_strobe    (commit_grant_strobe),
@@ -230,6 +232,7 @@ module chx_sched_core
       .rx_credit_freed_valid   (rx_credit_freed_valid),
       .rx_credit_freed         (rx_credit_freed),
       .credit_available        (credit_available),
+      .credit_available_two    (credit_available_two),
       .credit_tx_delivered     (credit_tx_delivered),
       .credit_tx_freed         (credit_tx_freed),
       .credit_csr_freed_refused(credit_csr_freed_refused)
