@@ -32,18 +32,6 @@ module chx_commit
     output port_t       [NPORTS-1:0]                             trace_match_output
 );
 
-  // A matching delivered in cycle 4m + 3 is strobed in cycle 4m + 3 + COMMIT_CYCLES. The stages,
-  // by cycle after the delivery of slot m (the next matching runs four cycles behind):
-  //   4m + 3   capture: matching, open flags against the scoreboard in two forms, boost flags
-  //   4m + 4   credit: at least one and at least two per output and class
-  //   4m + 5   forms: pair and edge flags as if the matching before granted nothing where it has
-  //            not yet decided, and as if its second-iteration offer there is accepted
-  //   4m + 6   first grant, after the form is taken by the second accept of the matching before
-  //   4m + 7   first accept
-  //   4m + 8   second grant; the first iteration's grants are handed to the next matching
-  //   4m + 9   second accept; pointers move
-  //   4m + 10  grant encode, fence mask and scoreboard issue
-  //   4m + 11  grant strobe, trace and counter pulses
   localparam int unsigned SLOT_CYCLES = 2 ** PHASE_W;
   localparam int unsigned TX_SLOT_AHEAD = COMMIT_TX_SLOT_AHEAD;
 
