@@ -301,8 +301,14 @@ module chx_commit
   port_mask_t                           output_kept_a;
   port_mask_t                           output_kept_b;
 
-  port_mask_t  [NPORTS-1:0]             pair_ok_a_q;
-  port_mask_t  [NPORTS-1:0]             pair_ok_b_q;
+  port_mask_t                           input_kept_a;
+  port_mask_t                           input_kept_b;
+  port_mask_t  [NPORTS-1:0]             request_aa_q;
+  port_mask_t  [NPORTS-1:0]             request_ab_q;
+  port_mask_t  [NPORTS-1:0]             request_ba_q;
+  port_mask_t  [NPORTS-1:0]             request_bb_q;
+  port_mask_t                           input_kept_a_q;
+  port_mask_t                           input_kept_b_q;
   class_t      [NPORTS-1:0][NPORTS-1:0] pair_class_a_q;
   class_t      [NPORTS-1:0][NPORTS-1:0] pair_class_b_q;
   port_mask_t                           output_kept_a_q;
@@ -363,19 +369,28 @@ module chx_commit
     end
   end
 
-  // The matching is a partial permutation, so each output has at most one edge
+  // Keep edges in both forms, per output and per input
+  // The matching is a partial permutation, so each output and each input has at most one edge.
   always_comb begin
     output_kept_a = '0;
     output_kept_b = '0;
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
       output_kept_a = output_kept_a | (edge_q[input_port] & pair_ok_a[input_port]);
       output_kept_b = output_kept_b | (edge_q[input_port] & pair_ok_b[input_port]);
+      input_kept_a[input_port] = |(edge_q[input_port] & pair_ok_a[input_port]);
+      input_kept_b[input_port] = |(edge_q[input_port] & pair_ok_b[input_port]);
     end
   end
 
   always_ff @(posedge clk) begin
-    pair_ok_a_q     <= pair_ok_a;
-    pair_ok_b_q     <= pair_ok_b;
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      request_aa_q[input_port] <= pair_ok_a[input_port] & {NPORTS{!input_kept_a[input_port]}};
+      request_ab_q[input_port] <= pair_ok_a[input_port] & {NPORTS{!input_kept_b[input_port]}};
+      request_ba_q[input_port] <= pair_ok_b[input_port] & {NPORTS{!input_kept_a[input_port]}};
+      request_bb_q[input_port] <= pair_ok_b[input_port] & {NPORTS{!input_kept_b[input_port]}};
+    end
+    input_kept_a_q  <= input_kept_a;
+    input_kept_b_q  <= input_kept_b;
     pair_class_a_q  <= pair_class_a;
     pair_class_b_q  <= pair_class_b;
     output_kept_a_q <= output_kept_a;
@@ -383,14 +398,15 @@ module chx_commit
   end
 
   // First grant (4m + 6)
-  // Each output takes the form that the matching before's second accept
-  // chose for it, registered in the cycle before. An input is idle unless the
-  // output of its edge is kept.
+  // Each request takes one of four registered forms, by the second accept of
+  // the matching before on its output and on the output of its input's edge.
+  // Both selects come straight from flops, so no reduction lies ahead of the
+  // pick.
 
   port_mask_t                          taken_second_q;
+  port_mask_t                          input_taken_q;
   port_mask_t                          output_kept;
   port_mask_t                          input_kept;
-  port_mask_t [NPORTS-1:0]             pair_ok;
   class_t     [NPORTS-1:0][NPORTS-1:0] pair_class_sel;
   port_mask_t [NPORTS-1:0]             first_request_by_output;
   port_mask_t [NPORTS-1:0]             first_grant_by_output;
@@ -407,10 +423,9 @@ module chx_commit
                                                              : output_kept_a_q[output_port];
     end
     for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-      input_kept[input_port] = |(edge_q[input_port] & output_kept);
+      input_kept[input_port] = input_taken_q[input_port] ? input_kept_b_q[input_port]
+                                                         : input_kept_a_q[input_port];
       for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
-        pair_ok[input_port][output_port] = taken_second_q[output_port]
-            ? pair_ok_b_q[input_port][output_port] : pair_ok_a_q[input_port][output_port];
         pair_class_sel[input_port][output_port] = taken_second_q[output_port]
             ? pair_class_b_q[input_port][output_port] : pair_class_a_q[input_port][output_port];
       end
@@ -422,8 +437,18 @@ module chx_commit
   always_comb begin
     for (int unsigned output_port = 0; output_port < NPORTS; output_port++) begin
       for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
-        first_request_by_output[output_port][input_port] = pair_ok[input_port][output_port]
-            && !input_kept[input_port];
+        case ({
+          taken_second_q[output_port], input_taken_q[input_port]
+        })
+          2'b00:
+          first_request_by_output[output_port][input_port] = request_aa_q[input_port][output_port];
+          2'b01:
+          first_request_by_output[output_port][input_port] = request_ab_q[input_port][output_port];
+          2'b10:
+          first_request_by_output[output_port][input_port] = request_ba_q[input_port][output_port];
+          default:
+          first_request_by_output[output_port][input_port] = request_bb_q[input_port][output_port];
+        endcase
       end
     end
   end
@@ -586,6 +611,7 @@ module chx_commit
   port_mask_t [NPORTS-1:0] second_accept_q;
   port_mask_t [NPORTS-1:0] first_accept_by_output;
   port_mask_t              output_taken_second;
+  port_mask_t              input_taken_second;
 
   for (genvar input_port = 0; input_port < NPORTS; input_port++) begin : g_second_accept
     chx_commit_pick #(
@@ -604,13 +630,22 @@ module chx_commit
     end
   end
 
+  // Take each output's accept to the input of the next matching's edge into it
+  always_comb begin
+    for (int unsigned input_port = 0; input_port < NPORTS; input_port++) begin
+      input_taken_second[input_port] = |(edge_q[input_port] & output_taken_second);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       second_accept_q <= '0;
       taken_second_q  <= '0;
+      input_taken_q   <= '0;
     end else if (slot_phase == SECOND_ACCEPT_PHASE) begin
       second_accept_q <= second_accept;
       taken_second_q  <= output_taken_second;
+      input_taken_q   <= input_taken_second;
     end
   end
 
