@@ -50,16 +50,16 @@ Unit timing
      - taken before the bank read addresses were named for the checker, which changes no logic
    * - commit
      - 8 ports
-     - +1,031.6 ps
-     - 6,143
+     - +925.7 ps
+     - 10,600
      - ``timing-commit8``
-     -
+     - two matchings in flight
    * - commit
      - 32 ports
-     - -554.8 ps, missed
-     - 82,756
+     - -1,150.9 ps, missed
+     - 139,933
      - ``timing-commit32``, ``CHX_KEEP_NAMES=1``
-     - see `commit`_
+     - first form, see `commit`_
    * - credit
      - 32 ports
      - +440.5 ps
@@ -147,7 +147,9 @@ At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 reg
 commit
 ~~~~~~
 
-commit misses by 554.8 ps at 32 ports. The capture cycle registers the open flags with both scheduled bits and the matching's valid bit folded in, and for each output the open and boost flags of its matching edge. In the edge cycle each output forms its kept flag from its own credit, and each input takes its kept flag through one multiplexer selected by its registered output number, so the edge cycle reads no fence and reduces no row or column before the first-iteration pick. The first-iteration output mask is applied at the second accept instead of the second grant, the round-robin pointers are held as port numbers, and one flag per pair holds what a boost does to the class pick. The worst path runs from ``accept_pointer_q`` through the pointer decode, the second-iteration accept pick and the grant encode into ``issued_grant_q``, 17 gates and 34 wire buffers (1.3 ns). The next endpoints are ``first_offer_q`` (-551.3 ps), ``second_grant_q`` (-405.7 ps) and, in the capture cycle, ``edge_open_by_output_q`` (-199.5 ps).
+Commit decides a matching in eight cycles with two matchings in flight, so that every round-robin pick has a cycle of its own. The pointers are held as masks, and the grant encode has its own cycle after the second accept. The worst path is the one between the second accept of one matching and the first grant of the next, because that accept chooses the form of the next matching's flags. At 8 ports it meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) the first form, which took the form of each flag in the first-grant cycle, missed by 1,150.9 ps with 139,933 cells. Its worst path ran from ``taken_second_q`` through the form multiplexer of the kept flag, the gather of each input's kept flag across its row and that flag's fanout to every output's pick into ``first_offer_q``, 20 gates and 55 wire buffers, and the 400 worst endpoints were all ``first_offer_q``. The committed form registers every first-grant request in four forms, one for each choice of the second accept of the matching before on the request's output and on the output of its input's edge. That accept is taken to the edge inputs in the second-accept cycle, so both selects come from flops and the first pick has no reduction ahead of it. A 32-port run of the committed form has not finished, so the table gives the first form's figure.
+
+The forms below are release 1.0's, in which commit decided a matching within one slot. That design missed by 554.8 ps at 32 ports. The capture cycle registered the open flags with both scheduled bits and the matching's valid bit folded in, and for each output the open and boost flags of its matching edge. In the edge cycle each output formed its kept flag from its own credit, and each input took its kept flag through one multiplexer selected by its registered output number, so the edge cycle read no fence and reduced no row or column before the first-iteration pick. The first-iteration output mask was applied at the second accept instead of the second grant, the round-robin pointers were held as port numbers, and one flag per pair held what a boost does to the class pick. The worst path ran from ``accept_pointer_q`` through the pointer decode, the second-iteration accept pick and the grant encode into ``issued_grant_q``, 17 gates and 34 wire buffers (1.3 ns). The next endpoints were ``first_offer_q`` (-551.3 ps), ``second_grant_q`` (-405.7 ps) and, in the capture cycle, ``edge_open_by_output_q`` (-199.5 ps).
 
 The forms before it are kept here because they show where the wire goes. With the matching's valid bit folded into the captured pair flags, the unit missed by 612.7 ps (87,664 cells) on a path from ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``, and the next endpoints were ``second_grant_q`` (-239.9 ps) and ``fill_request_q`` (-147.0 ps). Two further attempts moved the fence and credit masks out of the first pick, per pair and then per output, and gave -949.6 and -1,320.2 ps, because they turned input-pin fanout into long internal nets. At 16 ports the second attempt looked better than the fold, so a smaller size does not predict the 32-port result.
 
@@ -195,7 +197,7 @@ The registered-request pick was then built in the three forms below and timed at
 
 The third form differs from the first only in the pointers and the boost flags, which take 9% of the cell area away. Its ``first_offer_q`` path moved from -1,034.2 to -551.3 ps with the same logic on it, which again shows how much of the slack is placement. In the first form the multiplexer and the idle fanout took 1.5 ns of the worst path before the pick began. Each pick still reads one request bit from every row and drives one offer to every row, so any form of the edge cycle crosses the pair array at least twice inside the pick, once more for the idle flags and once more for the credit of each edge.
 
-A pipeline cycle in the fill does not relax the edge cycle. Commit reads the credit in the edge-check cycle, and the credit unit counts the grants at the end of the strobe cycle, so the next matching's credit read must come after that count. The edge check, both fill iterations and the grant encode therefore lie on a loop of one slot from the credit read to the strobe, and a longer pipeline delays that loop without shortening it. The scoreboard has a loop of the same kind from the issue to the next capture, which commit could open by itself by comparing each estimate with both the live count and the count plus one and choosing by the grant set still in flight. The credit loop can be opened only if the credit unit shows in the capture cycle the credit that the edge cycle will see, which is a change of the credit interface.
+In release 1.0 a pipeline cycle in the fill did not relax the edge cycle. Commit read the credit in the edge-check cycle, and the credit unit counts the grants at the end of the strobe cycle, so the next matching's credit read had to come after that count. The edge check, both fill iterations and the grant encode therefore lay on a loop of one slot from the credit read to the strobe, and the scoreboard had a loop of the same kind from the issue to the next capture. The present design opens both loops with the two forms and the second credit flag. What is left on the loop of one slot is the four picks and the choice of form, because the second accept of one matching decides the requests of the next matching's first grant.
 
 auction
 ~~~~~~~
