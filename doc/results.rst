@@ -56,10 +56,10 @@ Unit timing
      - two matchings in flight
    * - commit
      - 32 ports
-     - -1,150.9 ps, missed
-     - 139,933
+     - -1,068.1 ps, missed
+     - 152,091
      - ``timing-commit32``, ``CHX_KEEP_NAMES=1``
-     - first form, see `commit`_
+     - see `commit`_
    * - credit
      - 32 ports
      - +440.5 ps
@@ -147,7 +147,7 @@ At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 reg
 commit
 ~~~~~~
 
-Commit decides a matching in eight cycles with two matchings in flight, so that every round-robin pick has a cycle of its own. The pointers are held as masks, and the grant encode has its own cycle after the second accept. The worst path is the one between the second accept of one matching and the first grant of the next, because that accept chooses the form of the next matching's flags. At 8 ports it meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) the first form, which took the form of each flag in the first-grant cycle, missed by 1,150.9 ps with 139,933 cells. Its worst path ran from ``taken_second_q`` through the form multiplexer of the kept flag, the gather of each input's kept flag across its row and that flag's fanout to every output's pick into ``first_offer_q``, 20 gates and 55 wire buffers, and the 400 worst endpoints were all ``first_offer_q``. The committed form registers every first-grant request in four forms, one for each choice of the second accept of the matching before on the request's output and on the output of its input's edge. That accept is taken to the edge inputs in the second-accept cycle, so both selects come from flops and the first pick has no reduction ahead of it. A 32-port run of the committed form has not finished, so the table gives the first form's figure.
+Commit decides a matching in eight cycles with two matchings in flight, so that every round-robin pick has a cycle of its own. The pointers are held as masks, and the grant encode has its own cycle after the second accept. The worst path is the one between the second accept of one matching and the first grant of the next, because that accept chooses the form of the next matching's flags. At 8 ports it meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) the first form, which took the form of each flag in the first-grant cycle, missed by 1,150.9 ps with 139,933 cells. Its worst path ran from ``taken_second_q`` through the form multiplexer of the kept flag, the gather of each input's kept flag across its row and that flag's fanout to every output's pick into ``first_offer_q``, 20 gates and 55 wire buffers, and the 400 worst endpoints were all ``first_offer_q``. The committed form registers every first-grant request in four forms, one for each choice of the second accept of the matching before on the request's output and on the output of its input's edge. That accept is taken to the edge inputs in the second-accept cycle, so both selects come from flops and the first pick has no reduction ahead of it. It misses by 1,068.1 ps with 152,091 cells. The worst path now runs from ``prior_offer_q`` through the second-accept pick, the reduction of each output's accept and its gather into the edge input into ``input_taken_q``, 20 gates and 41 wire buffers. The next endpoints are the four registered request forms of the form cycle (``request_ab_q`` -780.0 ps), ``first_accept_q`` (-433.6 ps) and ``accept_from_q`` (-420.1 ps), and ``first_offer_q`` is no longer among the 400 worst. Both forms of the pipeline miss by more than release 1.0's design, because the choice of form for the next matching's first grant still costs a column reduction and a row gather on the loop of one slot, and the pair flags in two forms add about 70% to the cells.
 
 The forms below are release 1.0's, in which commit decided a matching within one slot. That design missed by 554.8 ps at 32 ports. The capture cycle registered the open flags with both scheduled bits and the matching's valid bit folded in, and for each output the open and boost flags of its matching edge. In the edge cycle each output formed its kept flag from its own credit, and each input took its kept flag through one multiplexer selected by its registered output number, so the edge cycle read no fence and reduced no row or column before the first-iteration pick. The first-iteration output mask was applied at the second accept instead of the second grant, the round-robin pointers were held as port numbers, and one flag per pair held what a boost does to the class pick. The worst path ran from ``accept_pointer_q`` through the pointer decode, the second-iteration accept pick and the grant encode into ``issued_grant_q``, 17 gates and 34 wire buffers (1.3 ns). The next endpoints were ``first_offer_q`` (-551.3 ps), ``second_grant_q`` (-405.7 ps) and, in the capture cycle, ``edge_open_by_output_q`` (-199.5 ps).
 
