@@ -273,11 +273,11 @@ The loop latency ``L`` is a register, from 2 to 64 slots. A grant in the downlin
 
 The reports in the uplink cell that enters in slot ``s`` reflect the VOQ after the card has served every grant whose answer slot is at most ``s``, and none later. A report's grant count is the card's cumulative count of grants it served with a data cell for that VOQ, mod 4096.
 
-A grant needs a nonzero estimate as commit sees it. For the grants of tx slot ``t`` that is the estimate after the reports of slot ``t - 3``, less the grants of the VOQ that commit issued for tx slots ``t - 2`` and ``t - 1``. The reports of slots ``t - 2`` and ``t - 1`` are applied before the grant is charged. When one of them lowers the estimate, which happens only after a served cell that the fabric did not forward, the estimate can fall below zero at the grant, and the grant is answered with an idle cell unless a new cell has arrived.
+A grant needs a nonzero estimate as commit sees it. For the grants of tx slot ``t`` that is the estimate after the reports of slot ``t - 4``, less the grants of the VOQ that commit issued or decided for tx slots ``t - 3`` to ``t - 1``. The reports of slots ``t - 3`` to ``t - 1`` are applied before the grant is charged. When one of them lowers the estimate, which happens only after a served cell that the fabric did not forward, the estimate can fall below zero at the grant, and the grant is answered with an idle cell unless a new cell has arrived.
 
-The fabric therefore charges no more grants against a report than the occupancy it carried, apart from the two grants decided before commit sees it, and those are in flight when they are charged. ``(G - C) mod 4096`` stays at or below the larger of ``VOQ_LIMIT`` and the grants in flight (at most ``L + 1``). Both are below the grant count modulus, so the count never wraps ahead of the card, however many reports of a VOQ are lost in a row. A VOQ limit at or above the modulus would let the fabric grant a cell twice.
+The fabric therefore charges no more grants against a report than the occupancy it carried, apart from the three grants decided before commit sees it, and those are in flight when they are charged. ``(G - C) mod 4096`` stays at or below the larger of ``VOQ_LIMIT`` and the grants in flight (at most ``L + 1``). Both are below the grant count modulus, so the count never wraps ahead of the card, however many reports of a VOQ are lost in a row. A VOQ limit at or above the modulus would let the fabric grant a cell twice.
 
-A data cell that the card served and the fabric did not forward (a header error, a mismatch, or an answer outside its slot) leaves the estimate one cell high until the fabric accepts the next report of that VOQ. A grant issued on that excess is answered with an idle cell and counted as an empty slot, so no cell is lost uncounted and none is forwarded twice. Note that the write-off of such a grant restores the excess, so the missing cell can be granted again in every loop until commit sees the report (the grants of tx slots up to ``r + 2`` for a report in slot ``r``). On the 32-port build, where a VOQ can go 32 slots between reports, one late cell at ``L = 3`` cost five empty slots besides its own. A grant lost on the downlink is answered idle and written off at its answer slot, so the estimate is low by one until then and never high. Once a report is accepted, the estimate equals the card's occupancy less the grants still in flight, or zero if those are more.
+A data cell that the card served and the fabric did not forward (a header error, a mismatch, or an answer outside its slot) leaves the estimate one cell high until the fabric accepts the next report of that VOQ. A grant issued on that excess is answered with an idle cell and counted as an empty slot, so no cell is lost uncounted and none is forwarded twice. Note that the write-off of such a grant restores the excess, so the missing cell can be granted again in every loop until commit sees the report (the grants of tx slots up to ``r + 3`` for a report in slot ``r``). On the 32-port build, where a VOQ can go 32 slots between reports, one late cell at ``L = 3`` cost five empty slots besides its own. A grant lost on the downlink is answered idle and written off at its answer slot, so the estimate is low by one until then and never high. Once a report is accepted, the estimate equals the card's occupancy less the grants still in flight, or zero if those are more.
 
 Every VOQ is reported at least once every 32 slots. Report A walks the card's VOQs round-robin. On the 32-port build report B walks the other half of the VOQs round-robin. On the 8-port build report A covers all 16 VOQs every 16 slots and report B reports the VOQ with the oldest unreported change. A full report round is 16 slots on the 8-port build and 32 on the 32-port build.
 

@@ -378,7 +378,7 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears i
 
 ``PROTOCOL_ERRORS`` of port ``p`` counts three kinds of event, each once: a report in the uplink of port ``p`` that names a port at or above ``NPORTS``, a report in that uplink whose occupancy is above ``VOQ_LIMIT``, and a freed count from that uplink that is refused because it would put freed ahead of granted. Each is counted. For the uplink cell that enters the crossbar in slot ``s``, a refused freed count is counted at the end of cycle ``4s + 3``, an error in report A at the end of cycle ``4s + 5`` and an error in report B at the end of cycle ``4s + 6``, so a read whose setup cycle follows that cycle includes it.
 
-``MATCHINGS`` and ``CONVERGED`` count a matching, and ``DROPPED_EDGES`` the edges commit dropped from it, at the end of the cycle in which it is on ``trace_valid``. For a matching delivered to commit in slot ``m`` that is cycle ``4m + 7``, so a read whose setup cycle is ``4m + 8`` or later includes it and a read whose setup cycle is ``4m + 7`` does not.
+``MATCHINGS`` and ``CONVERGED`` count a matching, and ``DROPPED_EDGES`` the edges commit dropped from it, at the end of the cycle in which it is on ``trace_valid``. For a matching delivered to commit in slot ``m`` that is cycle ``4m + 11``, so a read whose setup cycle is ``4m + 12`` or later includes it and a read whose setup cycle is ``4m + 11`` does not.
 
 ``HEADER_ERRORS`` counts every uplink cell with a header error, whether or not the slot was granted. A header error in a granted slot also writes the grant off, but it is counted once.
 
