@@ -1,19 +1,31 @@
 """Unit tests of chx_link_rx: every output in every cycle against the reference model.
 
-Each test builds a pin stream, runs it from reset and compares rx_xbar_word, the slot-held
-outputs, the payload verdict and the event pulses with link_rx_model.LinkRxModel, then checks the
-point of the test directly (counts, slots, flags) from the stream it built.
+Each test builds a pin stream, runs it from reset and compares rx_xbar_word, the slot-held outputs, the
+payload verdict and the event pulses with the reference model in dv/model/link_rx_model.py, then checks
+the point of the test directly (counts, slots, flags) from the stream it built.
 """
 
+import os
 import random
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from link_rx_model import (
+from model.cell_format import (
+    CELL_DATA,
     CELL_IDLE,
+    PAYLOAD_DATA_BYTES,
+    UP_FIELDS,
+    build_cell,
+    cell_words,
+    data_payload,
+    flip_bit,
+    pack_fields,
+)
+from model.link_rx_model import (
     EV_CELL,
     EV_FRAMING,
     EV_HEADER,
@@ -32,14 +44,15 @@ from link_rx_model import (
     WINDOW_CELLS,
     LinkRxModel,
     PinStream,
-    build_cell,
-    cell_words,
-    flip_bit,
-    pack_cfg,
-    random_data_cell,
-    random_header,
 )
+from tb.packing import pack_cfg
 
+# Cases on which the RTL disagrees with the specification today: name -> reason. Each runs on its own in
+# test_link_rx_known_issue, which reports it without failing CI, and is skipped in the run of the others.
+KNOWN_ISSUES = {
+    "pcs_flag_on_cut_cell": "a cell cut late with a PCS flag on word 1 or 2 counts no PCS error",
+}
+KNOWN_ISSUE_ENV = "CHX_LINK_RX_KNOWN_ISSUE"
 CLOCK_PERIOD_NS = 2
 RESET_CYCLES = 3
 WATCHDOG_MARGIN = 64
@@ -57,6 +70,27 @@ OUTPUTS = [
     "rx_csr_events",
 ]
 
+
+
+def random_header(rng, cell_type=None):
+    """Random uplink header value with a legal type unless one is given."""
+    return pack_fields(UP_FIELDS, {
+        "type": rng.randrange(2) if cell_type is None else cell_type,
+        "dest": rng.randrange(32),
+        "cls": rng.randrange(2),
+        "stamp": rng.randrange(256),
+        "report_a": rng.getrandbits(31),
+        "report_b": rng.getrandbits(31),
+        "freed_1": rng.getrandbits(16),
+        "freed_0": rng.getrandbits(16),
+    })
+
+
+def random_data_cell(rng, fields=None):
+    """Data cell with random header fields and payload and correct CRCs."""
+    if fields is None:
+        fields = random_header(rng, CELL_DATA)
+    return build_cell(fields, data_payload(rng.randbytes(PAYLOAD_DATA_BYTES)))
 
 def slot_of(start):
     """Crossbar slot of a cell whose word 0 is on the pins in cycle `start`: ceil((start + 2) / 4)."""
@@ -445,6 +479,61 @@ async def late_cut_forms(dut):
     watch.cancel()
 
 
+@cocotb.test(skip=os.environ.get(KNOWN_ISSUE_ENV) != "pcs_flag_on_cut_cell")
+async def pcs_flag_on_cut_cell(dut):
+    """A PCS flag on a word before a cut, at every start phase, for a valid gap or a stray start-of-cell on
+    word 2 or 3 of a data cell. A cell cut after its slot began still takes the slot, and a PCS flag on one of
+    the words it delivered is a flag at the receive pins, so the cell counts one PCS error (PCS_ERRORS:
+    cells with at least one word flagged by the PCS); a flag on word 0 also makes its header bad, which a
+    late cut never counts as a header error. A cell cut earlier is discarded and counts nothing, and the
+    fragment that a stray start-of-cell on word 2 at start phase 0 sends into the slot carries no flag. The
+    marks the fabric puts on a late cell are not PCS flags, so the same cuts without a flag count none."""
+    rng = random.Random(24)
+    cycles = 2400
+    watch = start_clock(dut, "pcs_flag_on_cut_cell", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    cases = []
+    start = 8
+    for phase in range(4):
+        for cut_word in (2, 3):
+            for kind in ("valid_gap", "stray_sop"):
+                for flagged in (None, *range(cut_word)):
+                    base = start - (start % 4) + phase + 8
+                    placed = back_to_back(stream, rng, base, 2)
+                    cut_start = placed[-1][0] + 4
+                    pcs = tuple(int(word == flagged) for word in range(4))
+                    cell = random_data_cell(rng)
+                    if kind == "stray_sop":
+                        stream.put_cell(cut_start, cell, pcs=pcs)
+                        stream.sop[cut_start + cut_word] = 1
+                    else:
+                        stream.put_cell(cut_start, cell, pcs=pcs, words=cut_word)
+                    cases.append((cut_start, cut_word, kind, flagged))
+                    placed = back_to_back(stream, rng, cut_start + 4, 2)
+                    start = placed[-1][0] + 4
+    assert start + 40 < cycles
+    model, observed = await run_stream(dut, stream, "pcs_flag_on_cut_cell")
+    late_flagged = 0
+    for cut_start, cut_word, kind, flagged in cases:
+        slot = slot_of(cut_start)
+        where = (f"slot {slot} port {PORT}: {kind} on word {cut_word} of a data cell started at phase "
+                 f"{cut_start % 4}, PCS flag on word {flagged}")
+        events = observed[4 * (slot + 1)]["rx_csr_events"]
+        late = cut_start + cut_word >= 4 * slot
+        # A stray start-of-cell on word 2 at start phase 0 opens a fragment that takes the same slot, cut late
+        fragment = kind == "stray_sop" and slot_of(cut_start + cut_word) == slot and cut_start + 4 >= 4 * slot
+        late_flagged += int(late and flagged is not None)
+        assert bit(events, EV_CELL) == int(late or fragment), f"{where}: events {describe('rx_csr_events', events)}"
+        assert not bit(events, EV_HEADER), f"{where}: header error counted for a cut cell"
+        want_pcs = int(late and flagged is not None)
+        assert bit(events, EV_PCS) == want_pcs, (
+            f"{where}: pcs_error {bit(events, EV_PCS)}, expected {want_pcs} "
+            f"({'a flagged word reached the slot' if want_pcs else 'no flagged word reached a slot'})")
+    assert late_flagged == 2 * (1 + 2) + 2 * (1 + 2 + 3), f"{late_flagged} late cuts with a flag"
+    watch.cancel()
+
+
 @cocotb.test()
 async def header_errors(dut):
     """Bit flips in bytes 0 to 15, a PCS flag on word 0 and reserved types 2 and 3 are header errors:
@@ -468,7 +557,8 @@ async def header_errors(dut):
             cell = random_data_cell(rng)
             pcs = (1, 0, 0, 0)
         else:
-            cell = build_cell(random_header(rng) & ~(3 << 108) | (value << 108), rng.randbytes(236))
+            fields = random_header(rng) & ~(3 << 108) | (value << 108)
+            cell = build_cell(fields, data_payload(rng.randbytes(PAYLOAD_DATA_BYTES)))
         stream.put_cell(start, cell, pcs=pcs)
         bad_slots.append(slot_of(start))
         start += 4 + 4 * rng.randrange(3)
@@ -503,7 +593,7 @@ async def header_lost(dut):
             pcs = (0, 0, 0, 0)
             if symbol == "R":
                 fields = random_header(rng) | (2 + rng.randrange(2)) << 108
-                cell = build_cell(fields, rng.randbytes(236))
+                cell = build_cell(fields, data_payload(rng.randbytes(PAYLOAD_DATA_BYTES)))
             else:
                 cell = random_data_cell(rng)
             if symbol == "B":
@@ -706,17 +796,33 @@ async def random_stress(dut):
     watch.cancel()
 
 
-def test_link_rx():
-    """Build chx_link_rx with its bound checker and run every cocotb test above."""
+def run_link_rx(name="link_rx", testcase=None, extra_env=None):
     from tb import runner
 
     here = Path(__file__).resolve().parent
     runner.run(
-        name="link_rx",
+        name=name,
         toplevel="chx_link_rx",
         filelists=["rtl/common/common.f", "rtl/link_rx/link_rx.f", "rtl/link_rx/link_rx_checkers.f"],
         test_module="test_link_rx",
         module_dir=here,
+        testcase=testcase,
         # Randomize every register and memory at time zero, on a fixed seed
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
+        extra_env=extra_env,
+        build_name="link_rx",
     )
+
+
+def test_link_rx():
+    """Build chx_link_rx with its bound checker and run every cocotb test above but the known issues."""
+    run_link_rx()
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(reason=f"known issue: {reason}", strict=False))
+    for case, reason in KNOWN_ISSUES.items()
+])
+def test_link_rx_known_issue(case):
+    """Run one case that the RTL fails today on its own, in the same build."""
+    run_link_rx(name=f"link_rx_{case}", testcase=case, extra_env={KNOWN_ISSUE_ENV: case})

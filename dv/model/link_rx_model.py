@@ -1,119 +1,22 @@
-"""Cells, pin streams and the reference model of one receive link.
+"""Receive link reference model.
 
-The model follows the interface specification (Cell format, Receive and alignment, Fate of a cell)
-and the unit contract of link_rx. Cycle 0 is the first cycle out of reset, its phase is 0 and every
-register of the unit holds its reset value during it. A cell whose word 0 is on the pins in cycle c
-enters slot ceil((c + 2) / 4); word k leaves on rx_xbar_word in cycle 4s + k. A framing error seen
-before the slot boundary cycle 4s - 1 ends discards the cell; one seen later zeroes the cell's words
-from the cut on and marks its payload verdict with both a CRC-32 and a PCS error.
+A cell whose word 0 is on the pins in cycle c enters slot ceil((c + 2) / 4) and word k leaves on
+rx_xbar_word in cycle 4s + k. Cycle 0 is the first cycle out of reset, at phase 0.
 """
 
-import binascii
 import bisect
-import zlib
 from dataclasses import dataclass, field
 
-from tb.packing import pack_cfg  # noqa: F401 (the unit test takes it from here)
+try:
+    from .cell_format import (CELL_DATA, CELL_WORDS, UP_FIELDS, WORD_BYTES, header_value, payload_crc_good,
+                              unpack_fields, uplink_header_good, words_to_cell)
+except ImportError:
+    from cell_format import (CELL_DATA, CELL_WORDS, UP_FIELDS, WORD_BYTES, header_value, payload_crc_good,
+                             unpack_fields, uplink_header_good, words_to_cell)
 
-CELL_BYTES = 256
-WORD_BYTES = 64
-CELL_WORDS = 4
-WORD_MASK = (1 << (8 * WORD_BYTES)) - 1
-HDR_FIELD_BYTES = 14
-PAYLOAD_FIRST = 16
-PAYLOAD_CRC = 252
-CELL_IDLE = 0
-CELL_DATA = 1
 WINDOW_CELLS = 1024
 HDR_LOSS_SLOTS = 3
 FRAMING_LOSS_SLOTS = 2
-
-# Uplink header field positions in H (low bit, width)
-UP_FIELDS = {
-    "type": (108, 2),
-    "dest": (103, 5),
-    "cls": (102, 1),
-    "stamp": (94, 8),
-    "report_a": (63, 31),
-    "report_b": (32, 31),
-    "freed_1": (16, 16),
-    "freed_0": (0, 16),
-}
-
-def header_fields(cell_type=CELL_DATA, dest=0, cls=0, stamp=0, report_a=0, report_b=0, freed=(0, 0)):
-    """Uplink header value H (112 bits) from its fields; reports are 31-bit packed report_t values."""
-    values = {
-        "type": cell_type,
-        "dest": dest,
-        "cls": cls,
-        "stamp": stamp,
-        "report_a": report_a,
-        "report_b": report_b,
-        "freed_0": freed[0],
-        "freed_1": freed[1],
-    }
-    fields = 0
-    for name, (low, width) in UP_FIELDS.items():
-        fields |= (values[name] & ((1 << width) - 1)) << low
-    return fields
-
-
-def random_header(rng, cell_type=None):
-    """Random uplink header with a legal type unless one is given."""
-    return header_fields(
-        cell_type=rng.randrange(2) if cell_type is None else cell_type,
-        dest=rng.randrange(32),
-        cls=rng.randrange(2),
-        stamp=rng.randrange(256),
-        report_a=rng.getrandbits(31),
-        report_b=rng.getrandbits(31),
-        freed=(rng.getrandbits(16), rng.getrandbits(16)),
-    )
-
-
-def build_cell(fields, payload=None):
-    """256 cell bytes: header fields, CRC-16 high byte first, payload with its CRC-32 LSB first.
-
-    Without a payload the cell carries the zero payload of an idle cell (no CRC-32)."""
-    head = fields.to_bytes(HDR_FIELD_BYTES, "little")
-    crc16 = binascii.crc_hqx(head, 0xFFFF)
-    cell = bytearray(head + crc16.to_bytes(2, "big"))
-    if payload is None:
-        cell += bytes(CELL_BYTES - PAYLOAD_FIRST)
-    else:
-        assert len(payload) == PAYLOAD_CRC - PAYLOAD_FIRST
-        cell += payload + zlib.crc32(payload).to_bytes(4, "little")
-    return bytes(cell)
-
-
-def random_data_cell(rng, fields=None):
-    """Data cell with random header fields and payload and correct CRCs."""
-    if fields is None:
-        fields = random_header(rng, CELL_DATA)
-    return build_cell(fields, rng.randbytes(PAYLOAD_CRC - PAYLOAD_FIRST))
-
-
-def flip_bit(cell, bit):
-    """Copy of the cell with bit `bit` (8 * byte + bit in byte) inverted."""
-    data = bytearray(cell)
-    data[bit // 8] ^= 1 << (bit % 8)
-    return bytes(data)
-
-
-def cell_words(cell):
-    return [int.from_bytes(cell[WORD_BYTES * k : WORD_BYTES * (k + 1)], "little") for k in range(CELL_WORDS)]
-
-
-def header_good(cell, pcs_word0):
-    """Header check of the specification: CRC-16, no PCS flag on word 0, type idle or data."""
-    crc_ok = binascii.crc_hqx(cell[:HDR_FIELD_BYTES], 0xFFFF) == int.from_bytes(cell[14:16], "big")
-    fields = int.from_bytes(cell[:HDR_FIELD_BYTES], "little")
-    type_ok = (fields >> 108) & 3 in (CELL_IDLE, CELL_DATA)
-    return crc_ok and type_ok and not pcs_word0
-
-
-def payload_crc_good(cell):
-    return zlib.crc32(cell[PAYLOAD_FIRST:PAYLOAD_CRC]) == int.from_bytes(cell[PAYLOAD_CRC:], "little")
 
 
 class PinStream:
@@ -128,8 +31,7 @@ class PinStream:
         self.data = [0] * cycles
 
     def put_cell(self, start, cell, pcs=(0, 0, 0, 0), words=CELL_WORDS):
-        """Put the first `words` words of `cell` on the pins from cycle `start`, SOP with word 0."""
-        values = cell_words(cell)
+        """Put the first `words` words of 256-byte `cell` on the pins from cycle `start`, SOP with word 0."""
         for k in range(words):
             cycle = start + k
             if cycle >= self.cycles:
@@ -137,7 +39,7 @@ class PinStream:
             self.valid[cycle] = 1
             self.sop[cycle] = 1 if k == 0 else 0
             self.error[cycle] = pcs[k]
-            self.data[cycle] = values[k]
+            self.data[cycle] = int.from_bytes(cell[WORD_BYTES * k : WORD_BYTES * (k + 1)], "little")
 
     def set_link(self, first, last, value):
         for cycle in range(first, min(last, self.cycles)):
@@ -182,13 +84,12 @@ PAYLOAD_CRC_ERROR, PAYLOAD_PCS_ERROR = 1, 0
 
 
 def pack_rx_cell(present, header_ok, fields):
+    """rx_slot_cell of a slot: present, header_ok, then type, dest, class and stamp of uplink header value H."""
     if not present:
         return 0
-    cell_type = (fields >> 108) & 3
-    dest = (fields >> 103) & 31
-    cls = (fields >> 102) & 1
-    stamp = (fields >> 94) & 255
-    return (1 << 17) | (header_ok << 16) | (cell_type << 14) | (dest << 9) | (cls << 8) | stamp
+    up = unpack_fields(UP_FIELDS, fields)
+    return ((1 << RX_CELL_PRESENT) | (header_ok << RX_CELL_HEADER_OK) | (up["type"] << 14) | (up["dest"] << 9)
+            | (up["cls"] << 8) | up["stamp"])
 
 
 class LinkRxModel:
@@ -255,26 +156,29 @@ class LinkRxModel:
             pcs_event = 0
             if cell is not None:
                 head = cell.words[0].to_bytes(WORD_BYTES, "little")
-                fields = int.from_bytes(head[:HDR_FIELD_BYTES], "little")
-                e.header_ok = int(header_good(head, cell.pcs[0]))
+                fields, _ = header_value(head)
+                e.header_ok = int(uplink_header_good(head, cell.pcs[0]))
                 e.cell = pack_rx_cell(1, e.header_ok, fields)
+                up = unpack_fields(UP_FIELDS, fields)
                 if e.header_ok:
-                    e.report_a = (fields >> 63) & ((1 << 31) - 1)
-                    e.report_b = (fields >> 32) & ((1 << 31) - 1)
+                    e.report_a = up["report_a"]
+                    e.report_b = up["report_b"]
                     e.freed_valid = 1
-                    e.freed = fields & 0xFFFFFFFF
+                    e.freed = (up["freed_1"] << 16) | up["freed_0"]
                 truncated = cell.cut_cycle is not None
                 limit = cell.cut_index if truncated else CELL_WORDS
                 e.words = tuple(cell.words[k] if k < limit else 0 for k in range(CELL_WORDS))
-                if e.header_ok and (fields >> 108) & 3 == CELL_DATA:
+                if e.header_ok and up["type"] == CELL_DATA:
                     if truncated:
                         payload = (1 << PAYLOAD_CRC_ERROR) | (1 << PAYLOAD_PCS_ERROR)
                     else:
-                        cell_bytes = b"".join(w.to_bytes(WORD_BYTES, "little") for w in cell.words)
+                        cell_bytes = words_to_cell(cell.words)
                         crc_error = int(not payload_crc_good(cell_bytes))
                         pcs_error = int(any(cell.pcs[1:]))
                         payload = (crc_error << PAYLOAD_CRC_ERROR) | (pcs_error << PAYLOAD_PCS_ERROR)
-                pcs_event = int(bool(cell.pcs[0] or (not truncated and any(cell.pcs[1:]))))
+                # PCS_ERRORS counts a cell with a PCS flag at the pins on any word it delivered, a cell cut late
+                # included; the marks the fabric adds to a late cell are not such flags
+                pcs_event = int(any(cell.pcs))
             e.payload = payload
             present = int(cell is not None)
             e.framing = framing_per_slot.get(s, 0)
