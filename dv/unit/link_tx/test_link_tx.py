@@ -1,4 +1,4 @@
-"""Unit tests of one transmit link against the downlink model in downlink_model.py.
+"""Unit tests of one transmit link against the reference model in dv/model/link_tx_model.py.
 
 The bench drives the crossbar side with the timing that chx_xbar gives (word k of crossbar slot s in
 cycle 4s+k+2, cell information held in 4s+5 to 4s+8), the grant strobe at phase 3, delivered counts
@@ -19,7 +19,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from downlink_model import TxSlot, cell_to_words, describe_mismatch, expected_cell, pack_cfg, words_to_cell
+from model.cell_format import cell_words as cell_to_words
+from model.cell_format import words_to_cell
+from model.link_tx_model import TxSlot, describe_mismatch, expected_cell
+from tb.packing import pack_cfg
 
 CLOCK_PS = 2084  # 480 MHz rounded to an even picosecond count
 SLOT_CYCLES = 4

@@ -16,8 +16,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from unit.link_tx.downlink_model import (TxSlot, cell_to_words, describe_mismatch, expected_cell, pack_array,
-                                         unpack_array, words_to_cell)
+from model.cell_format import cell_words as cell_to_words
+from model.cell_format import words_to_cell
+from model.link_tx_model import TxSlot, describe_mismatch, expected_cell
+from tb.packing import pack_array, unpack_array
 
 CLOCK_PS = 2084  # 480 MHz rounded to an even picosecond count
 SLOT_CYCLES = 4
