@@ -1,4 +1,4 @@
-"""Unit tests of the register block against the cycle model in csr_model.py.
+"""Unit tests of the register block against the cycle model in dv/model/csr_model.py.
 
 Every cycle the APB response (PREADY, PSLVERR, PRDATA), the staged and live configuration, the apply strobe,
 the latency apply pulse and irq are compared with the model. Directed tests also check their own expected
@@ -13,9 +13,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from csr_model import (COUNTER_MAX, CREDIT_LIMIT_RESET, GLOBAL_COUNTERS, IRQ_COUNTER_SATURATION, IRQ_DEGRADED,
-                       IRQ_PROTOCOL_ERROR, IRQ_STATE_CHANGE, PORT_COUNTERS, SHADOW_MASKS, SHADOW_REGS, SHADOW_RESET,
-                       READ_ONLY_REGS, VERSION_WORD, Apb, CsrModel, Inputs, global_addr, port_addr, read_header)
+from model.csr_model import (CFG_FIELDS, COUNTER_MAX, CREDIT_LIMIT_RESET, GLOBAL_COUNTERS, IRQ_COUNTER_SATURATION,
+                             IRQ_DEGRADED, IRQ_PROTOCOL_ERROR, IRQ_STATE_CHANGE, PORT_COUNTERS, READ_ONLY_REGS,
+                             RX_EVENT_COUNTERS, SHADOW_MASKS, SHADOW_REGS, SHADOW_RESET, SLOT_EVENT_COUNTERS,
+                             TRACK_EVENT_COUNTERS, VERSION_WORD, Apb, CsrModel, Inputs, global_addr, live_fields,
+                             port_addr)
+from tb.apb import RegisterMap
 
 CLOCK_NS = 2
 CFG_W = 89
@@ -25,18 +28,6 @@ WATCHDOG_MARGIN_CYCLES = 64
 RX_EVENTS_W, SLOT_EVENTS_W, TRACK_EVENTS_W = 5, 6, 3
 FENCE_DOWN, FENCE_RESYNC, FENCE_UP, FENCE_DEGRADED = range(4)
 
-# cfg_t fields, most significant first: (name, width, shadow register, lsb in that register)
-CFG_FIELDS = [("loop_latency", 7, "LOOP_LATENCY", 0), ("eps_constant_mode", 1, "EPSILON", 0),
-              ("eps_shift", 4, "EPSILON", 4), ("eps_const", 13, "EPSILON", 16), ("hi_shift", 4, "WEIGHT", 0),
-              ("age_threshold", 12, "AGE_THRESHOLD", 0), ("boost_add", 13, "WEIGHT", 16),
-              ("voq_limit", 12, "VOQ_LIMIT", 0), ("degrade_threshold", 11, "WINDOW", 0),
-              ("clear_threshold", 11, "WINDOW", 16), ("fence_on_degrade", 1, "FENCE_CTRL", 0)]
-
-# Counter of each event bit: rx_events_t, slot_events_t and track_events_t, most significant bit first
-RX_EVENT_COUNTERS = ["CELLS_RX", "HEADER_ERRORS", "FRAMING_ERRORS", "PAYLOAD_ERRORS", "PCS_ERRORS"]
-SLOT_EVENT_COUNTERS = ["FORWARDED", "EMPTY_SLOTS", "MISMATCHES", None, "UNEXPECTED", "FENCED"]
-TRACK_EVENT_COUNTERS = ["RECONCILES", "PROTOCOL_ERRORS", "PROTOCOL_ERRORS"]
-
 
 def cfg_fields(word):
     values = {}
@@ -44,10 +35,6 @@ def cfg_fields(word):
         values[name] = word & ((1 << bits) - 1)
         word >>= bits
     return values
-
-
-def live_fields(live):
-    return {name: (live[reg] >> lsb) & ((1 << bits) - 1) for name, bits, reg, lsb in CFG_FIELDS}
 
 
 class Transfer:
@@ -386,7 +373,7 @@ async def test_version(dut):
     """VERSION reads release 1.0 through the header's field masks, and a write to it is refused."""
     bench = Bench(dut, seed=28)
     await bench.start(200)
-    header = read_header()
+    header = RegisterMap().values
     transfer = await bench.read(global_addr("VERSION"))
     assert not transfer.error, "read of VERSION ended with PSLVERR"
     major = (transfer.rdata & header["VERSION_MAJOR_MASK"]) >> header["VERSION_MAJOR_SHIFT"]
@@ -406,7 +393,7 @@ async def test_id(dut):
     """ID reads "CHX" and the build's port count through the header's field masks, and a write to it is refused."""
     bench = Bench(dut, seed=29)
     await bench.start(400)
-    header = read_header()
+    header = RegisterMap().values
     transfer = await bench.read(global_addr("ID"))
     assert not transfer.error, "read of ID ended with PSLVERR"
     magic = (transfer.rdata & header["ID_MAGIC_MASK"]) >> header["ID_MAGIC_SHIFT"]

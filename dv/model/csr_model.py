@@ -1,31 +1,59 @@
-"""Cycle model of the register block, written from the register description (doc/registers.rst).
+"""Register block reference model.
 
-Every transfer takes one wait state: the slave acts in the first access cycle (PSEL, PENABLE, no PREADY)
-and answers with PREADY in the next. A read returns the value of the setup cycle. Writes take effect at
-the end of the first access cycle. An
-accepted apply whose first access cycle is in slot s stages the shadows at the end of cycle 4s + 3, raises
-cfg_apply in cycle 4s + 7, and the live configuration holds the new values from cycle 4s + 8.
-Counters saturate, and a clearing write counts the events of its own cycle. A counter that reaches
-0xFFFFFFFF in cycle c sets IRQ_STATUS.counter_saturation at the end of cycle c+1."""
+Every transfer takes one wait state, and a read returns the value of its setup cycle. An accepted apply
+whose first access cycle is in slot s stages the shadows at the end of cycle 4s + 3, raises cfg_apply in
+cycle 4s + 7, and the live configuration holds the new values from cycle 4s + 8.
+"""
 
-import re
 from dataclasses import dataclass, field
-from pathlib import Path
-
-REGS_HEADER = Path(__file__).resolve().parents[3] / "sw" / "chx_regs.h"
 
 COUNTER_MAX = (1 << 32) - 1
 L_MIN, L_MAX = 2, 64
 # Cycles before an apply's access in which every port must read DOWN for a latency change
 DOWN_SETTLE_CYCLES = 3
+ID_MAGIC = 0x434858
+# Release 1.0: major in bits 15:8, minor in bits 7:0
+VERSION_WORD = 0x00000100
+
+# Global register addresses
+GLOBAL_REGISTERS = {
+    "ID": 0x0000,
+    "APPLY": 0x0004,
+    "LOOP_LATENCY": 0x0008,
+    "EPSILON": 0x000C,
+    "WEIGHT": 0x0010,
+    "AGE_THRESHOLD": 0x0014,
+    "VOQ_LIMIT": 0x0018,
+    "WINDOW": 0x001C,
+    "FENCE_CTRL": 0x0020,
+    "ADMIN_ENABLE": 0x0024,
+    "IRQ_STATUS": 0x0028,
+    "IRQ_ENABLE": 0x002C,
+    "MATCHINGS": 0x0030,
+    "CONVERGED": 0x0034,
+    "PRICE_SATURATIONS": 0x0038,
+    "PORT_STATE_0": 0x0040,
+    "PORT_STATE_1": 0x0044,
+    "VERSION": 0x004C,
+}
+
+# Per-port registers, at PORT_BASE + PORT_STRIDE * port plus the offset
+PORT_BASE = 0x1000
+PORT_STRIDE = 0x100
+PORT_COUNTER_FIRST = 0x40
 PORT_COUNTERS = ("CELLS_RX", "FORWARDED", "HEADER_ERRORS", "MISMATCHES", "UNEXPECTED", "EMPTY_SLOTS",
                  "PAYLOAD_ERRORS", "FRAMING_ERRORS", "FENCED", "PCS_ERRORS", "PROTOCOL_ERRORS", "RECONCILES",
                  "DROPPED_EDGES")
+PORT_REGISTERS = {"CREDIT_LIMIT": 0x00}
+PORT_REGISTERS.update({name: PORT_COUNTER_FIRST + 4 * index for index, name in enumerate(PORT_COUNTERS)})
+
 GLOBAL_COUNTERS = ("MATCHINGS", "CONVERGED", "PRICE_SATURATIONS")
 SHADOW_REGS = ("LOOP_LATENCY", "EPSILON", "WEIGHT", "AGE_THRESHOLD", "VOQ_LIMIT", "WINDOW", "FENCE_CTRL")
+READ_ONLY_REGS = ("ID", "VERSION", "PORT_STATE_0", "PORT_STATE_1")
 IRQ_STATE_CHANGE, IRQ_DEGRADED, IRQ_PROTOCOL_ERROR, IRQ_COUNTER_SATURATION = 1, 2, 4, 8
+IRQ_MASK = 0xF
 
-# Writable bits of each shadow word, from the field table
+# Writable bits of each shadow word
 SHADOW_MASKS = {
     "LOOP_LATENCY": 0x0000007F,
     "EPSILON": 0x1FFF00F1,
@@ -45,34 +73,40 @@ SHADOW_RESET = {
     "FENCE_CTRL": 0,
 }
 CREDIT_LIMIT_RESET = (64 << 16) | 64
-IRQ_MASK = 0xF
-READ_ONLY_REGS = ("ID", "VERSION", "PORT_STATE_0", "PORT_STATE_1")
-# Release 1.0: major in bits 15:8, minor in bits 7:0
-VERSION_WORD = 0x00000100
 
+# Live configuration fields of cfg_t, most significant first: (name, width, register, low bit in it)
+CFG_FIELDS = (
+    ("loop_latency", 7, "LOOP_LATENCY", 0),
+    ("eps_constant_mode", 1, "EPSILON", 0),
+    ("eps_shift", 4, "EPSILON", 4),
+    ("eps_const", 13, "EPSILON", 16),
+    ("hi_shift", 4, "WEIGHT", 0),
+    ("age_threshold", 12, "AGE_THRESHOLD", 0),
+    ("boost_add", 13, "WEIGHT", 16),
+    ("voq_limit", 12, "VOQ_LIMIT", 0),
+    ("degrade_threshold", 11, "WINDOW", 0),
+    ("clear_threshold", 11, "WINDOW", 16),
+    ("fence_on_degrade", 1, "FENCE_CTRL", 0),
+)
 
-def read_header(path=REGS_HEADER):
-    """Numeric #defines of the register header, without the CHX_ prefix."""
-    values = {}
-    pattern = re.compile(r"^#define\s+CHX_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\s*$")
-    for line in Path(path).read_text().splitlines():
-        match = pattern.match(line.strip())
-        if match:
-            values[match.group(1)] = int(match.group(2), 0)
-    return values
-
-
-HEADER = read_header()
-PORT_BASE = 0x1000
-PORT_STRIDE = 0x100
+# Counter of each event bit, most significant bit first: rx_events_t, slot_events_t and track_events_t.
+# A granted slot whose fate is a header error counts in no fate counter.
+RX_EVENT_COUNTERS = ("CELLS_RX", "HEADER_ERRORS", "FRAMING_ERRORS", "PAYLOAD_ERRORS", "PCS_ERRORS")
+SLOT_EVENT_COUNTERS = ("FORWARDED", "EMPTY_SLOTS", "MISMATCHES", None, "UNEXPECTED", "FENCED")
+TRACK_EVENT_COUNTERS = ("RECONCILES", "PROTOCOL_ERRORS", "PROTOCOL_ERRORS")
 
 
 def global_addr(name):
-    return HEADER[f"{name}_ADDR"]
+    return GLOBAL_REGISTERS[name]
 
 
 def port_addr(name, port):
-    return PORT_BASE + PORT_STRIDE * port + HEADER[f"{name}_OFFSET"]
+    return PORT_BASE + PORT_STRIDE * port + PORT_REGISTERS[name]
+
+
+def live_fields(registers):
+    """cfg_t field values of a set of shadow or live register words."""
+    return {name: (registers[reg] >> low) & ((1 << width) - 1) for name, width, reg, low in CFG_FIELDS}
 
 
 def lane_mask(strobe):
@@ -146,23 +180,20 @@ class CsrModel:
     def decode(self, addr):
         """(kind, name, port) of a byte address; kind is None for an unmapped address."""
         addr &= ~3
-        for name in SHADOW_REGS + ("ID", "VERSION", "APPLY", "ADMIN_ENABLE", "IRQ_STATUS", "IRQ_ENABLE",
-                                   "PORT_STATE_0", "PORT_STATE_1") + GLOBAL_COUNTERS:
-            if addr == global_addr(name):
+        for name, register in GLOBAL_REGISTERS.items():
+            if addr == register:
                 return ("global", name, None)
         if addr >= PORT_BASE:
             port, offset = divmod(addr - PORT_BASE, PORT_STRIDE)
             if port < self.nports:
-                if offset == HEADER["CREDIT_LIMIT_OFFSET"]:
-                    return ("port", "CREDIT_LIMIT", port)
-                for name in PORT_COUNTERS:
-                    if offset == HEADER[f"{name}_OFFSET"]:
+                for name, register in PORT_REGISTERS.items():
+                    if offset == register:
                         return ("port", name, port)
         return (None, None, None)
 
     def read_value(self, name, port, fence_state):
         if name == "ID":
-            return (0x434858 << 8) | self.nports
+            return (ID_MAGIC << 8) | self.nports
         if name == "VERSION":
             return VERSION_WORD
         if name == "APPLY":
