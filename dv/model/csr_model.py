@@ -43,7 +43,7 @@ PORT_STRIDE = 0x100
 PORT_COUNTER_FIRST = 0x40
 PORT_COUNTERS = ("CELLS_RX", "FORWARDED", "HEADER_ERRORS", "MISMATCHES", "UNEXPECTED", "EMPTY_SLOTS",
                  "PAYLOAD_ERRORS", "FRAMING_ERRORS", "FENCED", "PCS_ERRORS", "PROTOCOL_ERRORS", "RECONCILES",
-                 "DROPPED_EDGES")
+                 "DROPPED_EDGES", "HEADER_LOSSES")
 PORT_REGISTERS = {"CREDIT_LIMIT": 0x00}
 PORT_REGISTERS.update({name: PORT_COUNTER_FIRST + 4 * index for index, name in enumerate(PORT_COUNTERS)})
 
@@ -89,10 +89,9 @@ CFG_FIELDS = (
     ("fence_on_degrade", 1, "FENCE_CTRL", 0),
 )
 
-# Counter of each event bit, most significant bit first: rx_events_t, slot_events_t and track_events_t.
-# A granted slot whose fate is a header error counts in no fate counter.
+# Counter of each event bit, most significant bit first: rx_events_t, slot_events_t and track_events_t
 RX_EVENT_COUNTERS = ("CELLS_RX", "HEADER_ERRORS", "FRAMING_ERRORS", "PAYLOAD_ERRORS", "PCS_ERRORS")
-SLOT_EVENT_COUNTERS = ("FORWARDED", "EMPTY_SLOTS", "MISMATCHES", None, "UNEXPECTED", "FENCED")
+SLOT_EVENT_COUNTERS = ("FORWARDED", "EMPTY_SLOTS", "MISMATCHES", "HEADER_LOSSES", "UNEXPECTED", "FENCED")
 TRACK_EVENT_COUNTERS = ("RECONCILES", "PROTOCOL_ERRORS", "PROTOCOL_ERRORS")
 
 

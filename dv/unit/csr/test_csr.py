@@ -164,8 +164,7 @@ class Bench:
             for name, bit in zip(RX_EVENT_COUNTERS, rx_bits):
                 counts[PORT_COUNTERS.index(name)] += bit
             for name, bit in zip(SLOT_EVENT_COUNTERS, slot_bits):
-                if name is not None:
-                    counts[PORT_COUNTERS.index(name)] += bit
+                counts[PORT_COUNTERS.index(name)] += bit
             for name, bit in zip(TRACK_EVENT_COUNTERS, track_bits):
                 counts[PORT_COUNTERS.index(name)] += bit
             counts[PORT_COUNTERS.index("PROTOCOL_ERRORS")] += freed_bit
@@ -835,7 +834,7 @@ async def test_pslverr(dut):
     """Unmapped addresses and writes to read-only registers end with PSLVERR and change nothing."""
     bench = Bench(dut, seed=27)
     await bench.start(2000)
-    unmapped = [0x003C, 0x0048, 0x0080, 0x0FFC, 0x1004, 0x103C, 0x1074, 0x10FC,
+    unmapped = [0x003C, 0x0048, 0x0080, 0x0FFC, 0x1004, 0x103C, 0x1078, 0x10FC,
                 0x1000 + 0x100 * bench.nports, 0x1040 + 0x100 * bench.nports, 0xFFFC, 0x8000]
     for addr in unmapped:
         for write in (False, True):
