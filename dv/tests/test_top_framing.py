@@ -7,6 +7,7 @@ import cocotb
 import numpy as np
 import pytest
 
+from model import csr_model
 from tb import crc
 from tb.env import Env
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
@@ -23,11 +24,14 @@ FATE_COUNTERS = {
     "forwarded": "FORWARDED",
     "empty": "EMPTY_SLOTS",
     "mismatch": "MISMATCHES",
+    "header": "HEADER_LOSSES",
     "unexpected": "UNEXPECTED",
     "fenced": "FENCED",
 }
+# The fate counters of a granted slot
+GRANT_FATE_COUNTERS = ("FORWARDED", "EMPTY_SLOTS", "MISMATCHES", "HEADER_LOSSES", "FENCED")
 SCHEDULED_STATES = (crc.FENCE_UP, crc.FENCE_DEGRADED)
-COUNTERS_CHECKED = (
+COUNTERS_READ = (
     "FORWARDED",
     "EMPTY_SLOTS",
     "MISMATCHES",
@@ -38,6 +42,7 @@ COUNTERS_CHECKED = (
     "FRAMING_ERRORS",
     "PCS_ERRORS",
 )
+COUNTERS_CHECKED = COUNTERS_READ + ("HEADER_LOSSES",)
 # A card at phase p puts word 0 in cycle 4s - 2 - p, so a word in cycle 4s or later comes after the slot
 # has begun: words 2 and 3 at card phase 0 (cycle phase 2), word 3 at card phase 1 (cycle phase 1)
 LATE_PHASES = (0, 1)
@@ -310,15 +315,33 @@ async def read_cells_rx(env):
     return values
 
 
+async def read_header_losses(env, counters, wrong):
+    """Add HEADER_LOSSES of every port to `counters`, read at the csr model's address; a PSLVERR leaves it None."""
+    for port in range(env.nports):
+        addr = csr_model.port_addr("HEADER_LOSSES", port)
+        value, error = await env.apb.transfer(addr, False)
+        counters[port]["HEADER_LOSSES"] = None if error else value
+        if error:
+            wrong.append(f"port {port}: read of HEADER_LOSSES at 0x{addr:04X} ends with PSLVERR")
+
+
 async def finish(env, first_rx, faulted_ports):
-    """Check every counter, every granted slot's fate, the forwarded words and marks and every cell."""
+    """Check every counter, every granted slot's fate, the forwarded words and marks and every cell.
+
+    Every grant that a card read in its downlink headers must count in exactly one of FORWARDED, EMPTY_SLOTS,
+    MISMATCHES, HEADER_LOSSES and FENCED. FENCED also counts a data cell sent without a grant while its input
+    is out of the scheduled set, so that sum holds only where no such cell is sent. No case here sends one:
+    the cards send data only on grants, the unsolicited and late cells come from ports that stay UP, and the
+    ports that late_cut_at_fence_change fences send only the answers to grants issued before. A port on which
+    the receive model finds such a cell fails, as the sum could not be checked there."""
     for pcs in env.pcs:
         if pcs.injected(PCS_PAYLOAD) or pcs.injected(PCS_HEADER):
             env.fail(f"port {pcs.port}: the framing cases inject no PCS flag")
     await quiet(env)
     last_rx = await read_cells_rx(env)
-    counters = await env.read_counters(names=COUNTERS_CHECKED)
+    counters = await env.read_counters(names=COUNTERS_READ)
     wrong = []
+    await read_header_losses(env, counters, wrong)
     fates_by_port = {}
     for port in range(env.nports):
         expected, fates = expected_port(env, port, env.slot)
@@ -327,13 +350,17 @@ async def finish(env, first_rx, faulted_ports):
         if seen != expected:
             diff = {name: (seen[name], expected[name]) for name in COUNTERS_CHECKED if seen[name] != expected[name]}
             wrong.append(f"port {port} {phase_name(env, port)}: counters (seen, expected) {diff}")
-        # Count the fates of granted slots from the counters, so a slot left without one shows
-        granted = sum(1 for _, _, grant in fates.values() if grant is not None)
-        header_fates = sum(1 for slot_fate, _, _ in fates.values() if slot_fate == "header")
-        ungranted_fenced = sum(1 for slot_fate, _, grant in fates.values() if grant is None and slot_fate == "fenced")
-        counted = sum(seen[name] for name in ("FORWARDED", "EMPTY_SLOTS", "MISMATCHES", "FENCED")) - ungranted_fenced
-        if counted + header_fates != granted:
-            wrong.append(f"port {port}: {granted} granted slots, {counted} fates counted and {header_fates} header errors")
+        # Count every grant that the card read in exactly one fate counter
+        ungranted_fenced = sorted(slot for slot, (slot_fate, _, grant) in fates.items()
+                                  if grant is None and slot_fate == "fenced")
+        granted = len(env.cards[port].grant_log)
+        counted = sum(seen[name] or 0 for name in GRANT_FATE_COUNTERS)
+        if ungranted_fenced:
+            wrong.append(f"port {port}: data cells without a grant fenced in slots {ungranted_fenced[:6]}, which FENCED "
+                         f"counts beside the grants, so the fate counters cannot be matched with the grants")
+        elif counted != granted:
+            shown = {name: seen[name] for name in GRANT_FATE_COUNTERS}
+            wrong.append(f"port {port}: {granted} grants read in downlink headers, {counted} in the fate counters {shown}")
         check_slots(env, port, fates, wrong)
 
         # Compare the cells delineated between the two reads of CELLS_RX
@@ -376,7 +403,7 @@ async def granted_run(dut, faults, run=1, count=FAULTS_PER_PORT, phases=None):
 async def sop_word1(dut):
     """A start-of-cell on word 1 of granted data cells at every card phase. The cell is cut early and its
     slot is empty, except at card phases 1 and 2 (cycle phases 1 and 0), where the fragment enters the slot
-    and is cut late on its word 3, so the slot's fate is a header error that no counter shows."""
+    and is cut late on its word 3, so the slot's fate is a header error that only HEADER_LOSSES counts."""
     await granted_run(dut, ((FRAMING_SOP, 1),))
 
 
@@ -402,18 +429,20 @@ async def fragment_cut_late(dut):
     """A start-of-cell on word 2 of granted data cells at card phase 2 (cycle phase 0). Word 2 is in cycle
     4s - 2, so the cell is cut early and discarded. The fragment that the stray start-of-cell opens has its
     word 0 in cycle 4s - 2, enters slot s and is cut late by the next start-of-cell in cycle 4s. Its header
-    is payload bytes and fails CRC-16, so the slot's fate is a header error that no counter shows: two
-    framing errors a fault, no header, payload or empty-slot count, nothing forwarded from the slot, and
-    the served cell is lost."""
+    is payload bytes and fails CRC-16, so the slot's fate is a header error: two framing errors and one header
+    loss a fault, no header, payload or empty-slot count, nothing forwarded from the slot, and the served
+    cell is lost."""
     env, fates_by_port = await granted_run(dut, ((FRAMING_SOP, 2),), phases=(FRAGMENT_PHASE,))
     ports = [port for port in range(env.nports) if env.pcs[port].phase == FRAGMENT_PHASE]
-    counters = await env.read_counters(ports=ports)
+    counters = await env.read_counters()
     wrong = []
+    await read_header_losses(env, counters, wrong)
     for port in ports:
         faults = [injection.slot for injection in env.pcs[port].injected(FRAMING_SOP)]
         idle_answers = sum(1 for answer in env.cards[port].answers if answer.empty)
         expected = {
             "FRAMING_ERRORS": 2 * len(faults),
+            "HEADER_LOSSES": len(faults),
             "HEADER_ERRORS": 0,
             "PAYLOAD_ERRORS": 0,
             "EMPTY_SLOTS": idle_answers,
