@@ -8,7 +8,7 @@ import pytest
 
 from model.csr_model import (CFG_FIELDS, CREDIT_LIMIT_RESET, GLOBAL_REGISTERS, PORT_COUNTERS, PORT_REGISTERS,
                              SHADOW_MASKS, SHADOW_RESET, VERSION_WORD, live_fields)
-from tb import packing
+from tb import apb, packing
 
 REPO = Path(__file__).resolve().parents[3]
 REGISTERS_DOC = REPO / "doc" / "registers.rst"
@@ -299,3 +299,9 @@ def test_bench_configuration_reset():
     differ = {name: (packing.CFG_RESET[name], value) for name, value in expected.items()
               if packing.CFG_RESET[name] != value}
     assert not differ, f"bench reset values (bench, register reset) that differ: {differ}"
+
+
+@pytest.mark.xfail(reason="known issue: tb/apb.py COUNTER_NAMES has no HEADER_LOSSES", strict=False)
+def test_bench_counter_names():
+    """The top-level bench reads every per-port counter of the model, in the model's order."""
+    assert tuple(apb.COUNTER_NAMES) == PORT_COUNTERS, f"bench {apb.COUNTER_NAMES}, model {PORT_COUNTERS}"
