@@ -14,10 +14,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from model.csr_model import (CFG_FIELDS, COUNTER_MAX, CREDIT_LIMIT_RESET, GLOBAL_COUNTERS, IRQ_COUNTER_SATURATION,
-                             IRQ_DEGRADED, IRQ_PROTOCOL_ERROR, IRQ_STATE_CHANGE, PORT_COUNTERS, READ_ONLY_REGS,
-                             RX_EVENT_COUNTERS, SHADOW_MASKS, SHADOW_REGS, SHADOW_RESET, SLOT_EVENT_COUNTERS,
-                             TRACK_EVENT_COUNTERS, VERSION_WORD, Apb, CsrModel, Inputs, global_addr, live_fields,
-                             port_addr)
+                             IRQ_DEGRADED, IRQ_PROTOCOL_ERROR, IRQ_STATE_CHANGE, PORT_COUNTERS, PORT_REGISTERS,
+                             READ_ONLY_REGS, RX_EVENT_COUNTERS, SHADOW_MASKS, SHADOW_REGS, SHADOW_RESET,
+                             SLOT_EVENT_COUNTERS, TRACK_EVENT_COUNTERS, VERSION_WORD, Apb, CsrModel, Inputs,
+                             global_addr, live_fields, port_addr)
 from tb.apb import RegisterMap
 
 CLOCK_NS = 2
@@ -853,6 +853,24 @@ async def test_pslverr(dut):
     states = await bench.read(global_addr("PORT_STATE_0"))
     want = sum(state << (2 * port) for port, state in enumerate(bench.fence_state[:16]))
     assert states.rdata == want, f"PORT_STATE_0 0x{states.rdata:08X}, expected 0x{want:08X}"
+
+
+@cocotb.test()
+async def test_unmapped_port_offsets(dut):
+    """A read of every unmapped offset of every port's page ends with PSLVERR and zero data while every counter
+    counts; the checker asserts that the read path's counter index stays within the counter array."""
+    bench = Bench(dut, seed=30)
+    mapped = set(PORT_REGISTERS.values())
+    offsets = [offset for offset in range(0, 0x100, 4) if offset not in mapped]
+    await bench.start(6 * len(offsets) * bench.nports + 400)
+    bench.event_rate = 0.3
+    for port in range(bench.nports):
+        for offset in offsets:
+            addr = 0x1000 + 0x100 * port + offset
+            transfer = await bench.read(addr)
+            assert transfer.error, f"read of unmapped port {port} offset 0x{offset:02X} without PSLVERR"
+            assert transfer.rdata == 0, f"read data 0x{transfer.rdata:08X} at unmapped 0x{addr:04X}"
+    dut._log.info(f"unmapped offsets: {len(offsets)} a port read on {bench.nports} ports")
 
 
 @cocotb.test()
