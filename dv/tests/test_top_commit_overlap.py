@@ -280,6 +280,10 @@ async def last_credit_of_output(dut):
     env.log.info(f"slot {env.slot}: {instances} last-credit edges dropped in the next matching")
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(["last_cell_of_voq", "last_credit_of_output"]))
+TESTCASES = ["last_cell_of_voq", "last_credit_of_output"]
+
+
+# The 32-port cases run outside the CI budget until a run on that build has been timed
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, long_cases={(32, case) for case in TESTCASES}))
 def test_top_commit_overlap(nports, testcase):
     run_top(__file__, nports, testcase)
