@@ -7,13 +7,15 @@ import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from model.params import COMMIT_TX_SLOT_AHEAD
+from model.commit_model import VIEW_SLOTS, delivery_slot_of, eligible_classes, read_cycle
+from model.params import COMMIT_TX_SLOT_AHEAD, NCLASSES, SLOT_CYCLES
 from tb import crc
 from tb.apb import APPLY_LIVE_SLOTS, apply_live_cycle
 from tb.env import Env, uniform_rates
 from tb.pcs import FRAMING_GAP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER
 from tb.top_run import cases, run_top
 from test_top_protocol_errors import record_freed
+from test_top_sched import SchedEnv, SchedMonitor, monitor_config
 
 FATE_COUNTERS = (
     "EMPTY_SLOTS",
@@ -140,6 +142,11 @@ BOUNDARY_LOAD = 0.9
 BOUNDARY_LOAD_SLOTS = 1200
 BOUNDARY_BACKLOG = 6
 BOUNDARY_AFTER_SLOTS = 6
+# Tx slots before a boundary whose edge checks are compared with the model, and the slots of commit inputs kept
+BOUNDARY_REPLAY_SLOTS = 16
+BOUNDARY_KEPT_SLOTS = 40
+# Monitor checks whose models decide the edge check
+BOUNDARY_MODEL_CHECKS = ("commit estimate", "credit")
 
 # Freed count against the answers and grants of its slot
 ORDER_LATENCY = 3
@@ -185,8 +192,8 @@ LIGHT_LOAD = 0.3
 LIGHT_SLOTS = 200
 
 
-async def start_env(dut, watchdog_slots, **kwargs):
-    env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")), **kwargs)
+async def start_env(dut, watchdog_slots, env_class=Env, **kwargs):
+    env = env_class(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")), **kwargs)
     env.set_watchdog(4 * watchdog_slots)
     await env.start()
     return env
@@ -1522,10 +1529,93 @@ def names_port(grants, port):
     return sorted(i for i, (o, _) in grants.items() if i == port or o == port)
 
 
-async def port_leaves_at_boundary(env, monitor, port, problems):
+class CommitInputs:
+    """The inputs of commit's edge check as the scheduler monitor replays them: per slot, the estimates
+    after its reports and the credit of its first cycle."""
+
+    def __init__(self, env, monitor):
+        self.env = env
+        self.monitor = monitor
+        self.views = {}
+        self.credit = {}
+        env.slot_hooks.append(self._slot)
+
+    def _slot(self, slot):
+        # Runs after the monitor has replayed slot - 1 and counted the grants of tx slot `slot`
+        view = self.monitor.commit_view.get(slot - 1)
+        if view is not None:
+            self.views[slot - 1] = view
+        credit = self.monitor.credit
+        self.credit[slot] = [[credit.available(o, c) for c in range(NCLASSES)] for o in range(self.env.nports)]
+        for kept in (self.views, self.credit):
+            for old in [key for key in kept if key < slot - BOUNDARY_KEPT_SLOTS]:
+                del kept[old]
+
+    def grants(self, tx_slot):
+        record = self.env.trace_by_slot.get(tx_slot & 0xFFFF)
+        return record.grants if record is not None else {}
+
+    def edge_check(self, tx_slot, edges):
+        """Decide the matching edges {input: output} of `tx_slot` by the commit model. Returns {input:
+        (output, passed, estimate less the grants in flight per class, credit per class)}, or None when
+        the replay does not reach the read cycle.
+
+        The matching of slot m = tx_slot - 3 reads cycle 4m + 4. It sees the reports of slot tx_slot -
+        VIEW_SLOTS less the grants of the tx slots after it up to tx_slot - 1, the credit after the grants
+        of tx slots up to m + 1, with two cells needed where tx slot tx_slot - 1 took the class, and the
+        scheduled set that the header of tx slot m shows."""
+        n = self.env.nports
+        slot = delivery_slot_of(tx_slot)
+        view = self.views.get(tx_slot - VIEW_SLOTS)
+        available = self.credit.get(read_cycle(slot) // SLOT_CYCLES)
+        if view is None or available is None:
+            return None
+
+        # Take off the grants the view does not hold, the last of them the matching before
+        in_flight = [self.grants(earlier) for earlier in range(tx_slot - VIEW_SLOTS + 1, tx_slot)]
+        effective = [[list(view[i][o]) for o in range(n)] for i in range(n)]
+        for grants in in_flight:
+            for i, (o, c) in grants.items():
+                effective[i][o][c] -= 1
+        taken = set(in_flight[-1].values())
+        credit = [[available[o][c] >= 1 + ((o, c) in taken) for c in range(NCLASSES)] for o in range(n)]
+        scheduled = [SchedMonitor._scheduled(card, slot) for card in self.env.cards]
+        return {
+            i: (o, bool(eligible_classes(i, o, effective, credit, scheduled)), effective[i][o], available[o])
+            for i, o in edges.items()
+        }
+
+
+def check_edge_replay(env, commit_inputs, where, tx_slots, problems):
+    """In tx slots that the second mask leaves alone, an edge that the model passes is granted its output
+    and one that it drops is not, because the fill offers no pair that the edge check refused. Returns
+    the number of edges compared."""
+    compared = 0
+    for tx_slot in tx_slots:
+        record = env.trace_by_slot.get(tx_slot & 0xFFFF)
+        if record is None:
+            continue
+        decided = commit_inputs.edge_check(tx_slot, record.match)
+        if decided is None:
+            problems.append(f"{where}: the replay holds no estimates or credit for the edge check of tx slot {tx_slot}")
+            continue
+        for i, (o, passed, effective, credit) in sorted(decided.items()):
+            granted = record.grants.get(i, (None, None))[0] == o
+            compared += 1
+            if granted != passed:
+                problems.append(
+                    f"{where}: tx slot {tx_slot} input {i}: edge to output {o} {'granted' if granted else 'not granted'}, "
+                    f"the model {'passes' if passed else 'drops'} it (estimate less grants in flight {effective}, "
+                    f"credit {credit}, grants {record.grants})"
+                )
+    return compared
+
+
+async def port_leaves_at_boundary(env, monitor, commit_inputs, port, problems):
     """Take `port` out of the scheduled set at the start of slot u under load and check the grants, the
     trace and the fate of every answer around u. Returns the number of grants naming the port in tx slot
-    u and the number of the port's answers fenced."""
+    u, the number of the port's answers fenced, the cells answered in slot u, the edges of tx slot u + 1
+    that passed the edge check and were masked off, and the edges before u compared with the model."""
     latency = env.latency
     everyone = all_ports(env)
     before = await env.read_counters(names=("FENCED",))
@@ -1538,20 +1628,38 @@ async def port_leaves_at_boundary(env, monitor, port, problems):
     if first_state_after(env.cards[port].fence_history, crc.FENCE_DOWN, down - 1) != down:
         problems.append(f"{where}: fence history {state_names(env.cards[port].fence_history[-3:])}")
 
-    # Check that no grant names the port after tx slot u, nor any fill grant in tx slot u + 1
+    # Compare the model's edge check with the grants of the tx slots up to u
+    replayed = check_edge_replay(env, commit_inputs, where, range(down - BOUNDARY_REPLAY_SLOTS + 1, down + 1), problems)
+
+    # Check that no grant names the port after tx slot u, and that no masked edge is filled again
     late = {slot: names_port(env.grants_by_slot.get(slot, {}), port) for slot in range(down + 1, down + latency + 2)}
     late = {slot: inputs for slot, inputs in late.items() if inputs}
     if late:
         problems.append(f"{where}: grants naming it in tx slots {late}, the last allowed in tx slot {down}")
     record = env.trace_by_slot.get((down + 1) & 0xFFFF)
+    masked = 0
     if record is None:
         problems.append(f"{where}: no trace record for tx slot {down + 1}")
     else:
         edges = {i: o for i, o in record.match.items() if i == port or o == port}
-        kept = {i: record.grants[i] for i in edges if i in record.grants}
-        env.log.info(f"{where}: tx slot {down + 1} pre-fill edges naming it {edges}, grants {record.grants}")
+        decided = commit_inputs.edge_check(down + 1, edges)
+        if decided is None:
+            problems.append(f"{where}: the replay holds no estimates or credit for the edge check of tx slot {down + 1}")
+            decided = {}
+        passed = {i: o for i, (o, ok, _, _) in decided.items() if ok}
+        kept = {i: record.grants[i] for i in passed if i in record.grants}
+        masked = len(passed) - len(kept)
+        env.log.info(
+            f"{where}: tx slot {down + 1} pre-fill edges naming it {edges}, model edge check "
+            f"{{input: (output, passed, estimate less grants in flight, credit)}} {decided}, grants {record.grants}"
+        )
+
+        # Expect no grant for an input whose edge passed, since the second mask removes it with no second fill
         if kept:
-            problems.append(f"{where}: tx slot {down + 1} kept edges {kept} of the pre-fill matching {edges}")
+            problems.append(
+                f"{where}: tx slot {down + 1} granted inputs {kept}, whose pre-fill edges {passed} passed the edge "
+                f"check, so the second mask leaves them idle"
+            )
 
     # Count the grants whose answer slots fall after the boundary, which the fence reclaims
     reclaimed = {i: 0 for i in range(env.nports)}
@@ -1585,7 +1693,7 @@ async def port_leaves_at_boundary(env, monitor, port, problems):
         1 for card in env.cards for cell in card.sent.values()
         if cell.slot == down and cell.grant_tx_slot is not None and (card.port == port or cell.dest == port)
     )
-    return len(names_port(env.grants_by_slot.get(down, {}), port)), sum(reclaimed.values()), at_boundary
+    return len(names_port(env.grants_by_slot.get(down, {}), port)), sum(reclaimed.values()), at_boundary, masked, replayed
 
 
 async def port_joins_at_boundary(env, port, problems):
@@ -1612,12 +1720,18 @@ async def port_joins_at_boundary(env, port, problems):
 async def scheduled_set_at_boundary(dut):
     """Uniform load 0.9 with L = 3, every port holding a backlog for every output. Ports 1, 2, 5 and 6 in turn
     leave the scheduled set at the start of a slot u by an admin clear. No grant names the port after tx
-    slot u, and in tx slot u + 1 every edge of the pre-fill matching that names it is dropped. An answer in
+    slot u. The matching of tx slot u + 1 is checked while the port is still scheduled and masked after it
+    has left, so an edge naming the port that passes the edge check is removed and its input gets no grant
+    in tx slot u + 1. The commit model decides which edges pass, on the estimates and credit that the
+    scheduler monitor replays, and over the 16 tx slots up to u it must agree with every grant. An edge that
+    the edge check drops leaves its input to the fill. An answer in
     slot u takes the fence state of cycle 4u, before the transition, so a cell answered in slot u is
     forwarded, every cell answered in slots u + 1 to u + L is dropped, and FENCED of each input rises by
     exactly its grants of tx slots u - L + 1 to u that name the port. The port is then enabled again, and
     it is first granted COMMIT_TX_SLOT_AHEAD tx slots after the tx slot whose header first shows it UP."""
-    env = await start_env(dut, 8000, latency=BOUNDARY_LATENCY)
+    env = await start_env(dut, 8000, env_class=SchedEnv, latency=BOUNDARY_LATENCY)
+    env.monitor = SchedMonitor(env, **monitor_config(None))
+    commit_inputs = CommitInputs(env, env.monitor)
     monitor = ApplyMonitor(env)
     problems = []
     await env.bring_up()
@@ -1629,17 +1743,31 @@ async def scheduled_set_at_boundary(dut):
     await env.wait_slots(LATENCY_WARMUP_SLOTS)
 
     # Take each port out, then back in
-    totals = dict(last_grants=0, reclaimed=0, answered_at_boundary=0, granted_at_up=0)
+    totals = dict(
+        last_grants=0, reclaimed=0, answered_at_boundary=0, masked_edges=0, replayed_edges=0, granted_at_up=0
+    )
     for port in BOUNDARY_PORTS:
-        last_grants, reclaimed, answered = await port_leaves_at_boundary(env, monitor, port, problems)
+        last_grants, reclaimed, answered, masked, replayed = await port_leaves_at_boundary(
+            env, monitor, commit_inputs, port, problems
+        )
         totals["last_grants"] += last_grants
         totals["reclaimed"] += reclaimed
         totals["answered_at_boundary"] += answered
+        totals["masked_edges"] += masked
+        totals["replayed_edges"] += replayed
         totals["granted_at_up"] += await port_joins_at_boundary(env, port, problems)
     env.log.info(f"slot {env.slot}: over ports {BOUNDARY_PORTS}: {totals}")
     missing = [name for name, count in totals.items() if not count]
     if missing:
         problems.append(f"no case of {missing} arose, so those edges of the boundary were not checked: {totals}")
+
+    # Trust the edge check only where the replayed estimates and credit held every grant
+    violations = env.monitor.violations
+    env.log.info(f"scheduler monitor: {env.monitor.failures() or 'no violations'}")
+    for kind in BOUNDARY_MODEL_CHECKS:
+        if kind in violations:
+            count, examples = violations[kind]
+            problems.append(f"the replay behind the edge check failed {kind} {count} times, first: {examples}")
     env.stop_load(env.slot)
     await env.drain()
     await env.check_accounting(allow_fabric_drops=True)
