@@ -26,13 +26,21 @@ class CreditModel:
         self.freed = [[0] * NCLASSES for _ in range(nports)]
         self.refused = [0] * nports
 
+    def outstanding(self, output, cls):
+        """Return (granted - freed) mod 65536."""
+        return (self.granted[output][cls] - self.freed[output][cls]) % CREDIT_MOD
+
     def available(self, output, cls):
         """Return limit - ((granted - freed) mod 65536), signed."""
-        return self.limit[output][cls] - (self.granted[output][cls] - self.freed[output][cls]) % CREDIT_MOD
+        return self.limit[output][cls] - self.outstanding(output, cls)
 
     def has_credit(self, output, cls):
         """Return True while the available credit is positive."""
         return self.available(output, cls) > 0
+
+    def has_credit_two(self, output, cls):
+        """Return True while the available credit is at least two cells."""
+        return self.available(output, cls) >= 2
 
     def credit_matrix(self):
         """Return [output][class] booleans of credit."""

@@ -1,14 +1,18 @@
-"""Unit tests of chx_credit against a Python model of the credit rules in the interface specification."""
+"""Unit tests of chx_credit against the credit reference model."""
 
+import os
 import random
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-NPORTS = 8
-NCLASSES = 2
+from model.credit_model import CreditModel
+from model.params import NCLASSES
+
+NPORTS = int(os.environ.get("CHX_NPORTS", "8"))
 CREDIT_MASK = 0xFFFF
 WATCHDOG_CYCLES = 400_000
 
@@ -19,42 +23,6 @@ RETURN_FATES = [FATE_EMPTY, FATE_MISMATCH, FATE_HEADER_ERROR, FATE_FENCED, FATE_
 GRANT_W = 7
 ANSWER_W = 10
 CREDIT_W = 16
-
-
-class CreditModel:
-    """Per output and class: granted, delivered and freed counts mod 65536 and the limit."""
-
-    def __init__(self, limit):
-        self.granted = [[0] * NCLASSES for _ in range(NPORTS)]
-        self.delivered = [[0] * NCLASSES for _ in range(NPORTS)]
-        self.freed = [[0] * NCLASSES for _ in range(NPORTS)]
-        self.limit = [[limit] * NCLASSES for _ in range(NPORTS)]
-
-    def outstanding(self, out, cls):
-        return (self.granted[out][cls] - self.freed[out][cls]) & CREDIT_MASK
-
-    def available(self, out, cls):
-        return self.limit[out][cls] - self.outstanding(out, cls) > 0
-
-    def grant(self, out, cls):
-        self.granted[out][cls] = (self.granted[out][cls] + 1) & CREDIT_MASK
-
-    def answer(self, out, cls, fate):
-        if fate == FATE_FORWARDED:
-            self.delivered[out][cls] = (self.delivered[out][cls] + 1) & CREDIT_MASK
-        else:
-            self.granted[out][cls] = (self.granted[out][cls] - 1) & CREDIT_MASK
-
-    def take_freed(self, out, counts):
-        """Apply one good header's freed counts; return True when a count is refused."""
-        refused = False
-        for cls in range(NCLASSES):
-            ahead = (counts[cls] - self.granted[out][cls]) & CREDIT_MASK
-            if 0 < ahead < 0x8000:
-                refused = True
-            else:
-                self.freed[out][cls] = counts[cls]
-        return refused
 
 
 def pack_grants(grants):
@@ -92,16 +60,18 @@ class CreditBench:
     """Drives the credit unit on the contract's cycle timeline and checks it against the model every slot.
 
     Slot s: freed counts held in cycles 4s..4s+3, answers strobed in cycle 4s+1, grants strobed in 4s+3.
-    Grants are chosen, as commit chooses them, from credit_available read in cycle 4s. A limit change is
-    staged at a slot boundary and loaded as csr loads it: cfg_apply in the last cycle of that slot, the live
-    limit from the next cycle. With `staged_noise` the staged limits carry random values outside the apply
-    cycle, which the unit must ignore."""
+    Both credit flags are read in cycle 4s, as commit reads them for the matching delivered in cycle 4s-1,
+    and the grants strobed in cycle 4s+7 are chosen from that read. A class needs credit_available, or
+    credit_available_two where the strobe of cycle 4s+3, not yet counted at the read, granted the same output
+    and class. A limit change is staged at a slot boundary and loaded as csr loads it: cfg_apply in the last
+    cycle of that slot, the live limit from the next cycle. With `staged_noise` the staged limits carry random
+    values outside the apply cycle, which the unit must ignore."""
 
     def __init__(self, dut, seed, limit, latency_slots=3, outputs=NPORTS, check_delivered_early=True,
                  staged_noise=False):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = CreditModel(limit)
+        self.model = CreditModel(NPORTS, limit)
         self.latency = latency_slots
         self.outputs = outputs
         self.check_delivered_early = check_delivered_early
@@ -113,6 +83,9 @@ class CreditBench:
         self.staged_noise = staged_noise
         self.staged = None
         self.applies = 0
+        self.read = None
+        self.strobed = set()
+        self.held_for_two = 0
 
     async def start(self, clock=True):
         """Reset the unit; the first bench of a test starts the clock, later ones reset it under traffic."""
@@ -195,7 +168,8 @@ class CreditBench:
         dut.rx_credit_freed.value = pack_counts(freed_counts)
         await ReadOnly()
         self.check_state(slot - 1)
-        available = int(dut.credit_available.value.to_unsigned())
+        chosen_from = self.read
+        self.read = (int(dut.credit_available.value.to_unsigned()), int(dut.credit_available_two.value.to_unsigned()))
 
         # Cycle 4s+1: answers of the grants issued L slots ago, and some ungranted answers
         await self.next_cycle()
@@ -203,7 +177,7 @@ class CreditBench:
         for port, out, cls in self.in_flight.pop(slot, []):
             fate = FATE_FORWARDED if rng.random() < forward_rate else rng.choice(RETURN_FATES)
             answers[port] = (1, out, cls, fate)
-            model.answer(out, cls, fate)
+            model.answer(out, cls, fate == FATE_FORWARDED)
         for port in range(NPORTS):
             if answers[port] is None and rng.random() < 0.2:
                 answers[port] = (0, rng.randrange(NPORTS), rng.randrange(NCLASSES),
@@ -220,18 +194,18 @@ class CreditBench:
             await ReadOnly()
             self.check_counts("delivered", dut.credit_tx_delivered, model.delivered, slot)
         for out in range(self.outputs):
-            if (freed_valid >> out) & 1 and model.take_freed(out, freed_counts[out]):
+            if (freed_valid >> out) & 1 and not model.freed_report(out, freed_counts[out]):
                 self.refused_expected[out] += 1
 
-        # Cycle 4s+3: grant strobe for tx slot s+1, one grant per input and output
+        # Cycle 4s+3: grant strobe for tx slot s+1 from the read of slot s-1, one grant per input and output
         await self.next_cycle()
         grants = [None] * NPORTS
         inputs = list(range(NPORTS))
         rng.shuffle(inputs)
-        outputs = list(range(self.outputs))
+        outputs = list(range(self.outputs)) if chosen_from is not None else []
         rng.shuffle(outputs)
         for port, out in zip(inputs, outputs):
-            classes = [cls for cls in range(NCLASSES) if (available >> (out * NCLASSES + cls)) & 1]
+            classes = [cls for cls in range(NCLASSES) if self.read_credit(chosen_from, out, cls)]
             if hot_pair is not None and out == hot_pair[0]:
                 classes = [hot_pair[1]] if hot_pair[1] in classes else []
             if classes and rng.random() < grant_rate:
@@ -241,6 +215,7 @@ class CreditBench:
                 self.in_flight.setdefault(slot + 1 + self.latency, []).append((port, out, cls))
         dut.commit_slot_grant.value = pack_grants(grants)
         dut.commit_grant_strobe.value = 1
+        self.strobed = {grant for grant in grants if grant is not None}
 
         # Raise the apply strobe with the grants, as csr does in the last cycle of the slot
         if self.staged is not None:
@@ -256,17 +231,30 @@ class CreditBench:
             assert got == want, f"slot {slot} output {out}: freed refusal pulse {got}, model expects {want}"
             self.refused_expected[out] = 0
 
+    def read_credit(self, read, out, cls):
+        """Credit for one more grant in a read: the flag for two cells where the strobe before granted there."""
+        available, available_two = ((flags >> (out * NCLASSES + cls)) & 1 for flags in read)
+        if (out, cls) not in self.strobed:
+            return available
+        if available and not available_two:
+            self.held_for_two += 1
+        return available_two
+
     def check_state(self, slot):
-        """Availability, freed and delivered counts after every event of `slot` and its grant strobe."""
-        available = int(self.dut.credit_available.value.to_unsigned())
-        for out in range(NPORTS):
-            for cls in range(NCLASSES):
-                got = (available >> (out * NCLASSES + cls)) & 1
-                want = int(self.model.available(out, cls))
-                assert got == want, (
-                    f"slot {slot} output {out} class {cls}: credit_available {got}, model {want} "
-                    f"(granted {self.model.granted[out][cls]}, freed {self.model.freed[out][cls]}, "
-                    f"limit {self.model.limit[out][cls]})")
+        """Both availability flags, freed and delivered counts after every event of `slot` and its grant strobe."""
+        model = self.model
+        for name, signal, expected in (("credit_available", self.dut.credit_available, model.has_credit),
+                                       ("credit_available_two", self.dut.credit_available_two,
+                                        model.has_credit_two)):
+            flags = int(signal.value.to_unsigned())
+            for out in range(NPORTS):
+                for cls in range(NCLASSES):
+                    got = (flags >> (out * NCLASSES + cls)) & 1
+                    want = int(expected(out, cls))
+                    assert got == want, (
+                        f"slot {slot} output {out} class {cls}: {name} {got}, model {want} "
+                        f"(granted {model.granted[out][cls]}, freed {model.freed[out][cls]}, "
+                        f"limit {model.limit[out][cls]})")
         self.check_counts("freed", self.dut.credit_tx_freed, self.model.freed, slot)
         self.check_counts("delivered", self.dut.credit_tx_delivered, self.model.delivered, slot)
         self.checks += 1
@@ -294,14 +282,18 @@ async def random_traffic(dut):
         lost = 1500 <= slot < 1700
         await bench.run_slot(slot, freed_valid_rate=0.0 if lost else 0.8, limits=limits)
         if slot % 500 == 0:
-            dut._log.info("random_traffic: slot %d, %d slot checks passed", slot, bench.checks)
+            dut._log.info("random_traffic: slot %d, %d slot checks passed, %d grants held for the flag for two",
+                          slot, bench.checks, bench.held_for_two)
+    assert bench.held_for_two > 0, "no grant was held back by credit_available_two, so that rule was not reached"
 
 
 @cocotb.test()
 async def limit_applies(dut):
     """Raises a class-0 limit by one on an output that has used all its credit: the new limit is read in the
-    first cycle after the apply and allows exactly one more grant, in the slot after the apply. Then applies
-    random limits from 0 to 8, now and then in consecutive slots, with random staged values between applies."""
+    first cycle after the apply and allows exactly one more grant. That grant is strobed in the second slot
+    after the apply, because the strobe of the first slot was chosen from the read before it, and the read
+    after the grant has credit for one cell but not two, so the next strobe holds back. Then applies random
+    limits from 0 to 8, now and then in consecutive slots, with random staged values between applies."""
     bench = CreditBench(dut, seed=83, limit=4, staged_noise=True)
     await bench.start()
     model = bench.model
@@ -310,7 +302,8 @@ async def limit_applies(dut):
     for slot in range(1, 21):
         await bench.run_slot(slot, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=1.0, grant_rate=1.0,
                              hot_pair=(0, 0))
-    assert not model.available(0, 0), f"output 0 class 0 still has credit at {model.outstanding(0, 0)} outstanding"
+    assert model.outstanding(0, 0) == 4 and not model.has_credit(0, 0), (
+        f"output 0 class 0 at {model.outstanding(0, 0)} outstanding after 20 slots, expected the limit of 4")
 
     # Raise its limit by one and count the grants of each following slot
     granted = model.granted[0][0]
@@ -318,17 +311,18 @@ async def limit_applies(dut):
                          hot_pair=(0, 0), limits=[(0, 0, 5)])
     assert model.granted[0][0] == granted, "output 0 class 0 granted in the apply slot, before the new limit"
     per_slot = []
-    for slot in range(22, 25):
+    for slot in range(22, 26):
         before = model.granted[0][0]
         await bench.run_slot(slot, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=1.0, grant_rate=1.0,
                              hot_pair=(0, 0))
         per_slot.append((model.granted[0][0] - before) & CREDIT_MASK)
-    assert per_slot == [1, 0, 0], f"grants to output 0 class 0 in the slots after the raise {per_slot}, expected [1, 0, 0]"
+    assert per_slot == [0, 1, 0, 0], (
+        f"grants to output 0 class 0 in the slots after the raise {per_slot}, expected [0, 1, 0, 0]")
     dut._log.info("limit_applies: limit raised from 4 to 5, grants per slot after the apply %s", per_slot)
 
     # Apply random limits, some in consecutive slots
     rng = random.Random(89)
-    for slot in range(25, 2025):
+    for slot in range(26, 2026):
         limits = None
         if rng.random() < 0.2:
             limits = [(out, cls, rng.randint(0, 8)) for out in range(NPORTS) for cls in range(NCLASSES)
@@ -346,7 +340,7 @@ async def lost_freed_and_returns(dut):
     await bench.start()
     for slot in range(1, 201):
         await bench.run_slot(slot, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=1.0)
-    exhausted = [(out, cls) for out in range(NPORTS) for cls in range(NCLASSES) if bench.model.available(out, cls)]
+    exhausted = [(out, cls) for out in range(NPORTS) for cls in range(NCLASSES) if bench.model.has_credit(out, cls)]
     assert not exhausted, f"credit still available after 200 slots with no freed counts: {exhausted}"
     for slot in range(201, 401):
         await bench.run_slot(slot, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=0.0)
@@ -406,8 +400,9 @@ async def freed_against_granted(dut):
 async def freed_moves_back(dut):
     """Moves the freed count of four outputs back, below the last freed count and far enough that the
     outstanding count passes the limit, in a slot whose grants were chosen from the credit before it. The
-    lower counts are taken without a refusal, the grants are counted, credit is gone until the cards' counts
-    move forward again, and every grant stays within the credit read in the slot's first cycle."""
+    lower counts are taken without a refusal, the grants are counted, and so are those of the next slot,
+    chosen in the read just before the counts moved back. Credit is gone until the cards' counts move forward
+    again, and every grant stays within the credit read seven cycles before its strobe."""
     limit = 8
     bench = CreditBench(dut, seed=71, limit=limit)
     await bench.start()
@@ -450,15 +445,29 @@ async def freed_moves_back(dut):
             outstanding = model.outstanding(out, cls)
             assert outstanding == limit + 3 + grants, (
                 f"output {out} class {cls}: model outstanding {outstanding}, expected {limit + 3 + grants}")
-            assert not model.available(out, cls), f"output {out} class {cls}: model still has credit"
+            assert not model.has_credit(out, cls), f"output {out} class {cls}: model still has credit"
     assert late_grants > 0, "no grant was chosen before the freed counts moved back, so the case was not reached"
     dut._log.info("freed_moves_back: lower counts taken, %d grants chosen before them counted", late_grants)
 
+    # Strobe the grants read before the counts moved back, with no freed counts to move them again
+    await bench.run_slot(63, freed_valid_rate=0.0, bogus_rate=0.0, forward_rate=1.0, grant_rate=1.0)
+    second_grants = 0
+    for out in moved:
+        for cls in range(NCLASSES):
+            grants = (model.granted[out][cls] - granted[out][cls]) & CREDIT_MASK
+            second_grants += grants
+            outstanding = model.outstanding(out, cls)
+            assert outstanding == limit + 3 + grants, (
+                f"output {out} class {cls}: model outstanding {outstanding}, expected {limit + 3 + grants}")
+            assert not model.has_credit(out, cls), f"output {out} class {cls}: model still has credit"
+    second_grants -= late_grants
+    dut._log.info("freed_moves_back: %d more grants read before the move counted in the next slot", second_grants)
+
     # Check that credit returns once the cards' counts move forward
     returned = set()
-    for slot in range(63, 263):
+    for slot in range(64, 264):
         await bench.run_slot(slot, bogus_rate=0.0)
-        returned |= {out for out in moved if any(model.available(out, cls) for cls in range(NCLASSES))}
+        returned |= {out for out in moved if any(model.has_credit(out, cls) for cls in range(NCLASSES))}
     assert returned == set(moved), f"credit did not return on outputs {sorted(set(moved) - returned)}"
     dut._log.info("freed_moves_back: credit back on outputs %s, %d slot checks passed", moved, bench.checks)
 
@@ -475,12 +484,13 @@ async def reset_mid_traffic(dut):
         dut._log.info("reset_mid_traffic: run %d, %d slot checks passed before reset", run, bench.checks)
 
 
-def test_credit():
+@pytest.mark.parametrize("nports", [8, 32])
+def test_credit(nports):
     import sys
     sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
     from tb import runner
 
-    runner.run(name="credit", toplevel="chx_credit",
+    runner.run(name=f"credit_{nports}p", toplevel="chx_credit",
                filelists=["rtl/common/common.f", "rtl/credit/credit.f", "rtl/credit/credit_checkers.f"],
                test_module="test_credit", module_dir=Path(__file__).resolve().parent,
-               parameters={"NPORTS": NPORTS})
+               parameters={"NPORTS": nports}, extra_env={"CHX_NPORTS": str(nports)})
