@@ -22,7 +22,7 @@ CFG_FIELDS = [
 CFG_RESET = {
     "loop_latency": 8,
     "eps_constant_mode": 0,
-    "eps_shift": 3,
+    "eps_shift": 8,
     "eps_const": 1,
     "hi_shift": 1,
     "age_threshold": 256,

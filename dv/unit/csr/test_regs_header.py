@@ -291,8 +291,6 @@ def test_bench_configuration_layout():
     assert packing.CFG_FIELDS == [(name, width) for name, width, _, _ in CFG_FIELDS]
 
 
-@pytest.mark.xfail(reason="known issue: tb/packing.py CFG_RESET gives eps_shift 3, and EPSILON resets to eps_shift 8",
-                   strict=False)
 def test_bench_configuration_reset():
     """The reset configuration that the unit benches drive is the live configuration after reset."""
     expected = live_fields(SHADOW_RESET)
@@ -301,7 +299,6 @@ def test_bench_configuration_reset():
     assert not differ, f"bench reset values (bench, register reset) that differ: {differ}"
 
 
-@pytest.mark.xfail(reason="known issue: tb/apb.py COUNTER_NAMES has no HEADER_LOSSES", strict=False)
 def test_bench_counter_names():
     """The top-level bench reads every per-port counter of the model, in the model's order."""
     assert tuple(apb.COUNTER_NAMES) == PORT_COUNTERS, f"bench {apb.COUNTER_NAMES}, model {PORT_COUNTERS}"

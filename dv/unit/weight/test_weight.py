@@ -172,6 +172,10 @@ async def epsilon_modes_and_latency(dut):
     _, _, _, _, eps = bench.read_outputs()
     assert eps == 1, f"epsilon {eps} with an all-zero matrix, expected 1"
 
+    # Apply a shift at which the update shows in epsilon
+    await bench.apply({"eps_shift": 3})
+    await bench.run(2)
+
     # Update at cycle k: weight in k+2, epsilon in k+2+tree_stages+1
     update_cycle = bench.cycle
     seen = {}
