@@ -43,8 +43,13 @@ BUILD_JOBS = int(os.environ.get("CHX_BUILD_JOBS", os.cpu_count() or 2))
 COMPILE_JOBS_MAX = 4
 # The only signals below the top's ports that the testbench reaches
 PUBLIC_FILE = REPO / "dv" / "tb" / "public.vlt"
-# C++ optimization of the generated model: -O1 compiled the 8-port top about a tenth faster and simulated slower
-CXX_OPT_ARGS = ["OPT_FAST=-Os", "OPT_SLOW=-O0", "OPT_GLOBAL=-Os"]
+# C++ optimization of the generated model: -O1 compiled the 8-port top about a tenth faster and simulated slower.
+# GCC's value numbering follows each load back over the stores before it, up to 1,000 alias queries a load by
+# default, which grows with the square of a function's size. One 7 MB model function of the 32-port top (the
+# checkers' sampled values behind the crossbar output checker's 32-way selects) took over 1,250 s of CPU at the
+# default and 35 s at 100 queries, so the cap bounds the build's longest file. It drops no code and no check.
+CXX_VN_CAP = "--param=sccvn-max-alias-queries-per-access=100"
+CXX_OPT_ARGS = [f"OPT_FAST=-Os {CXX_VN_CAP}", "OPT_SLOW=-O0", "OPT_GLOBAL=-Os"]
 # One line per simulator build, with its Verilator and C++ compile times
 BUILD_TIMES = "build_times.txt"
 
