@@ -1,6 +1,6 @@
 # Churu-XBAR
 
-Churu-XBAR is an input-queued cell crossbar with a pipelined auction scheduler, written in SystemVerilog. The large build has 32 ports and the small build 8. Each port is a full-duplex fabric link that a PCS presents as one 512-bit word a cycle. At 480 MHz a 256-byte cell takes one four-cycle slot, which gives 245.76 Gb/s per port raw and 230.4 Gb/s of payload. This is release 1.0, and its missed targets are listed under Known issues.
+Churu-XBAR is an input-queued cell crossbar with a pipelined auction scheduler, written in SystemVerilog. The large build has 32 ports and the small build 8. Each port is a full-duplex fabric link that a PCS presents as one 512-bit word a cycle. At 480 MHz a 256-byte cell takes one four-cycle slot, which gives 245.76 Gb/s per port raw and 230.4 Gb/s of payload. This is release 1.0 with commit rebuilt for two matchings in flight and the first part of multicast: its specification, protocol model, reference model and the multicast tracker as a unit of its own. Missed targets and the multicast work not yet built are listed under Known issues.
 
 ```
              +----------------------- chx_port_datapath -----------------------+
@@ -24,7 +24,8 @@ Churu-XBAR is an input-queued cell crossbar with a pipelined auction scheduler, 
 - VOQ tracking from absolute occupancy reports with cumulative grant counts, so a lost report, a lost grant or a misread slot is repaired at the VOQ's next report. Reports above `VOQ_LIMIT` are clamped and counted as protocol errors, and every VOQ keeps an age. On the 32-port build each port's VOQ records sit in an ASAP7 64x64 register file behind the register-file wrapper, and the 8-port build keeps them in flops.
 - Weights of 13 bits with the high class shifted above the low, a starvation boost once a VOQ has waited `AGE_THRESHOLD` slots, the Q* maximum tree, and epsilon as Q* shifted right by `eps_shift` (at least 1) or a constant. High-class terms are held and refreshed when the tracker changes a VOQ and by a sweep of one output per row each cycle.
 - An epsilon-auction scheduler after the reference paper on iterative scheduling algorithms (Sections II-B, II-D and II-E): four interleaved contexts share one four-stage bid/assign datapath and deliver one matching a slot, with 18-bit prices carried between matchings and renormalized. Each input starts its tie order at its own offset, so equal weights give a perfect matching.
-- Commit with per-edge occupancy and credit checks and a two-iteration round-robin fill of idle pairs.
+- Commit as an eight-cycle pipeline with two matchings in flight: per-edge occupancy and credit checks, a two-iteration round-robin fill of idle pairs, and every round-robin pick in a cycle of its own. Each edge and pair flag is formed as if the matching before granted nothing there and as if it took one cell there, and the matching before's grants select the form, so the grants are those of a commit that finishes each matching before the next one starts. They reach the card one slot later than in the first release.
+- Multicast with fanout splitting, in progress. The MC header fields, loop rules, copy fates and registers are specified (`doc/interface.rst`, Multicast), the MC message protocol is model-checked in Murphi (`make model`), `dv/model` holds the MC tracker model and the card's MC queues, and the MC tracker (`rtl/mc_track`: group table, known cells, active windows with residues and ages, eligibility with the order rule, release, and the fence rules) is built and tested against that model as a unit of its own. The other units do not carry multicast yet, so it is not in the top.
 - Credit per output and class on 16-bit wrapping counts, repaired by the cumulative delivered counts in every downlink header.
 - A slot controller with a fixed loop latency of 2 to 64 slots that routes the crossbar by grant and flags empty and mismatched slots.
 - A 512-bit crossbar built from one module per output, each with a pipelined multiplexer, selects registered one slot ahead, and header restamping with error marks.
