@@ -365,7 +365,7 @@ The RTL of credit, csr, fence, the top and the auction's stage modules was read 
      - ``rtl/auction``, the stage registers of every stage module and the holding register
      - The bidder flags (``s2_bidder``, ``s3_bidder``), the stage 4 winner, keep, choice and saturation flags, the stage 3 assignment copy, the stage 4 scheduled mask and the context, converged and assigned flags of the held matching have no reset, against the rule that control state is reset. No stale flag is used today. The stage flags are loaded in every cycle, every write-back waits for the reset ``ctx_running_q``, and the first write-back after a reset is context 1's first stage 4 in cycle 8, three cycles after its stage 1. The held matching's flags are loaded at the end of a matching and read by commit only under the reset delivery strobe.
      - Low
-     - Open. Sent to the auction's owner with the exact list of control and data registers, for resets after the stage 3 timing work.
+     - Fixed. Every listed flag is reset, and the auction checker asserts that no stage value is written back or loaded into the holding register without a valid and that the stage flags are clear where their stage has no valid. The unit case ``reset_between_edges`` pulses reset between two clock edges and fails on a copy with the reset of ``s2_bidder`` removed (``dv/unit/auction``).
      - ``dv/unit/auction::reset_mid_run``; passes at 8 ports. No assertion checks that the write-back enables stay low in cycles 0 to 7 after a reset.
    * - RR-2
      - ``doc/interface.rst`` (Weights and epsilon), ``rtl/weight``, ``rtl/req_track``

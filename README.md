@@ -124,6 +124,10 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Random admin-enable toggles under load, with and without header faults | every matching, weight, grant and PRICE_SATURATIONS equal to the models, every cell delivered once or counted | passed on the 8-port build | `make test` (`test_top_sched_random_toggles`) |
 | CREDIT_LIMIT raised and lowered at an APPLY boundary | the new limit read by commit from the first cycle it is live, no grant past it | passed on the 8-port build | `make test` (`test_top_precedence[8-credit_limit_at_boundary]`, `[8-credit_limit_lowered_at_boundary]`) |
 | Register map agreement | addresses, fields, reset values and VERSION 1.0 agree in `doc/registers.rst`, `sw/chx_regs.h`, `rtl/csr` and the csr model, and a planted disagreement in each is found | passed | `make test` (`dv/unit/csr/test_regs_header.py`) |
+| MC message model: one input and class, two outputs, an active window and a known range of two, sequence numbers mod 4, with lost and corrupted reports, grants and answers, output and input fences and a card reset | no copy delivered twice or outside its group, order per output, every copy delivered or counted, card and fabric agree on the released count, no deadlock, under 5 minutes | 254,276 states, no error, every cover point reached, 105 to 149 s on a loaded machine; each of 9 counterexample runs (a dropped rule or a planted fault) finds its error | `make model` |
+| MC loop in the reference model: the fabric's MC tracker model, credit and one card per port, with lost reports, header errors, mismatched answers, fences, card resets and a block reset | no copy with two fates, the granted cell forwarded, order per output, copies only to the group's outputs, every cell's copies accounted for after a drain, card and fabric agree on the released count | passed; each loop rule that the specification dropped (acting on the first DOWN header, learning in DOWN, passing only granted cells at an input fence) is caught by these checks | `make test` (`test_mc_model`) |
+| MC tracker against the reference model, every output in every cycle | equal | passed at 8 ports (release in order, learning rules, output and input fences, DOWN, two ports fenced at once, random traffic, reset in mid-traffic); three cases at 32 ports passed in a separate run | `make test` (`dv/unit/mc_track`), 32 ports `make test-full` |
+| Consecutive matchings on the last credit of an output class and on the last cell of a VOQ | the second matching's edge dropped, no grant past the credit limit, no second grant, no empty slot | 8 ports: passed, 16 and 14 cases of each kind; a copy of commit whose flags always take the form for no grant of the matching before fails both (its credit and commit checkers fire). 32 ports not run | `make test` (`test_top_commit_overlap[8-*]`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
 | Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data, all run on this release and all caught, none waived. Three rows whose lines this release removed (commit's edge flags, and auction stage 2's diagonal and source flags, row 48 with its waiver) left the table, and three were drawn from the changed lines of those units | `make mutants` |
@@ -144,7 +148,7 @@ The slot_ctl proof keeps a reference table with one row per answer slot, written
 
 ## Timing, synthesis and layout
 
-Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every unit meets but commit. `doc/results.rst` gives each unit's figure, the synthesis of both builds, the layouts and the gate-level checks.
+Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every unit meets but commit and the MC tracker. `doc/results.rst` gives each unit's figure, the synthesis of both builds, the layouts and the gate-level checks.
 
 | unit | 32 ports, `make timing` | layout, `make pnr` |
 |---|---|---|
@@ -153,48 +157,57 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 | slot_ctl | +513.0 ps | clean at both corners (8 ports) |
 | req_track | +477.8 ps, records in register-file macros | clean at both corners (4 ports) |
 | weight | +448.7 ps | clean at both corners (4 ports) |
-| auction | stages 1 to 4 +70.7, +94.8, +26.0 and +212.2 ps, the whole unit not timed | clean at both corners (4 ports) |
-| commit | -554.8 ps, missed | clean at both corners (8 ports) |
+| auction | stages 1 to 4 +40.9, +48.8, +188.1 and +212.2 ps (`make timing-auction-stages`), the whole unit not timed | clean at both corners (4 ports) on the RTL before its stage reset |
+| commit | -1,068.1 ps, missed (+925.7 ps at 8 ports) | not laid out on this RTL |
+| mc_track | -1,643.3 ps, missed, on the RTL before its last change (+271.7 ps at 8 ports) | not laid out |
 | credit | +440.5 ps | clean at both corners (8 ports) |
 | fence | +1,628.6 ps | clean at both corners (8 ports) |
 | csr | +458.2 ps | clean at both corners (8 ports) |
 
-`make pnr` lays out link_rx and link_tx per port, and the other units at 8 ports except xbar, req_track, weight and the auction, which pass 40,000 cells at 8 ports in the layout flow's own synthesis and are laid out at 4 ports (doc/results.rst, Layout sizes). Every unit has a clean layout on this release's RTL: every net routed, no router DRC violation and no negative setup or hold slack at WC and BC. xbar, csr and the auction repair hold past zero by a margin in the unit table (20 ps for xbar, whose one output path moved by more than 5 ps between global and detailed routing, and 5 ps for the other two).
+`make pnr` lays out link_rx and link_tx per port, and the other units at 8 ports except xbar, req_track, weight and the auction, which pass 40,000 cells at 8 ports in the layout flow's own synthesis and are laid out at 4 ports (doc/results.rst, Layout sizes). Release 1.0 had a clean layout of every unit: every net routed, no router DRC violation and no negative setup or hold slack at WC and BC. Since then commit, credit, csr and the auction have changed, and their layouts are those of release 1.0's RTL; the MC tracker has none. xbar, csr and the auction repair hold past zero by a margin in the unit table (20 ps for xbar, whose one output path moved by more than 5 ps between global and detailed routing, and 5 ps for the other two).
 
-`make synth` passes on both builds on this release's RTL: at 8 ports +770.0 ps assembled over 583,096 cells, and at 32 ports +510.3 ps assembled over 4,123,839 cells, both with the worst path inside the auction. Neither places anything, so commit's 32-port pass there (+709.8 ps) does not show that it closes after placement.
+`make synth` passed on both builds on release 1.0's RTL: at 8 ports +770.0 ps assembled over 583,096 cells, and at 32 ports +510.3 ps assembled over 4,123,839 cells, both with the worst path inside the auction. SYNTHRESULTS
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet run or a weakness found by review, with its reason. Release 1.0 has every unit laid out clean, `make synth` passing on both builds and no known data corruption or hang, and it ships with the missed targets below: commit at 32 ports and the occupancy ratio of use case 1.
+Each line is a feature not yet built, a missed target, a failing test, a check not yet run or a weakness found by review, with its reason.
 
-- commit misses 2,083 ps at 32 ports by 554.8 ps (`make timing-commit32`), because its fill picks are limited by wire length across the 1,024 pairs. Registering each output's edge flags in the capture cycle took it from -612.7 ps, and six other restructures that keep the grant timing were worse (-867.9 to -1,320.2 ps). A pipeline cycle in the fill cannot help while credit is read in the edge-check cycle, because the edge check, both fill iterations and the grant encode must then fit in the three cycles before the grants are counted (doc/results.rst, commit).
-- Auction stage 3 meets at 32 ports by only 26.0 ps (`make timing-auction-stages`), and two texts of the same compare logic differed by about 55 ps in synthesis, so placement alone could take it under. It meets because stage 2 now forms each bidder's increment and stage 3 compares the increments in groups of five bits kept apart in synthesis (it missed by 388.7 ps before).
-- The whole 32-port auction (`make timing-auction32`) has not been timed, because a run takes more than 95 minutes and 4 GB.
-- Occupancy misses 1.5 times the max-weight reference at every load (3.21, 2.92 and 5.54 times, `make test-sched-long`), because the loop's delay alone costs more than that at loads 0.90 and 0.95. `test_top_sched_occupancy` is marked as a known failure.
-- Load 0.98 carries 99.27%, close to the 99% floor, with the highest occupancy of the three loads (950.7 cells), so a small change in scheduling could take it under the floor.
-- The 32-port auction case `dominant_row` (`make test-full`) converges in none of its 60 slots, because a matching from carried prices needs more than four iterations there, and the model agrees (doc/results.rst, Scheduler findings).
-- A granted slot whose cell is cut late and has a bad header (the fragment that a stray start-of-cell opens at card phase 1 or 2, or any cell cut late with a header error) takes the fate of a header error, which no fate counter and no `HEADER_ERRORS` count shows, only `FRAMING_ERRORS`. Where framing errors occur, the grants of a port can therefore not be reconciled from its fate counters alone (`test_top_framing`).
-- commit, the tracker and weight each have a second model inside their own unit test beside the one in `dv/model`, so a rule can be written twice and the two can drift apart.
-- The staggered tie order converges on equal weights only when a context's prices are equal, because prices left apart by earlier unequal weights stay apart. `all_weights_equal` loads its cells before the ports come up.
-- Tracker events still wait for their phase, because moving every event one cycle earlier needs commit's scoreboard depth (`GRANT_EST_MAX`) cut from 6 to 4 in the same change.
-- A data cell lost after the card served it is granted again once a loop until its VOQ's next report, because only a report repairs the estimate. One late cell at L = 3 cost five empty slots at 32 ports (`test_top_loop[32-late_answer_reconciled_once]`).
+- Multicast is not in the top, because link_rx, link_tx, weight, commit, slot_ctl, credit, xbar, fence and csr do not carry MC yet; only the MC tracker is built, and the MC registers and headers are specified but not in the RTL.
+- commit misses 2,083 ps at 32 ports by 1,068.1 ps (`make timing-commit32`), because the second accept of one matching selects the forms of the next matching's first-grant requests in the next cycle (doc/results.rst, commit). Release 1.0's commit missed by 554.8 ps.
+- commit has no layout on this RTL, because its `make pnr` run was ended by the kernel for lack of memory in detailed routing while other builds ran.
+- The MC tracker misses 2,083 ps at 32 ports by 1,643.3 ps (`make timing-mc_track32`, on its RTL before the last change), because the activation choice, the 64-way group select, the class choice and the group-table read select share one cycle.
+- The whole 32-port auction (`make timing-auction32`) has not been timed, because both runs were ended by the kernel for lack of memory beside other builds (a run takes over 95 minutes and 4 GB).
+- The auction stage figures time the take-own and bidder flags as plain flops in the stage wrapper, where the unit now has reset flops, so only the whole-unit run would show their cost.
+- Occupancy misses 1.5 times the max-weight reference (`make test-sched-long`), because the loop's delay alone costs more than that at loads 0.90 and 0.95. `test_top_sched_occupancy` is a known failure.
+- Load 0.98 carried 99.27% on release 1.0's RTL, close to the 99% floor, and was not taken again on this RTL.
+- A cell cut late with a PCS flag on word 1 or 2 counts no `PCS_ERRORS`, against the specification (`test_link_rx_known_issue[pcs_flag_on_cut_cell]`), because link_rx counts a payload flag only on a cell that reached its last word.
+- The 32-port cases of `test_top_commit_overlap` have not run (marked long), because their build did not finish beside the other builds.
+- A credit limit lowered at the start of slot m + 2 is live after the edge check of matching m, so m's grants are counted against the old limit (doc/interface.rst, Credit).
+- The credit unit bench compares both credit flags with the model in the first cycle of each slot only, and its counter-wrap case wraps about 600 slots before its end, so a change of seed or rates could lose the wrap.
+- The MC age counts slots from activation, not from when the cell became known, because the known range keeps no time stamps.
+- The 32-port MC tracker holds about 45 kbit of queue state and 4 kbit of group table (65,060 flops), above the plan's 42 kbit, because its outputs are registered.
+- Cells that a card drops in a block reset are counted nowhere (doc/interface.rst, Multicast).
+- A port that shows DOWN in one header only gives its card no DOWN pair, so the fabric learns that queue's forgotten cells again only through the oldest-cell report, about one cell in 8 slots a class (found by reasoning, not tested).
+- The 32-port MC tracker cases run only in `make test-full`, because the 32-port unit build takes several minutes.
+- `VERSION` reads 1.0 although the register map gained `HEADER_LOSSES`, because the release number moves only with the multicast release.
+- The 32-port auction case `dominant_row` (`make test-full`) converges in none of its 60 slots, because a matching from carried prices needs more than four iterations there, and the model agrees.
+- The staggered tie order converges on equal weights only when a context's prices are equal, because prices left apart by earlier unequal weights stay apart.
+- Tracker events still wait for their phase, because moving every event one cycle earlier needs `GRANT_EST_MAX` cut from 6 to 4 in the same change.
+- A data cell lost after the card served it is granted again once a loop until its VOQ's next report, because only a report repairs the estimate (`test_top_loop[32-late_answer_reconciled_once]`).
 - At 32 ports `test_top_sched_readmission` converges no matching and `test_top_sched_renormalization` 14, so Lemma 2 is checked there on few or no matchings.
-- The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it, because the monitor cannot date every update inside that window. It also skips a latch up to `NPORTS + 1` cycles after a `hi_shift` change, where a pair can still hold the old shift.
-- PRICE_SATURATIONS stays zero at the top level of the 8-port build, because the auction model cannot drive a price past 245,730 there (15 bid steps of 16,382). It is checked against the model at 32 ports only (`test_top_sched_price_saturation[32]`, `make test-full`).
+- The top-level weight check compares a snapshot weight exactly only where the pair held still over the latch slot and the four slots before it, because the monitor cannot date every update inside that window.
+- PRICE_SATURATIONS is checked against the model at 32 ports only, because the 8-port auction model cannot drive a price past 245,730.
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs.
-- The credit proof assumes that no card moves its freed count back, so a lower count is checked in simulation only (`freed_moves_back`, `test_top_precedence[8-freed_count_moves_back]`). Such a count is taken, and a grant chosen from the earlier credit can then leave outstanding above the limit until the count moves on.
-- The slot_ctl in-flight counter proof covers L = 2 to 8 only and maps the history to flops, because an L-independent invariant and the register files as SMT arrays left the induction undecided.
-- The auction ownership proof covers the 8-port build only, so the 32-port build is checked for the same property in simulation only, by `chx_auction_formal_checker`.
-- The Murphi models are cut to one VOQ (messages) and one port with two VOQs (tracker pipeline), with L = 2 and a count modulus of 4, the smallest sizes at which their events collide. They leave out credit, fences, the auction and commit.
-- The saturating returns of the weight, commit and csr helper functions read as uncovered, because Verilator 5.052 line coverage gives no count to a `return` inside an `if`. They are counted as missed, not excluded.
-- At 8 ports the slot_ctl history is built from 7,168 bits of flops in `make pnr`, because each of its row groups (16 rows) is below the register-file macro depth.
-- The 32-port req_track figure places its 32 register-file macros by global placement only, because `syn/unit_timing.sh` does no macro legalization.
-- The unit timing models of `make synth` give each input pin a setup time that does not depend on its slew, so a path between units that arrives on a slow slew can be timed optimistically.
+- The credit proof assumes that no card moves its freed count back, so a lower count is checked in simulation only (`test_top_precedence[8-freed_count_moves_back]`).
+- The slot_ctl in-flight counter proof covers L = 2 to 8 only, because an L-independent invariant left the induction undecided.
+- The auction ownership proof covers the 8-port build only, so the 32-port build is checked for it in simulation only.
+- The commit proof leaves the fence free, so it does not show that the fill may read the scheduled set of the capture cycle, which the specification makes equal to that of the edge-check cycle.
+- The Murphi models are cut to their smallest colliding sizes and leave out credit, the auction, commit, the second class, other inputs, unicast beside MC, stamps, late answers and the block reset (doc/design_review.rst, Protocol models).
+- The saturating returns of the weight, commit and csr helper functions read as uncovered, because Verilator 5.052 line coverage gives no count to a `return` inside an `if`.
+- At 8 ports the slot_ctl history is built from flops in `make pnr`, because each of its row groups is below the register-file macro depth.
+- The 32-port req_track figure places its register-file macros by global placement only, because `syn/unit_timing.sh` does no macro legalization.
+- The unit timing models of `make synth` give each input pin a setup time that does not depend on its slew, so a path between units on a slow slew can be timed optimistically.
 - The unit SDC times every port against one clock leaf of the unit's own tree, which assumes a balanced chip-level clock tree.
-- Yosys merges flops with equal inputs even when the RTL copies a register to cut its fanout, so each copy needs an enable of its own to survive synthesis.
-- The auction's stage registers, the bidder flags among them, have no reset, against the rule that control state is reset. The context state that starts each matching is reset, and the auction's reset-in-mid-run unit case passes, but no check shows that a stale flag after reset is never used.
-- For an unmapped offset, csr's read path indexes its array of 13 per-port counters past its end. The value is never selected onto the bus, so nothing is seen at the ports, but the index is not bounded in the RTL.
-- commit's fill reads the scheduled mask of the capture cycle, which the specification makes equal to that of the edge-check cycle. The commit proof leaves the fence free, so it does not show that reliance. The grant set is masked again in its issue cycle.
-- At 32 ports `test_top_epsilon_largest[32]` loads its other VOQs with up to 340 cells, above the 320 cells of the VOQ that is meant to be the largest, so the largest VOQ does not move through every row and column there.
-- The auction unit test asks `dominant_row` for a converged matching on the 8-port build only, because at 32 ports neither the RTL nor the model converges there.
+- Yosys merges flops with equal inputs even where the RTL copies a register to cut its fanout, so each copy needs an enable of its own.
+- `test_top_epsilon_largest[32]` loads other VOQs above the one meant to be the largest, so the largest VOQ does not move through every row and column there.
 - The scheduling, age and fence tests have no gate-level run, because they read the auction's context flops by name and synthesis does not keep those names.
