@@ -795,3 +795,10 @@ Scheduler findings
 The 32-port auction unit case ``dominant_row`` finds no converged matching in 60 slots, and the bit-exact model agrees (``dv/model/auction_memory_study.py``). Its prices neither cycle nor grow (the largest is 639 and none saturates). Only the heavy row is held, for 8 slots, and the 31 light rows (weights 0 to 20) are drawn again in every cycle. After a heavy row moves on, its favourite output stays priced beyond the light rows' reach, and no light row bids for it until every other output has been raised to within about 20 of it. From its carried prices a matching needs 5 to 2,958 iterations to seat all 32 inputs, where the hardware runs four, and 44 of the 60 matchings leave such an output unowned. From zero prices, 10 of the 60 would converge in four iterations. Neither a tie pointer shared by all inputs nor a fixed tie order helps (1 of 60), so the tie rule is not the cause. On light rows held still for 128 matchings the carried prices settle 5 at 32 ports, against 122 for weights of 0 to 8,191. At 8 ports the case converges only in its first matchings after reset (6 of 300, all in the first 8 slots). ``test_model`` (``make test``) asserts these figures.
 
 Occupancy misses its target of 1.5 times the max-weight reference at every load. A max-weight matcher that sees the same loop delays holds 109.3, 152.7 and 252.8 cells at loads 0.90, 0.95 and 0.98, so the loop's delay alone misses the target at 0.90 and 0.95 (``make test-sched-long``). A forecast of arrivals raised occupancy at every load in the loop model and is not built.
+
+Figures on this RTL
+-------------------
+
+These figures were taken again on the RTL of this document: ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the commit layout at 8 ports (``make pnr PNR_UNITS=commit``), ``make synth SYNTH_TOPS=chx_top_8p``, the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
+
+These were not taken again and stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full``, the layouts of credit, csr and the auction, the whole 32-port ``make synth``, ``make gate-test``, ``make gate-reset`` and ``make gate-test-port``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
