@@ -542,6 +542,8 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
+The commit row is from this RTL, commit with two matchings in flight, laid out beside other builds with four cores. The credit, csr and auction rows are from release 1.0's RTL of those units, which has changed since (the credit flag for two cells, ``HEADER_LOSSES`` and the bounded read index, and the auction's stage reset).
+
 .. list-table::
    :header-rows: 1
 
@@ -631,16 +633,16 @@ Layout
      - 7.4
    * - commit
      - 8 ports
-     - 9,078
-     - 1,049.6
-     - +758.0
-     - +34.2
-     - +1,175.8
-     - +27.2
+     - 14,055
+     - 1,884.3
+     - +778.0
+     - +22.0
+     - +1,113.6
+     - +13.0
      - 0
      - 0
-     - 16
-     - 3.4
+     - 43
+     - 5.3
    * - credit
      - 8 ports
      - 16,007
