@@ -76,12 +76,12 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 ## Measured results
 
-Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. They were taken on this release's RTL before its last commit and auction changes, which leave every grant and every matching as they were (both units equal their bit-exact models in every scheduling test), and gave the figures of the release before to the last digit. `make test-sched-long` took 22 minutes for its build and 102 seconds a load on a shared machine. Every long 32-port case of `make test-full` (46) passed on this release's RTL, whose final auction change only put back the earlier text of one compare function with the same logic. The rows that name `make test` were run on this release.
+Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. The `make test-sched-long` rows were taken on release 1.0's RTL, with its one-slot commit, and the long 32-port cases of `make test-full` were last run there too. On this RTL load 0.95 was taken again by `test_top_sched_sustained[0.95]`, which `make test` runs: 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model). The rows that name `make test` were run on this RTL in `bash .ci/run` on a clean clone.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| Report to grant-out at zero load, 8 ports | at most 40 cycles | 17 to 20 cycles over 128 cells | `make test` (`test_top_latency`) |
-| Report to grant-out at zero load, 32 ports | at most 40 cycles | 17 to 20 cycles over 512 cells | `make test` (`test_top_latency`) |
+| Report to grant-out at zero load, 8 ports | at most 40 cycles | 21 to 24 cycles over 128 cells (17 to 20 with release 1.0's one-slot commit) | `make test` (`test_top_latency`) |
+| Report to grant-out at zero load, 32 ports | at most 40 cycles | 21 to 24 cycles over 512 cells (17 to 20 with release 1.0's one-slot commit) | `make test` (`test_top_latency`) |
 | Carried throughput at loads 0.90, 0.95 and 0.98 | at least 99% of offered | 99.99% (143,910 carried against 143,924 offered), 99.97% (151,977 of 152,017) and 99.27% (155,582 of 156,731) | `make test-sched-long` |
 | Mean VOQ occupancy against max-weight every slot, loads 0.90, 0.95 and 0.98 | at most 1.5 times | 3.21, 2.92 and 5.54 times (106.4, 202.1 and 950.7 cells against 33.2, 69.3 and 171.5), missed | `make test-sched-long` |
 | Diagnostic, not the target: occupancy against a max-weight matcher that sees the same loop delays | none | 0.97, 1.32 and 3.76 times (109.3, 152.7 and 252.8 cells) | `make test-sched-long` |
