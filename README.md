@@ -50,7 +50,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On a clean clone of this release with an empty HOME, `bash .ci/run` on the 8-core machine took 35 minutes while a 32-port `make synth` and a unit layout ran beside it: `make lint` 75 s, `make elab` 101 s, `make test` 1,309 s (231 passed, 1 known failure), `make formal` 42 s, `make mutants` 335 s and `make coverage` 245 s. `make test` is bound by the 32-port simulator build (195 s in Verilator and 1,003 s of C++ with four jobs on the loaded machine, against 112 s and 262 s on an idle one in the landing before), and the slowest 32-port cases ran behind it for up to 20 minutes.
+On a clean clone of this RTL with an empty HOME, `bash .ci/run` on the 8-core machine passed in 64 minutes while a 32-port synthesis and other runs shared the machine: `make lint` 168 s, `make elab` 272 s, `make test` 1,642 s (305 passed, 2 known failures: `occupancy[0.95]` and the link_rx late-cut PCS case), `make formal` 137 s, `make mutants` 665 s (54 of 54 rows pass, one waived on an equivalence proof) and `make coverage` 890 s. This misses the half-hour aim. The 32-port simulator build took 650 s in Verilator and 648 s of C++ with four jobs on the loaded machine. Its C++ had been bound by one 7 MB model function in which GCC's value numbering ran for over 1,250 s, and `dv/tb/runner.py` now caps the alias queries per load, which took that file to 35 s. The slowest 32-port cases ran behind that build for up to 22 minutes, and commit's unit test, which now builds at 8 and 32 ports, takes about 9 minutes in each of its planted-fault runs.
 
 The simulators make public only the top module and the signals listed in `dv/tb/public.vlt`, so a test that reaches a signal below the top must add it there. `make test` ends by printing each build's Verilator and C++ times. `dv/formal/run.sh` runs the proofs and the planted faults of the proofs at the same time, up to half the core count, each with its own time limit.
 
@@ -130,14 +130,14 @@ Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up
 | Consecutive matchings on the last credit of an output class and on the last cell of a VOQ | the second matching's edge dropped, no grant past the credit limit, no second grant, no empty slot | 8 ports: passed, 16 and 14 cases of each kind; a copy of commit whose flags always take the form for no grant of the matching before fails both (its credit and commit checkers fire). 32 ports not run | `make test` (`test_top_commit_overlap[8-*]`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 50 rows, 24 in control logic and 26 in data, all run on this release and all caught, none waived. Three rows whose lines this release removed (commit's edge flags, and auction stage 2's diagonal and source flags, row 48 with its waiver) left the table, and three were drawn from the changed lines of those units | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on this release: 99.8% of source lines, 99.9% of line points and 99.2% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40); 26 of 26 cover properties and 30 of 30 functional bins hit; 245 s with 8 jobs | `make coverage` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 54 rows, all run on this RTL: 53 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). Five commit rows whose lines the two-matching commit removed left the table and five were drawn from its changed lines, one auction row left and one was drawn, and four rows were drawn from the MC tracker | `make mutants` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on this RTL: 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; commit and the MC tracker 100%); 29 of 29 cover properties and every functional bin hit; 890 s with 8 jobs | `make coverage` |
 
-Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 14 planted faults of `dv/formal/faults.txt` give a counterexample.
+Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 16 planted faults of `dv/formal/faults.txt` give a counterexample.
 
 | proof | property | size | method |
 |---|---|---|---|
-| commit | every grant set is a partial permutation, no grant goes to or from an unscheduled port, and a VOQ holding one cell is granted once | NPORTS = 4 | k-induction, depth 24 |
+| commit | every grant set is a partial permutation, no grant goes to or from an unscheduled port, and a VOQ holding one cell is granted once, with two matchings in flight | NPORTS = 4 | k-induction, depth 28 |
 | slot_ctl | each slot's answer carries exactly the grant strobed L + 1 slots before it, valid or not | NPORTS = 2, every L from 2 to 64, fixed from reset | k-induction, depth 8 |
 | slot_ctl_count | the in-flight counters equal the grants in flight, never underflow, and are zero 4L + 3 cycles after the last grant | NPORTS = 2, L = 2 to 8, fixed from reset | k-induction, depth 52 |
 | credit | outstanding cells stay below the limit at every grant while no card moves its freed count back, and a refused freed count never moves freed | NPORTS = 2, any limit applied at the end of any slot | k-induction, depth 16 |
