@@ -3,15 +3,12 @@
 from dataclasses import dataclass
 
 from tb import crc
+from tb.crc import _field
 
 CELL_MC = 2
 SEQ_LOW_MASK = 0x1F
 SEQ_MASK = 0xFF
 GROUP_MASK = 0x7F
-
-
-def _field(value, low, width):
-    return (value >> low) & ((1 << width) - 1)
 
 
 @dataclass
