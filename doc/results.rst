@@ -542,7 +542,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-The commit row is from this RTL, commit with two matchings in flight, laid out beside other builds with four cores. The credit, csr and auction rows are from release 1.0's RTL of those units, which has changed since (the credit flag for two cells, ``HEADER_LOSSES`` and the bounded read index, and the auction's stage reset).
+The fence, credit and commit rows were laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time. The other rows come from layouts on the earlier SDC, whose minimum input delay was 40 ps, so the hold slack that they give at an input port is up to 20 ps more than the present SDC allows. Of these, the csr and auction rows are also from release 1.0's RTL of those units, which has changed since (``HEADER_LOSSES`` and the bounded read index, and the auction's stage reset), and link_rx is from an earlier RTL of that unit.
 
 .. list-table::
    :header-rows: 1
@@ -633,40 +633,40 @@ The commit row is from this RTL, commit with two matchings in flight, laid out b
      - 7.4
    * - commit
      - 8 ports
-     - 14,055
-     - 1,884.3
-     - +778.0
-     - +22.0
-     - +1,113.6
-     - +13.0
+     - 14,069
+     - 1,885.3
+     - +791.0
+     - +2.3
+     - +1,112.0
+     - +7.7
      - 0
      - 0
-     - 43
-     - 5.3
+     - 19
+     - 6.0
    * - credit
      - 8 ports
-     - 16,007
-     - 1,845.3
-     - +519.3
-     - +14.5
-     - +990.8
-     - +18.0
+     - 18,492
+     - 2,128.7
+     - +289.3
+     - +12.1
+     - +906.0
+     - +12.1
      - 0
      - 0
-     - 43
-     - 4.6
+     - 29
+     - 6.3
    * - fence
      - 8 ports
      - 637
      - 72.0
      - +1,199.4
-     - +46.3
+     - +26.3
      - +1,367.0
-     - +27.5
+     - +15.6
      - 0
      - 0
-     - not recorded
-     - not recorded
+     - 2
+     - 1.6
    * - csr
      - 8 ports
      - 35,939
@@ -692,7 +692,7 @@ The commit row is from this RTL, commit with two matchings in flight, laid out b
      - 23
      - 8.1
 
-Every row is clean. Every row was laid out on the RTL of this release except fence, which is unchanged since its layout and whose run time and memory were not recorded, and link_rx, which the package constants added since do not reach. link_rx's first run was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
+Every row is clean. link_rx's first run on the earlier SDC was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
 
 Hold repair
 ~~~~~~~~~~~
