@@ -1,0 +1,287 @@
+"""Top-level tests of the run of lost headers."""
+
+import os
+
+import cocotb
+import numpy as np
+import pytest
+
+from tb import crc
+from tb.env import Env, diagonal_rates, uniform_rates
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT
+from tb.top_run import cases, run_top
+from test_top_fence import check_port_isolated, check_readmission
+
+LOAD = 0.8
+HEADER_ERROR_RATE = 1e-3
+REPORT_DROP_RATE = 0.01
+STRAY_SOP_RATE = 1e-3
+CUT_CELL_RATE = 1e-3
+RATE_SLOTS = {8: 20000, 32: 4000}
+# Framing faults keep this many good cells from every other fault of their port
+ISOLATION_SLOTS = 2
+LONGEST_RUN_ALLOWED = 2
+FAULT_LEAD_SLOTS = 4
+# The window never degrades a port in the run cases, so only the run of lost headers can fence it
+WINDOW_NEVER_DEGRADES = 0x7FF | 8 << 16
+STATE_CHANGE = 0x1
+SCHEDULED_STATES = (crc.FENCE_UP, crc.FENCE_DEGRADED)
+
+# Faults as (slot offset, kind, word); a cut on word 1 always discards the cell, and word 2 is late at phase 0
+CUT = (FRAMING_GAP, 1)
+LATE_CUT = (FRAMING_GAP, 2)
+STRAY = (FRAMING_SOP, 2)
+EARLY_STRAY = (FRAMING_SOP, 1)
+HEADER = (HEADER_BIT, None)
+PAIR_PATTERNS = (
+    ((0, *CUT), (1, *CUT)),
+    ((0, *HEADER), (1, *CUT)),
+    ((0, *CUT), (1, *HEADER)),
+    ((0, *STRAY), (1, *STRAY)),
+    ((0, *CUT), (1, *CUT), (3, *CUT), (4, *CUT)),
+)
+# At phase 0 a cell cut late on word 2 enters its slot with a good header and clears the run
+PHASE0_PATTERN = ((0, *CUT), (1, *CUT), (2, *LATE_CUT), (3, *CUT), (4, *CUT))
+PAIR_SPACING_SLOTS = 24
+PAIR_ROUNDS = {8: 30, 32: 10}
+# Three lost headers in a row on one port each, at every card phase
+TRIPLE_PATTERNS = (
+    ((0, *CUT), (1, *CUT), (2, *CUT)),
+    ((0, *HEADER), (1, *CUT), (2, *CUT)),
+    ((0, *CUT), (1, *HEADER), (2, *CUT)),
+    ((0, *CUT), (1, *CUT), (2, *HEADER)),
+    ((0, *EARLY_STRAY), (1, *EARLY_STRAY), (2, *EARLY_STRAY)),
+    ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
+    ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
+    ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
+)
+TRIPLE_SPACING_SLOTS = 80
+TRIPLE_WARMUP_SLOTS = 100
+READMIT_WAIT_SLOTS = 150
+DOWN_DELAY_SLOTS = 2
+RESYNC_DELAY_SLOTS = 4
+LOST_KINDS = (HEADER_BIT, FRAMING_GAP, FRAMING_SOP)
+
+
+async def start_env(dut, watchdog_slots):
+    env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")))
+    env.set_watchdog(4 * watchdog_slots)
+    await env.start()
+    return env
+
+
+def schedule_pattern(env, port, slot, pattern):
+    for offset, kind, word in pattern:
+        env.pcs[port].schedule(slot + offset, kind, word)
+
+
+def longest_lost_run(pcs):
+    """Longest run of consecutive slots whose cell met a fault that can lose its header."""
+    slots = sorted({injection.slot for injection in pcs.injections if injection.kind in LOST_KINDS})
+    longest = run = 0
+    previous = None
+    for slot in slots:
+        run = run + 1 if previous == slot - 1 else 1
+        longest = max(longest, run)
+        previous = slot
+    return longest
+
+
+def draw_rate_faults(env, port, first, last, rng):
+    """Fault plan of one port for slots first .. last-1: header errors at their rate, and stray start-of-cell
+    faults and cut cells at theirs, each kept ISOLATION_SLOTS away from every other fault."""
+    slots = np.arange(first, last)
+    headers = set(slots[rng.random(len(slots)) < HEADER_ERROR_RATE].tolist())
+    framing = {}
+    for fault, rate in ((STRAY, STRAY_SOP_RATE), (CUT, CUT_CELL_RATE)):
+        for slot in slots[rng.random(len(slots)) < rate].tolist():
+            near = range(slot - ISOLATION_SLOTS, slot + ISOLATION_SLOTS + 1)
+            if not any(other in headers or other in framing for other in near):
+                framing[slot] = fault
+    for slot in sorted(headers):
+        env.pcs[port].schedule(slot, *HEADER)
+    for slot, (kind, word) in sorted(framing.items()):
+        env.pcs[port].schedule(slot, kind, word)
+
+
+def check_stayed_scheduled(env, since_slot):
+    """No port showed a state outside UP and DEGRADED in its downlink headers after `since_slot`."""
+    for card in env.cards:
+        left = [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history
+                if slot > since_slot and state not in SCHEDULED_STATES]
+        if left:
+            runs = longest_lost_run(env.pcs[card.port])
+            faults = [(injection.slot, injection.kind, injection.detail) for injection in env.pcs[card.port].injections
+                      if left[0][0] - 8 <= injection.slot <= left[0][0]]
+            env.fail(f"port {card.port} phase {env.pcs[card.port].phase}: left the scheduled set {left[:4]}, longest run "
+                     f"of faulted cells {runs}, faults before the first change (slot, kind, word) {faults}")
+
+
+async def check_state_registers(env, since_slot):
+    """PORT_STATE shows every port scheduled, and IRQ_STATUS.state_change is clear unless a port degraded."""
+    states = await env.read_port_states()
+    wrong = {port: crc.FENCE_NAMES[state] for port, state in enumerate(states) if state not in SCHEDULED_STATES}
+    if wrong:
+        env.fail(f"slot {env.slot}: PORT_STATE shows ports out of the scheduled set: {wrong}")
+    status = await env.apb.read_reg("IRQ_STATUS")
+    degraded = any(state == crc.FENCE_DEGRADED for card in env.cards for slot, state in card.fence_history if slot > since_slot)
+    if status & STATE_CHANGE and not degraded:
+        env.fail(f"slot {env.slot}: IRQ_STATUS {status:#x}, a port changed state but no downlink header showed it")
+
+
+def check_no_long_runs(env):
+    """The stimulus held no run of three faulted cells, so no port may go DOWN."""
+    for pcs in env.pcs:
+        if longest_lost_run(pcs) > LONGEST_RUN_ALLOWED:
+            env.fail(f"port {pcs.port}: the fault plan holds a run of {longest_lost_run(pcs)} faulted cells, "
+                     f"more than the {LONGEST_RUN_ALLOWED} this case allows")
+
+
+def injected_counts(env, port):
+    pcs = env.pcs[port]
+    return {
+        "header": len(pcs.injected(HEADER_BIT)),
+        "stray": len(pcs.injected(FRAMING_SOP)),
+        "cut": len(pcs.injected(FRAMING_GAP)),
+    }
+
+
+@cocotb.test()
+async def rates_of_bad_links_stay_up(dut):
+    """Load 0.8 diagonal with one uplink and one downlink header in 1,000 corrupted and 1% of reports dropped,
+    and on every port isolated stray start-of-cell faults (word 2) and cut cells (gap on word 1), each at one
+    in 1,000 slots. No port leaves UP or DEGRADED, PORT_STATE and IRQ_STATUS agree, FRAMING_ERRORS counts one
+    a cut and two a stray start-of-cell, and every cell is delivered once or counted."""
+    env = await start_env(dut, 2 * RATE_SLOTS[len(dut.pcs_rx_valid)])
+    await env.bring_up()
+    await env.apb.write_reg("IRQ_STATUS", STATE_CHANGE)
+    up_slot = env.slot
+    nports = env.nports
+    first = env.slot + FAULT_LEAD_SLOTS
+    stop = first + RATE_SLOTS[nports]
+    env.set_load(diagonal_rates(nports, LOAD), first, stop)
+    rng = np.random.default_rng(env.seed * 31 + 5)
+    for port in range(nports):
+        draw_rate_faults(env, port, first, stop, rng)
+    env.set_error_rates(down_header=HEADER_ERROR_RATE, reports=REPORT_DROP_RATE)
+    await env.wait_slot(stop)
+    env.set_error_rates()
+    check_no_long_runs(env)
+    check_stayed_scheduled(env, up_slot)
+    await check_state_registers(env, up_slot)
+
+    # Check the counts and every cell
+    await env.drain()
+    counters = await env.check_accounting()
+    totals = {"header": 0, "stray": 0, "cut": 0}
+    for port in range(nports):
+        injected = injected_counts(env, port)
+        for name, count in injected.items():
+            totals[name] += count
+        framing = injected["cut"] + 2 * injected["stray"]
+        if counters[port]["FRAMING_ERRORS"] != framing:
+            env.fail(f"port {port}: FRAMING_ERRORS {counters[port]['FRAMING_ERRORS']}, expected {framing} for "
+                     f"{injected['cut']} cut cells and {injected['stray']} stray start-of-cell faults")
+    if not all(totals.values()):
+        env.fail(f"faults injected {totals}: the case needs every kind")
+    drops = sum(card.stats.report_drops for card in env.cards)
+    env.log.info(f"slot {env.slot}: {RATE_SLOTS[nports]} slots at load {LOAD}, faults {totals}, {drops} reports "
+                 f"dropped, no port left the scheduled set")
+
+
+@cocotb.test()
+async def two_lost_in_a_row_stay_up(dut):
+    """Load 0.8 uniform and, every 24 slots on every port, two lost headers in a row: two cut cells, a header
+    error and a cut cell either way round, two stray start-of-cell faults, or two pairs with one good cell
+    between them. At phase 0, two cut cells, a cell cut late with a good header and two more cut cells.
+    No port leaves UP or DEGRADED and every cell is delivered once or counted."""
+    env = await start_env(dut, 4000)
+    await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
+    await env.apb.write_reg("IRQ_STATUS", STATE_CHANGE)
+    up_slot = env.slot
+    nports = env.nports
+    first = env.slot + FAULT_LEAD_SLOTS
+    stop = first + PAIR_SPACING_SLOTS * PAIR_ROUNDS[nports] + 20
+    env.set_load(uniform_rates(nports, LOAD), first, stop)
+    for port in range(nports):
+        for index in range(PAIR_ROUNDS[nports]):
+            slot = first + 10 + (port % 8) + PAIR_SPACING_SLOTS * index
+            if env.pcs[port].phase == 0 and index % 2:
+                pattern = PHASE0_PATTERN
+            else:
+                pattern = PAIR_PATTERNS[(index + port) % len(PAIR_PATTERNS)]
+            schedule_pattern(env, port, slot, pattern)
+    await env.wait_slot(stop)
+    check_stayed_scheduled(env, up_slot)
+    await check_state_registers(env, up_slot)
+    await env.drain()
+    await env.check_accounting()
+    placed = sum(len(pcs.injections) for pcs in env.pcs)
+    env.log.info(f"slot {env.slot}: {placed} faults in pairs, no port left the scheduled set")
+
+
+@cocotb.test()
+async def three_lost_in_a_row_take_port_down(dut):
+    """Load 0.8 uniform, and one port at each card phase in turn loses three headers in a row from slot f:
+    three cut cells, a header error with two cut cells in each order, or three stray start-of-cell faults
+    (on word 1 at phase 0, where a cut on word 2 is late and the cell keeps its header, and on word 2 at
+    the other phases). The port shows DOWN in the
+    downlink header of tx slot f + 2 and RESYNC in that of f + 4, leaves every matching within 8 slots, and
+    is readmitted after its VOQs were reported with no grant answered idle. The other ports stay UP and
+    every lost cell is counted."""
+    env = await start_env(dut, 4000)
+    await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
+    up_slot = env.slot
+    nports = env.nports
+    first = env.slot + FAULT_LEAD_SLOTS
+    base = first + TRIPLE_WARMUP_SLOTS
+    plan = {}
+    for index, pattern in enumerate(TRIPLE_PATTERNS):
+        group = index * nports // len(TRIPLE_PATTERNS)
+        port = group - group % 4 + index % 4
+        plan[port] = (base + TRIPLE_SPACING_SLOTS * index, pattern)
+    stop = base + TRIPLE_SPACING_SLOTS * len(TRIPLE_PATTERNS) + READMIT_WAIT_SLOTS
+    env.set_load(uniform_rates(nports, LOAD), first, stop)
+    for port, (slot, pattern) in plan.items():
+        schedule_pattern(env, port, slot, pattern)
+    await env.wait_slot(stop)
+
+    # Check each failed port's transitions, isolation and readmission
+    wrong = []
+    for port, (fail_slot, _) in sorted(plan.items()):
+        card = env.cards[port]
+        history = [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history if slot > up_slot]
+        expected = [(fail_slot + DOWN_DELAY_SLOTS, "DOWN"), (fail_slot + RESYNC_DELAY_SLOTS, "RESYNC")]
+        if history[:2] != expected:
+            faults = [(injection.slot, injection.kind, injection.detail) for injection in env.pcs[port].injections]
+            wrong.append(f"port {port} phase {env.pcs[port].phase}: faults (slot, kind, word) {faults}, fence history "
+                         f"{history[:4]}, expected {expected} then UP")
+            continue
+        resync_slot, readmit_slot = check_readmission(env, port, fail_slot)
+        check_port_isolated(env, port, fail_slot, "headers", readmit_slot)
+        env.log.info(f"port {port} phase {env.pcs[port].phase}: faults from slot {fail_slot}, DOWN at tx slot "
+                     f"{fail_slot + DOWN_DELAY_SLOTS}, RESYNC at {resync_slot}, UP at {readmit_slot}")
+    for card in env.cards:
+        if card.port not in plan:
+            left = [(slot, state) for slot, state in card.fence_history if slot > up_slot]
+            if left:
+                wrong.append(f"port {card.port}: fence history {left} with no fault of its own")
+    if wrong:
+        env.fail(f"slot {env.slot}: " + "; ".join(wrong))
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+
+
+@pytest.mark.parametrize(
+    ("nports", "testcase"),
+    cases(
+        ["rates_of_bad_links_stay_up", "two_lost_in_a_row_stay_up", "three_lost_in_a_row_take_port_down"],
+        long_cases={
+            (32, "rates_of_bad_links_stay_up"),
+            (32, "two_lost_in_a_row_stay_up"),
+            (32, "three_lost_in_a_row_take_port_down"),
+        },
+    ),
+)
+def test_top_down_rule(nports, testcase):
+    run_top(__file__, nports, testcase)
