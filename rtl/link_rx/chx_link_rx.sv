@@ -88,6 +88,7 @@ module chx_link_rx
   logic load_bypass;
 
   // Payload checks
+  logic payload_pcs_seen;
   logic payload_pcs_run_q;
   logic payload_pcs_done_q;
   logic crc_check_done;
@@ -101,6 +102,7 @@ module chx_link_rx
   logic sop_seen_q;
   framing_count_t missing_slots_q;
   framing_count_t missing_slots_next;
+  logic slot_discarded;
   hdr_count_t header_bad_run_q;
   hdr_count_t header_bad_run_next;
   logic window_degraded;
@@ -313,14 +315,20 @@ module chx_link_rx
   end
 
   // PCS flags of words 1 to 3
+  always_comb begin
+    payload_pcs_seen = arrival_index_q != WORD_FIRST && (payload_pcs_run_q || arrival_pcs_q);
+  end
+
+  // Take the flags at the last word or at a late cut. At phase 1 the next cell's word 0 clears the
+  // run before the slot ends, so the run is not read at the boundary.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       payload_pcs_run_q  <= 1'b0;
       payload_pcs_done_q <= 1'b0;
     end else if (arrival_in_cell_q) begin
-      payload_pcs_run_q <= arrival_index_q != WORD_FIRST && (payload_pcs_run_q || arrival_pcs_q);
-      if (arrival_index_q == WORD_LAST) begin
-        payload_pcs_done_q <= payload_pcs_run_q || arrival_pcs_q;
+      payload_pcs_run_q <= payload_pcs_seen;
+      if (arrival_index_q == WORD_LAST || (frame_cut && frame_presented_q)) begin
+        payload_pcs_done_q <= payload_pcs_seen;
       end
     end
   end
@@ -365,13 +373,14 @@ module chx_link_rx
     end
   end
 
-  // Consecutive cells with header errors
+  // Consecutive slots with a header error or a discarded cell
   always_comb begin
+    slot_discarded = !cell_enters && (framing_seen_q != '0 || frame_framing_error);
     if (!pcs_rx_link_up) begin
       header_bad_run_next = '0;
-    end else if (!cell_enters) begin
+    end else if (!cell_enters && !slot_discarded) begin
       header_bad_run_next = header_bad_run_q;
-    end else if (header_ok) begin
+    end else if (cell_enters && header_ok) begin
       header_bad_run_next = '0;
     end else if (header_bad_run_q == HDR_LOSS_COUNT) begin
       header_bad_run_next = header_bad_run_q;
@@ -441,8 +450,7 @@ module chx_link_rx
     slot_events.header_error = rx_slot_cell.present && !rx_slot_cell.header_ok && !slot_cut_q;
     slot_events.framing_error = framing_slot_count != '0;
     slot_events.payload_error = payload_verdict.crc_error || payload_verdict.pcs_error;
-    slot_events.pcs_error = rx_slot_cell.present &&
-        (slot_header_pcs_q || (!slot_cut_q && payload_pcs_done_q));
+    slot_events.pcs_error = rx_slot_cell.present && (slot_header_pcs_q || payload_pcs_done_q);
   end
 
   // Pulse the framing errors beyond the first at phases 1 to 3, one a cycle. A slot can end up to

@@ -22,14 +22,29 @@ module chx_link_rx_checker
     input logic        [   HDR_W-1:0] entry_header,
     input logic                       header_crc_good,
     input logic                       frame_active_q,
-    input logic                       frame_presented_q
+    input logic                       frame_presented_q,
+    input logic                       header_ok,
+    input logic                       pcs_rx_valid,
+    input logic                       pcs_rx_sop,
+    input logic                       pcs_rx_error,
+    input logic                       pcs_rx_link_up
 );
 
   localparam phase_t PHASE_FIRST = '0;
   localparam int unsigned SLOT_CYCLES = CELL_WORDS;
 
-  logic   slot_history_valid_q;
-  phase_t cycles_since_reset_q;
+  logic         slot_history_valid_q;
+  phase_t       cycles_since_reset_q;
+
+  logic         pin_word;
+  logic         pin_framing_error;
+  logic         framing_in_slot_q;
+  logic         slot_lost;
+  logic         run_cleared;
+  logic   [1:0] lost_history_q;
+  logic         frame_flag_q;
+  logic         slot_flag_q;
+  logic         pcs_event_expected_q;
 
   // Mark when the previous slot is in the sampled history
   always_ff @(posedge clk or negedge rst_n) begin
@@ -39,6 +54,49 @@ module chx_link_rx_checker
     end else if (!slot_history_valid_q) begin
       cycles_since_reset_q <= cycles_since_reset_q + 1'b1;
       slot_history_valid_q <= cycles_since_reset_q == phase_t'(SLOT_CYCLES - 1);
+    end
+  end
+
+  // Framing errors and lost headers seen from the pins
+  always_comb begin
+    pin_word = pcs_rx_link_up && pcs_rx_valid;
+    pin_framing_error = frame_active_q && (!pin_word || pcs_rx_sop) && pcs_rx_link_up;
+    slot_lost = pcs_rx_link_up &&
+        (cell_enters ? !header_ok : framing_in_slot_q || pin_framing_error);
+    run_cleared = !pcs_rx_link_up || (cell_enters && header_ok);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framing_in_slot_q <= 1'b0;
+      lost_history_q    <= '0;
+    end else if (slot_boundary) begin
+      framing_in_slot_q <= 1'b0;
+      lost_history_q    <= {lost_history_q[0], slot_lost};
+    end else begin
+      framing_in_slot_q <= framing_in_slot_q || pin_framing_error;
+    end
+  end
+
+  // PCS flags on the words each slot cell delivered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_flag_q         <= 1'b0;
+      slot_flag_q          <= 1'b0;
+      pcs_event_expected_q <= 1'b0;
+    end else begin
+      if (pin_word && pcs_rx_sop) begin
+        frame_flag_q <= pcs_rx_error;
+      end else if (frame_active_q && pin_word) begin
+        frame_flag_q <= frame_flag_q || pcs_rx_error;
+      end
+      if (slot_boundary) begin
+        slot_flag_q <= cell_enters && (frame_flag_q || (frame_active_q && pin_word && !pcs_rx_sop &&
+            pcs_rx_error));
+        pcs_event_expected_q <= rx_slot_cell.present && slot_flag_q;
+      end else if (frame_presented_q && frame_active_q && pin_word && !pcs_rx_sop) begin
+        slot_flag_q <= slot_flag_q || pcs_rx_error;
+      end
     end
   end
 
@@ -134,6 +192,29 @@ module chx_link_rx_checker
             entry_header
         ),
         entry_header
+    );
+
+  // Three lost slots in a row take the header down
+  assert_header_lost_after_three :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_boundary && slot_lost && lost_history_q == 2'b11 |=> rx_fence_link.header_lost)
+  else $error("link_rx: three slots lost a header or discarded a cell without header_lost");
+
+  // A good header or a link loss ends the run
+  assert_header_lost_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_boundary && run_cleared |=> !rx_fence_link.header_lost)
+  else $error("link_rx: header_lost after a good header or with the link down");
+
+  // PCS event from the flags of the words the slot cell delivered
+  assert_pcs_event_from_delivered_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_phase == PHASE_FIRST |-> rx_csr_events.pcs_error == pcs_event_expected_q)
+  else
+    $error(
+        "link_rx: pcs_error %0b, the words of the slot cell say %0b",
+        rx_csr_events.pcs_error,
+        pcs_event_expected_q
     );
 
   // A cell that entered its slot ends before the next boundary

@@ -49,9 +49,7 @@ from tb.packing import pack_cfg
 
 # Cases on which the RTL disagrees with the specification today: name -> reason. Each runs on its own in
 # test_link_rx_known_issue, which reports it without failing CI, and is skipped in the run of the others.
-KNOWN_ISSUES = {
-    "pcs_flag_on_cut_cell": "a cell cut late with a PCS flag on word 1 or 2 counts no PCS error",
-}
+KNOWN_ISSUES = {}
 KNOWN_ISSUE_ENV = "CHX_LINK_RX_KNOWN_ISSUE"
 CLOCK_PERIOD_NS = 2
 RESET_CYCLES = 3
@@ -479,7 +477,7 @@ async def late_cut_forms(dut):
     watch.cancel()
 
 
-@cocotb.test(skip=os.environ.get(KNOWN_ISSUE_ENV) != "pcs_flag_on_cut_cell")
+@cocotb.test()
 async def pcs_flag_on_cut_cell(dut):
     """A PCS flag on a word before a cut, at every start phase, for a valid gap or a stray start-of-cell on
     word 2 or 3 of a data cell. A cell cut after its slot began still takes the slot, and a PCS flag on one of
@@ -530,7 +528,49 @@ async def pcs_flag_on_cut_cell(dut):
         assert bit(events, EV_PCS) == want_pcs, (
             f"{where}: pcs_error {bit(events, EV_PCS)}, expected {want_pcs} "
             f"({'a flagged word reached the slot' if want_pcs else 'no flagged word reached a slot'})")
-    assert late_flagged == 2 * (1 + 2) + 2 * (1 + 2 + 3), f"{late_flagged} late cuts with a flag"
+    # Late cuts: word 2 at start phase 2 (two words to flag), word 3 at start phases 1 and 2 (three)
+    assert late_flagged == 2 * 2 + 2 * 2 * 3, f"{late_flagged} late cuts with a flag"
+    watch.cancel()
+
+
+@cocotb.test()
+async def pcs_flag_late_cut_neighbours(dut):
+    """A cell cut late at card phase 0 or 1, with a PCS flag on word 0, 1 or 2 or none, between a cell
+    flagged on word 3 and a cell flagged on words 1 to 3. The cut cell counts a PCS error only for its own
+    flag: the flag of the cell before never carries over, and at card phase 1 the next cell's words arrive
+    before the slot ends and do not count for it."""
+    rng = random.Random(26)
+    cycles = 1600
+    watch = start_clock(dut, "pcs_flag_late_cut_neighbours", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    cases = []
+    slot = 3
+    for phase, cut_word in ((0, 2), (0, 3), (1, 3)):
+        for kind in ("valid_gap", "stray_sop"):
+            for flagged in (None, *range(cut_word)):
+                start = 4 * slot - 2 - phase
+                stream.put_cell(start - 4, random_data_cell(rng), pcs=(0, 0, 0, 1))
+                pcs = tuple(int(word == flagged) for word in range(4))
+                if kind == "stray_sop":
+                    stream.put_cell(start, random_data_cell(rng), pcs=pcs)
+                    stream.sop[start + cut_word] = 1
+                else:
+                    stream.put_cell(start, random_data_cell(rng), pcs=pcs, words=cut_word)
+                stream.put_cell(start + 4, random_data_cell(rng), pcs=(0, 1, 1, 1))
+                cases.append((slot, phase, cut_word, kind, flagged))
+                slot += 5
+    assert 4 * slot + 16 <= cycles
+    model, observed = await run_stream(dut, stream, "pcs_flag_late_cut_neighbours")
+    for slot, phase, cut_word, kind, flagged in cases:
+        where = f"slot {slot} port {PORT}: {kind} on word {cut_word} at card phase {phase}, PCS flag on word {flagged}"
+        cell = slot_values(observed, slot, "rx_slot_cell")
+        assert bit(cell, RX_CELL_PRESENT), f"{where}: cut cell not presented"
+        for offset, want in ((-1, 1), (0, int(flagged is not None)), (1, 1)):
+            events = observed[4 * (slot + offset + 1)]["rx_csr_events"]
+            assert bit(events, EV_PCS) == want, (
+                f"{where}: slot {slot + offset} pcs_error {bit(events, EV_PCS)}, expected {want}")
+    dut._log.info(f"pcs_flag_late_cut_neighbours: {len(cases)} cut cells")
     watch.cancel()
 
 
@@ -614,6 +654,81 @@ async def header_lost(dut):
     assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
     # Two runs of four, one across the slot without a cell, and a run of three
     assert len(expected) == 5
+    watch.cancel()
+
+
+@cocotb.test()
+async def header_lost_discarded(dut):
+    """A slot whose cell was discarded before it began counts in the run of lost headers like a header
+    error, at every card phase and cut position: three discards in a row, or discards around a bad header,
+    raise header_lost in the slot of the third. A good header clears the run, also on a cell cut late, a
+    slot with neither a cell nor a framing error holds it, and pcs_rx_link_up low at the boundary clears it.
+    A slot without a cell counts as discarded whenever a framing error ended in it, so the late cut of the
+    previous slot's cell counts there too."""
+    rng = random.Random(25)
+    # G good, B CRC-16 error, D cut before its slot, L good header cut late, x nothing, K link down
+    patterns = {
+        0: "GDDDGDBDGDDLDDxDGDDKDDDGLxDDG",
+        1: "GDDDGBDBGDDLDDxxDGDDKDDDG",
+        2: "GDDDGDBDGDDGDDxDGDDKDDDG",
+        3: "GDDDGDBDGDDGDDxDGDDKxDDDG",
+    }
+    cycles = 4 * (sum(len(pattern) + 4 for pattern in patterns.values()) + 8)
+    watch = start_clock(dut, "header_lost_discarded", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    kinds = {}
+    framing_cycles = []
+    slot = 3
+    for phase, pattern in patterns.items():
+        for symbol in pattern:
+            start = 4 * slot - 2 - phase
+            cell = random_data_cell(rng)
+            if symbol == "G":
+                stream.put_cell(start, cell)
+            elif symbol == "B":
+                stream.put_cell(start, flip_bit(cell, rng.randrange(16 * 8)))
+            elif symbol == "D":
+                # Cut on a word due at or before the boundary cycle 4s - 1
+                words = rng.randrange(1, min(3, phase + 1) + 1)
+                stream.put_cell(start, cell, words=words)
+                framing_cycles.append(start + words)
+            elif symbol == "L":
+                assert phase in (0, 1), "a cut after the slot began needs card phase 0 or 1"
+                words = 3 if phase == 1 else 2 + rng.randrange(2)
+                stream.put_cell(start, cell, words=words)
+                framing_cycles.append(start + words)
+            elif symbol == "K":
+                stream.set_link(4 * slot - 1, 4 * slot, 0)
+            kinds[slot] = symbol
+            slot += 1
+        slot += 4
+    assert 4 * slot + 16 <= cycles
+    model, observed = await run_stream(dut, stream, "header_lost_discarded")
+    assert sorted(model.framing_cycles) == framing_cycles, "model and stimulus disagree on the framing errors"
+
+    # Apply the run rule slot by slot
+    expected = []
+    run = 0
+    for slot in range(len(observed) // 4):
+        symbol = kinds.get(slot, "x")
+        framing = any(4 * slot - 4 <= cycle <= 4 * slot - 1 for cycle in framing_cycles)
+        if symbol == "K":
+            run = 0
+        elif symbol in "GL":
+            run = 0
+        elif symbol == "B" or framing:
+            run = min(3, run + 1)
+        if run == 3:
+            expected.append(slot)
+    lost = [s for s in range(len(observed) // 4) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
+    assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
+    for slot, symbol in kinds.items():
+        present = bit(slot_values(observed, slot, "rx_slot_cell"), RX_CELL_PRESENT)
+        assert present == int(symbol in "GBL"), f"slot {slot} port {PORT}: {symbol} slot has present {present}"
+    discarded_runs = sum(1 for slot in expected if kinds.get(slot) == "D")
+    assert discarded_runs >= 10, f"port {PORT}: {discarded_runs} header_lost slots ended by a discarded cell"
+    dut._log.info(f"header_lost_discarded: header_lost in {len(expected)} slots")
     watch.cancel()
 
 
