@@ -237,10 +237,13 @@ class LinkRxModel:
             link_up = self._link_up_at(boundary)
             sop_seen = self._sop_in(boundary - 4, boundary - 1)
             missing = 0 if (not link_up or sop_seen) else min(FRAMING_LOSS_SLOTS, missing + 1)
+            # Count a discarded cell as a lost header: no cell entered and a cut ended in cycles 4s - 4 to 4s - 1
             if not link_up:
                 header_run = 0
             elif s in self.presented:
                 header_run = 0 if e.header_ok else min(HDR_LOSS_SLOTS, header_run + 1)
+            elif self._framing_in(boundary - 3, boundary):
+                header_run = min(HDR_LOSS_SLOTS, header_run + 1)
             # The degraded flag at the boundary follows the window pulses of earlier cycles
             degraded = self._degraded_before(boundary)
             e.link = (
@@ -252,6 +255,10 @@ class LinkRxModel:
                 | (self.window_verdicts.get(s, (0, 0))[0] << LINK_WINDOW_BAD)
                 | (self.window_verdicts.get(s, (0, 0))[1] << LINK_WINDOW_GOOD)
             )
+
+    def _framing_in(self, first, last):
+        index = bisect.bisect_left(self.framing_cycles, first)
+        return index < len(self.framing_cycles) and self.framing_cycles[index] <= last
 
     def _degraded_before(self, cycle):
         index = bisect.bisect_left(self.degraded_cycles, cycle)
