@@ -32,7 +32,7 @@ from tb import crc
 from tb.apb import COUNTER_NAMES, ApbMaster, RegisterMap
 from tb.funcov import FunctionalCoverage
 from tb.linecard import LineCard
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER, PcsPort
+from tb.pcs import FRAMING_CUT, FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER, PcsPort
 
 CLOCK_PS = 2084
 RESET_CYCLES = 8
@@ -660,6 +660,7 @@ class Env:
             PCS_HEADER: "header error",
             FRAMING_GAP: "framing",
             FRAMING_SOP: "framing",
+            FRAMING_CUT: "framing",
             LINK_DOWN: "link down",
             LINK_SILENT: "link silent",
         }
@@ -675,7 +676,7 @@ class Env:
                     continue
                 # Skip a cell cut after its slot has begun, as it still reaches the crossbar marked
                 frame = taken.get(injection.slot)
-                if injection.kind in (FRAMING_GAP, FRAMING_SOP) and frame and frame.source == (injection.slot, 0):
+                if injection.kind in (FRAMING_GAP, FRAMING_SOP, FRAMING_CUT) and frame and frame.source == (injection.slot, 0):
                     continue
                 key = by_slot.get((injection.port, injection.slot))
                 if key is not None:
@@ -760,7 +761,7 @@ class Env:
             header_faults = len(self.pcs[port].injected(HEADER_BIT)) + len(self.pcs[port].injected(PCS_HEADER))
             if counts["HEADER_ERRORS"] != header_faults:
                 self.fail(f"{where}: HEADER_ERRORS {counts['HEADER_ERRORS']}, expected {header_faults} injected")
-            framing_faults = len(self.pcs[port].injected(FRAMING_GAP)) + len(self.pcs[port].injected(FRAMING_SOP))
+            framing_faults = sum(len(self.pcs[port].injected(kind)) for kind in (FRAMING_GAP, FRAMING_SOP, FRAMING_CUT))
             if counts["FRAMING_ERRORS"] < framing_faults:
                 self.fail(f"{where}: FRAMING_ERRORS {counts['FRAMING_ERRORS']}, at least {framing_faults} injected")
             missing = len(gone) - corrupt

@@ -20,9 +20,13 @@ PCS_HEADER = "pcs_header"  # PCS error flag on word 0: header error
 PCS_PAYLOAD = "pcs_payload"  # PCS error flag on word 1, 2 or 3: payload error on a data cell
 FRAMING_GAP = "framing_gap"  # valid low on word 1 (or the word named): words not back to back
 FRAMING_SOP = "framing_sop"  # start-of-cell also on word 2 (or the word named): start-of-cell inside a cell
+FRAMING_CUT = "framing_cut"  # valid low from word 1 (or the word named) to the cell's end: the cell ends early
 LINK_DOWN = "link_down"  # cell sent while link_up is low: the PCS presents no valid word, the cell is lost
 LINK_SILENT = "link_silent"  # cell built while sending is off: link_up stays high, no word reaches the pins
-UPLINK_KINDS = (HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, LINK_DOWN, LINK_SILENT)
+UPLINK_KINDS = (HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, FRAMING_CUT, LINK_DOWN,
+                LINK_SILENT)
+# Kinds that a schedule call may aim at one word
+WORD_KINDS = (PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, FRAMING_CUT)
 
 # Injection kind on the downlink, applied before the card reads the cell
 DOWN_HEADER_BIT = "down_header_bit"
@@ -97,7 +101,7 @@ class PcsPort:
       errors_enabled: random faults are drawn only while this is True.
     One-shot faults: ``schedule(slot, kind)`` hits the cell entering in that slot (uplink kinds) or the
     downlink cell of that tx slot (DOWN_HEADER_BIT); ``schedule(slot, kind, word)`` places a framing
-    fault on word 1, 2 or 3. Cells hit by a framing fault are kept in ``framed`` ({slot: (words,
+    fault or a payload PCS flag on word 1, 2 or 3. Cells hit by a framing fault are kept in ``framed`` ({slot: (words,
     flags)}) for the receive model of ``framing_outcome``.
     """
 
@@ -124,9 +128,9 @@ class PcsPort:
 
     def schedule(self, slot, kind, word=None):
         """Inject fault `kind` into the cell of `slot` (entering slot on the uplink, tx slot on the downlink);
-        `word` picks the word of a framing fault."""
-        if word is not None and kind not in (FRAMING_GAP, FRAMING_SOP):
-            raise ValueError(f"port {self.port}: only a framing fault takes a word, not {kind}")
+        `word` picks the word of a framing fault or a payload PCS flag."""
+        if word is not None and kind not in WORD_KINDS:
+            raise ValueError(f"port {self.port}: only a framing fault or a payload PCS flag takes a word, not {kind}")
         if word is not None and not 1 <= word < crc.CELL_WORDS:
             raise ValueError(f"port {self.port}: framing fault on word {word}, expected 1 to 3")
         self.scheduled.setdefault(slot, []).append((kind, word))
@@ -175,7 +179,7 @@ class PcsPort:
                 detail = 0
                 flags[0][2] = 1
             elif kind == PCS_PAYLOAD:
-                detail = int(self.rng.integers(1, crc.CELL_WORDS))
+                detail = int(self.rng.integers(1, crc.CELL_WORDS)) if word is None else word
                 flags[detail][2] = 1
             elif kind == FRAMING_GAP:
                 detail = FRAMING_GAP_WORD if word is None else word
@@ -183,6 +187,10 @@ class PcsPort:
             elif kind == FRAMING_SOP:
                 detail = FRAMING_SOP_WORD if word is None else word
                 flags[detail][1] = 1
+            elif kind == FRAMING_CUT:
+                detail = FRAMING_GAP_WORD if word is None else word
+                for cut in range(detail, crc.CELL_WORDS):
+                    flags[cut][0] = 0
             else:
                 raise ValueError(f"port {self.port}: unknown uplink fault {kind}")
             self.injections.append(Injection(slot, self.port, kind, cell_type, detail))

@@ -1,0 +1,321 @@
+"""Top-level tests of discarded cells in the run of lost headers, and PCS flags on cells cut late."""
+
+import os
+
+import cocotb
+import pytest
+
+from tb import crc
+from tb.env import Env, uniform_rates
+from tb.pcs import FRAMING_CUT, FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PCS_PAYLOAD
+from tb.top_run import cases, run_top
+from test_top_fence import OTHER_PORTS_LOSS, carried_between_others, check_port_isolated, check_readmission, report_round
+from test_top_framing import give_backlog, place_on_granted, read_cells_rx
+
+LOAD = 0.8
+CLASS1_SHARE = 0.5
+FAULT_PORT = 4
+WARMUP_SLOTS = {8: 300, 32: 150}
+FAULT_SLOTS = 90
+AFTER_SLOTS = {8: 300, 32: 200}
+WATCHDOG_SLOTS = 6000
+# The cell of slot f + 2 is the third cut one, and DOWN is shown from the header of that tx slot
+DOWN_AFTER_SLOTS = 2
+# The two good headers of DOWN to RESYNC are the first two whole cells
+RESYNC_AFTER_SLOTS = 1
+READMIT_SLACK_SLOTS = 8
+RATE_FIRST_SLOT = 20
+RATE_SLOTS = 40
+MIXED_LOAD = 0.5
+MIXED_LEAD_SLOTS = 20
+MIXED_SPACING_SLOTS = 40
+# D: cut after word 0, B: header bit error, G: no fault
+PLAN_KEEPS_UP = "DDGDD"
+PLAN_TAKES_DOWN = "DBD"
+STATE_SLACK_SLOTS = 400
+# (card phase, flagged word, first word cut): every late cut that leaves a flagged payload word before it
+LATE_PCS_CASES = ((0, 1, 2), (0, 1, 3), (0, 2, 3), (1, 1, 3), (1, 2, 3))
+LATE_PCS_REPEATS = 2
+
+
+async def start_env(dut, **kwargs):
+    env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")), **kwargs)
+    env.set_watchdog(4 * WATCHDOG_SLOTS)
+    await env.start()
+    return env
+
+
+def collect(problems, check, *args, **kwargs):
+    """Run `check`, keeping its failure in `problems` so that the later checks still run."""
+    try:
+        check(*args, **kwargs)
+    except AssertionError as error:
+        problems.append(str(error))
+
+
+def first_entry(history, since, state):
+    """Tx slot of the first header at or after `since` that showed `state`, or None."""
+    return next((slot for slot, seen in history if slot >= since and seen == state), None)
+
+
+async def read_aligned(env, name, port, slot):
+    """`name` of `port` read from the first cycle of `slot`."""
+    await env.wait_slot(slot)
+    return await env.apb.read_reg(name, port=port, aligned=True)
+
+
+async def discard_run(dut, faults, framing_per_slot=None):
+    """Uniform load 0.8 over both classes. From slot f on, port 4's card stops its arrivals, and with `faults`
+    every cell it sends for FAULT_SLOTS slots carries them. Returns the env, f, the first whole slot r, and
+    the slot at which the port was first seen UP after r with EMPTY_SLOTS read then."""
+    env = await start_env(dut)
+    await env.bring_up()
+    nports = env.nports
+    first = env.slot + 2
+    fail_slot = first + WARMUP_SLOTS[nports]
+    restore_slot = fail_slot + FAULT_SLOTS
+    last = restore_slot + AFTER_SLOTS[nports]
+    env.set_load(uniform_rates(nports, LOAD, CLASS1_SHARE), first, last)
+    env.cards[FAULT_PORT].stop_traffic(fail_slot)
+    pcs = env.pcs[FAULT_PORT]
+    if pcs.phase != 0:
+        env.fail(f"port {FAULT_PORT}: card phase {pcs.phase}, expected 0")
+    if faults:
+        for slot in range(fail_slot, restore_slot):
+            for kind, word in faults:
+                pcs.schedule(slot, kind, word)
+    env.log.info(f"slot {env.slot}: port {FAULT_PORT} cut from slot {fail_slot} to {restore_slot - 1}" if faults else
+                 f"slot {env.slot}: run without faults, port {FAULT_PORT} arrivals stop at slot {fail_slot}")
+
+    # Measure FRAMING_ERRORS over whole slots inside the fault
+    if faults:
+        rate_first = fail_slot + RATE_FIRST_SLOT
+        before = await read_aligned(env, "FRAMING_ERRORS", FAULT_PORT, rate_first)
+        after = await read_aligned(env, "FRAMING_ERRORS", FAULT_PORT, rate_first + RATE_SLOTS)
+        env.log.info(f"port {FAULT_PORT}: FRAMING_ERRORS rose by {after - before} in {RATE_SLOTS} slots")
+        if after - before != framing_per_slot * RATE_SLOTS:
+            env.fail(f"port {FAULT_PORT}: FRAMING_ERRORS rose by {after - before} from slot {rate_first} to "
+                     f"{rate_first + RATE_SLOTS}, expected {framing_per_slot} a slot")
+
+    # Read EMPTY_SLOTS as soon as the port shows UP with whole cells back
+    await env.wait_slot(restore_slot)
+    card = env.cards[FAULT_PORT]
+    while card.fence_state != crc.FENCE_UP:
+        if env.slot > restore_slot + RESYNC_AFTER_SLOTS + report_round(nports) + READMIT_SLACK_SLOTS:
+            env.fail(f"slot {env.slot}: port {FAULT_PORT} not UP since whole cells returned in slot {restore_slot}, "
+                     f"fence history {card.fence_history}")
+        await env.wait_slots(1)
+    readmitted = (env.slot, await env.apb.read_reg("EMPTY_SLOTS", port=FAULT_PORT))
+    await env.wait_slot(last)
+    return env, fail_slot, restore_slot, readmitted
+
+
+async def discarded_port(dut, faults, framing_per_slot):
+    """Run without faults, then with `faults` on every cell of port 4 for FAULT_SLOTS slots, and check the
+    fence, the isolation, the other ports, readmission and every cell."""
+    clean, fail_slot, restore_slot, _ = await discard_run(dut, None)
+    clean_carried = carried_between_others(clean, FAULT_PORT, fail_slot, restore_slot)
+    clean.stop()
+    env, fail_slot, restore_slot, readmitted = await discard_run(dut, faults, framing_per_slot)
+    nports = env.nports
+    card = env.cards[FAULT_PORT]
+    history = card.fence_history
+    problems = []
+    env.log.info(f"port {FAULT_PORT}: fence history {[(slot, crc.FENCE_NAMES[state]) for slot, state in history]}")
+
+    # Check DOWN from the third cut cell to the first two whole ones
+    down_slot = first_entry(history, fail_slot, crc.FENCE_DOWN)
+    if down_slot != fail_slot + DOWN_AFTER_SLOTS:
+        problems.append(f"port {FAULT_PORT}: cells cut from slot {fail_slot}, DOWN from tx slot {down_slot}, "
+                        f"expected {fail_slot + DOWN_AFTER_SLOTS}")
+    left_down = [(slot, crc.FENCE_NAMES[state]) for slot, state in history
+                 if down_slot is not None and down_slot < slot <= restore_slot]
+    if left_down:
+        problems.append(f"port {FAULT_PORT}: left DOWN while its cells were cut: {left_down}")
+    resync_slot = first_entry(history, restore_slot, crc.FENCE_RESYNC)
+    up_slot = first_entry(history, restore_slot, crc.FENCE_UP)
+    if resync_slot != restore_slot + RESYNC_AFTER_SLOTS:
+        problems.append(f"port {FAULT_PORT}: whole cells from slot {restore_slot}, RESYNC from tx slot {resync_slot}, "
+                        f"expected {restore_slot + RESYNC_AFTER_SLOTS}")
+    if up_slot is None or resync_slot is None or up_slot > resync_slot + report_round(nports):
+        problems.append(f"port {FAULT_PORT}: RESYNC at tx slot {resync_slot}, UP at {up_slot}, expected within one "
+                        f"report round of {report_round(nports)} slots")
+
+    # Check isolation, the other ports and readmission
+    collect(problems, check_port_isolated, env, FAULT_PORT, fail_slot, "headers", restore_slot)
+    carried = carried_between_others(env, FAULT_PORT, fail_slot, restore_slot)
+    env.log.info(f"other ports carried {carried} cells while port {FAULT_PORT} was cut, {clean_carried} without")
+    if carried < (1.0 - OTHER_PORTS_LOSS) * clean_carried:
+        problems.append(f"other ports carried {carried} cells while port {FAULT_PORT} was cut, {clean_carried} "
+                        f"without: above {OTHER_PORTS_LOSS:.0%} loss")
+    collect(problems, check_readmission, env, FAULT_PORT, restore_slot)
+    read_slot, empty_at_up = readmitted
+    moved = sum(1 for cell in card.received.values() if cell.tx_slot > read_slot)
+    if not moved:
+        problems.append(f"port {FAULT_PORT}: no cell reached it after readmission at slot {read_slot}")
+
+    # Check every cell and the port's counters
+    await env.drain()
+    counters = await env.read_counters()
+    try:
+        await env.check_accounting(counters, allow_fabric_drops=True)
+    except AssertionError as error:
+        problems.append(str(error))
+    seen = counters[FAULT_PORT]
+    _, cut = env.pcs[FAULT_PORT].framing_outcome()
+    expected = {"FRAMING_ERRORS": len(cut), "HEADER_ERRORS": 0, "EMPTY_SLOTS": empty_at_up}
+    if len(cut) != framing_per_slot * FAULT_SLOTS:
+        problems.append(f"port {FAULT_PORT}: the PCS model cut {len(cut)} frames, expected {framing_per_slot} a slot")
+    wrong = {name: (seen[name], value) for name, value in expected.items() if seen[name] != value}
+    if wrong:
+        problems.append(f"port {FAULT_PORT}: counters (seen, expected) {wrong}; EMPTY_SLOTS read at slot {read_slot}, "
+                        f"UP from tx slot {up_slot}")
+    env.log.info(f"port {FAULT_PORT}: DOWN {down_slot}, RESYNC {resync_slot}, UP {up_slot}, {moved} cells to it "
+                 f"after UP, counters {{{', '.join(f'{name} {seen[name]}' for name in expected)}}}")
+    if problems:
+        env.fail(f"{len(problems)} checks failed: " + "; ".join(problems))
+
+
+@cocotb.test()
+async def every_cell_cut_after_word0(dut):
+    """Every cell of port 4 (card phase 0) has word 0 with start-of-cell in cycle 4s - 2 and valid low in
+    cycles 4s - 1 to 4s + 1, for 90 slots from slot f, and its arrivals stop at f. Each cell is discarded and
+    counts one framing error, and each slot counts as a lost header, so the port is DOWN from tx slot f + 2
+    and in no matching from f + 8. The other ports carry at least 99% of a run without the cuts. Once whole
+    cells return in slot r the port is RESYNC from r + 1 and UP within a report round, no grant after UP is
+    answered empty and EMPTY_SLOTS does not move, and every cell is delivered once or counted."""
+    await discarded_port(dut, ((FRAMING_CUT, 1),), 1)
+
+
+@cocotb.test()
+async def every_cell_cut_by_stray_sop(dut):
+    """As every_cell_cut_after_word0, with each cell of port 4 cut by a start-of-cell on word 1, ahead of its
+    slot. The fragment that the stray start-of-cell opens is cut by the next cell before its own slot, so
+    FRAMING_ERRORS counts two a slot."""
+    await discarded_port(dut, ((FRAMING_SOP, 1),), 2)
+
+
+def place_plan(env, port, plan, first_slot):
+    """Schedule the faults of `plan` on the cells of `port` from `first_slot`."""
+    for offset, symbol in enumerate(plan):
+        if symbol == "D":
+            env.pcs[port].schedule(first_slot + offset, FRAMING_CUT, 1)
+        elif symbol == "B":
+            env.pcs[port].schedule(first_slot + offset, HEADER_BIT)
+
+
+@cocotb.test()
+async def mixed_lost_headers(dut):
+    """Every port, at its own card phase, under uniform load 0.5. Cells cut after word 0 in slots a, a + 1,
+    a + 3 and a + 4 around a good cell in a + 2 leave every port UP. A cut cell, a header error and a cut cell
+    in slots b to b + 2 make a run of three lost headers, so every port is DOWN from tx slot b + 2, RESYNC
+    from b + 4 after the whole cells of b + 3 and b + 4, and readmitted. Each port counts six framing errors
+    and one header error, and every cell is delivered once or counted."""
+    env = await start_env(dut)
+    await env.bring_up()
+    nports = env.nports
+    first = env.slot + 2
+    keep_slot = first + MIXED_LEAD_SLOTS
+    down_plan_slot = keep_slot + MIXED_SPACING_SLOTS
+    last = down_plan_slot + MIXED_SPACING_SLOTS + STATE_SLACK_SLOTS
+    env.set_load(uniform_rates(nports, MIXED_LOAD, CLASS1_SHARE), first, last)
+    for port in range(nports):
+        place_plan(env, port, PLAN_KEEPS_UP, keep_slot)
+        place_plan(env, port, PLAN_TAKES_DOWN, down_plan_slot)
+    await env.wait_slot(last)
+    env.stop_load(env.slot)
+    await env.drain()
+    wrong = []
+    down_expected = down_plan_slot + len(PLAN_TAKES_DOWN) - 1
+    resync_expected = down_plan_slot + len(PLAN_TAKES_DOWN) + 1
+    for port in range(nports):
+        history = env.cards[port].fence_history
+        early = [(slot, crc.FENCE_NAMES[state]) for slot, state in history if keep_slot <= slot < down_plan_slot]
+        if early:
+            wrong.append(f"port {port}: plan {PLAN_KEEPS_UP} from slot {keep_slot} changed the state: {early}")
+        down_slot = first_entry(history, down_plan_slot, crc.FENCE_DOWN)
+        resync_slot = first_entry(history, down_plan_slot, crc.FENCE_RESYNC)
+        if (down_slot, resync_slot) != (down_expected, resync_expected):
+            wrong.append(f"port {port} card phase {env.pcs[port].phase}: plan {PLAN_TAKES_DOWN} from slot "
+                         f"{down_plan_slot}, DOWN and RESYNC from tx slots {(down_slot, resync_slot)}, "
+                         f"expected {(down_expected, resync_expected)}")
+    if wrong:
+        env.fail("; ".join(wrong))
+    for port in range(nports):
+        check_readmission(env, port, down_expected)
+    counters = await env.check_accounting(allow_fabric_drops=True)
+    cuts = PLAN_KEEPS_UP.count("D") + PLAN_TAKES_DOWN.count("D")
+    expected = {"FRAMING_ERRORS": cuts, "HEADER_ERRORS": PLAN_TAKES_DOWN.count("B")}
+    for port in range(nports):
+        seen = {name: counters[port][name] for name in expected}
+        if seen != expected:
+            wrong.append(f"port {port}: {seen}, expected {expected}")
+    if wrong:
+        env.fail("; ".join(wrong))
+
+
+@cocotb.test()
+async def pcs_flag_before_late_cut(dut):
+    """Granted data cells at card phases 0 and 1 with a PCS flag on word 1 or 2 and valid low from a later
+    word that comes after the slot has begun, so the cell is cut late and forwarded marked. Each such cell
+    counts one PCS_ERRORS, one FRAMING_ERRORS and one PAYLOAD_ERRORS, no HEADER_ERRORS, and counts in
+    CELLS_RX, which rises by one a slot. Every cell is delivered once or counted."""
+    env = await start_env(dut)
+    await env.bring_up()
+    plans = {}
+    for port in range(env.nports):
+        phase = env.pcs[port].phase
+        plans[port] = [(flag, cut) for case_phase, flag, cut in LATE_PCS_CASES if case_phase == phase]
+    ports = [port for port in plans if plans[port]]
+    first_rx = await read_cells_rx(env)
+    before = await env.read_counters(ports)
+
+    # Place each case in turn on every port of its phase
+    async def place_all(port):
+        placed = []
+        for flag, cut in plans[port]:
+            give_backlog(env, [port], env.slot)
+            faults = ((PCS_PAYLOAD, flag), (FRAMING_GAP, cut))
+            slots = await place_on_granted(env, port, faults, count=LATE_PCS_REPEATS)
+            placed += [(slot, flag, cut) for slot in slots]
+        return placed
+
+    tasks = {port: cocotb.start_soon(place_all(port)) for port in ports}
+    placed = {port: await task for port, task in tasks.items()}
+    await env.drain()
+    last_rx = await read_cells_rx(env)
+    counters = await env.check_accounting(allow_fabric_drops=False)
+    wrong = []
+    for port in ports:
+        hit = {injection.cell_type for injection in env.pcs[port].injections}
+        if hit != {crc.CELL_DATA}:
+            wrong.append(f"port {port}: faults hit cell types {hit}, expected data cells only")
+        taken, _ = env.pcs[port].framing_outcome()
+        early = [slot for slot, _, _ in placed[port] if slot not in taken or not taken[slot].late]
+        if early:
+            wrong.append(f"port {port}: cells of slots {early} were not cut late in the PCS model")
+        count = len(placed[port])
+        expected = {"PCS_ERRORS": count, "FRAMING_ERRORS": count, "PAYLOAD_ERRORS": count, "HEADER_ERRORS": 0}
+        seen = {name: counters[port][name] - before[port][name] for name in expected}
+        if seen != expected:
+            wrong.append(f"port {port} card phase {env.pcs[port].phase}: faults (slot, flag, cut) {placed[port]}, "
+                         f"counters {seen}, expected {expected}")
+        (first_slot, first_count), (last_slot, last_count) = first_rx[port], last_rx[port]
+        if last_count - first_count != last_slot - first_slot:
+            wrong.append(f"port {port}: CELLS_RX rose by {last_count - first_count} from slot {first_slot} to "
+                         f"{last_slot}, expected {last_slot - first_slot}")
+        env.log.info(f"port {port} card phase {env.pcs[port].phase}: {count} late cut cells with a PCS flag, "
+                     f"counters {seen}")
+    if wrong:
+        env.fail("; ".join(wrong))
+
+
+@pytest.mark.parametrize(
+    ("nports", "testcase"),
+    cases(
+        ["every_cell_cut_after_word0", "every_cell_cut_by_stray_sop", "mixed_lost_headers", "pcs_flag_before_late_cut"],
+        ((32, "every_cell_cut_after_word0"), (32, "every_cell_cut_by_stray_sop")),
+    ),
+)
+def test_top_discard(nports, testcase):
+    run_top(__file__, nports, testcase)
