@@ -8,7 +8,7 @@ import pytest
 
 from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_SILENT
 from tb.top_run import cases, run_top
 from test_top_fence import check_port_isolated, check_readmission
 
@@ -33,18 +33,20 @@ LATE_CUT = (FRAMING_GAP, 2)
 STRAY = (FRAMING_SOP, 2)
 EARLY_STRAY = (FRAMING_SOP, 1)
 HEADER = (HEADER_BIT, None)
+SILENT = (LINK_SILENT, None)
 PAIR_PATTERNS = (
     ((0, *CUT), (1, *CUT)),
     ((0, *HEADER), (1, *CUT)),
     ((0, *CUT), (1, *HEADER)),
     ((0, *STRAY), (1, *STRAY)),
     ((0, *CUT), (1, *CUT), (3, *CUT), (4, *CUT)),
+    ((0, *CUT), (1, *SILENT), (2, *CUT)),
 )
 # At phase 0 a cell cut late on word 2 enters its slot with a good header and clears the run
 PHASE0_PATTERN = ((0, *CUT), (1, *CUT), (2, *LATE_CUT), (3, *CUT), (4, *CUT))
 PAIR_SPACING_SLOTS = 24
 PAIR_ROUNDS = {8: 30, 32: 10}
-# Three lost headers in a row on one port each, at every card phase
+# Three lost headers in a row, each pattern on a port of card phase (index mod 4)
 TRIPLE_PATTERNS = (
     ((0, *CUT), (1, *CUT), (2, *CUT)),
     ((0, *HEADER), (1, *CUT), (2, *CUT)),
@@ -54,12 +56,15 @@ TRIPLE_PATTERNS = (
     ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
     ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
     ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
+    ((0, *CUT), (1, *CUT), (2, *SILENT), (3, *CUT)),
+    ((0, *CUT), (1, *CUT), (2, *SILENT), (3, *CUT)),
+    ((0, *CUT), (1, *CUT), (2, *SILENT), (3, *CUT)),
+    ((0, *CUT), (1, *CUT), (2, *SILENT), (3, *CUT)),
 )
 TRIPLE_SPACING_SLOTS = 80
 TRIPLE_WARMUP_SLOTS = 100
 READMIT_WAIT_SLOTS = 150
-DOWN_DELAY_SLOTS = 2
-RESYNC_DELAY_SLOTS = 4
+RESYNC_DELAY_SLOTS = 2
 LOST_KINDS = (HEADER_BIT, FRAMING_GAP, FRAMING_SOP)
 
 
@@ -70,9 +75,37 @@ async def start_env(dut, watchdog_slots):
     return env
 
 
-def schedule_pattern(env, port, slot, pattern):
+def silence_cell(env, port, slot):
+    """Keep the cell of `slot` off the link of `port` while link_up stays high."""
+    pcs = env.pcs[port]
+    hook_slot = pcs.word_cycle(slot, 0) // crc.CELL_WORDS
+
+    # Stop sending from the slot of word 0 to the next, as the PCS reads the flag at word 0 only
+    def hook(now):
+        if now == hook_slot:
+            pcs.sending = False
+        elif now == hook_slot + 1:
+            pcs.sending = True
+            env.slot_hooks.remove(hook)
+
+    env.slot_hooks.append(hook)
+
+
+def schedule_pattern(env, port, slot, pattern, planned):
     for offset, kind, word in pattern:
-        env.pcs[port].schedule(slot + offset, kind, word)
+        if kind == LINK_SILENT:
+            silence_cell(env, port, slot + offset)
+        else:
+            env.pcs[port].schedule(slot + offset, kind, word)
+        planned.add((port, slot + offset, kind))
+
+
+def check_planned(env, planned):
+    """Every planned fault hit its cell."""
+    injected = {(pcs.port, injection.slot, injection.kind) for pcs in env.pcs for injection in pcs.injections}
+    missed = sorted(planned - injected)
+    if missed:
+        env.fail(f"slot {env.slot}: {len(missed)} planned faults (port, slot, kind) never reached a cell: {missed[:6]}")
 
 
 def longest_lost_run(pcs):
@@ -98,10 +131,13 @@ def draw_rate_faults(env, port, first, last, rng):
             near = range(slot - ISOLATION_SLOTS, slot + ISOLATION_SLOTS + 1)
             if not any(other in headers or other in framing for other in near):
                 framing[slot] = fault
+    planned = {(port, slot, HEADER_BIT) for slot in headers}
+    planned |= {(port, slot, kind) for slot, (kind, _) in framing.items()}
     for slot in sorted(headers):
         env.pcs[port].schedule(slot, *HEADER)
     for slot, (kind, word) in sorted(framing.items()):
         env.pcs[port].schedule(slot, kind, word)
+    return planned
 
 
 def check_stayed_scheduled(env, since_slot):
@@ -161,11 +197,13 @@ async def rates_of_bad_links_stay_up(dut):
     stop = first + RATE_SLOTS[nports]
     env.set_load(diagonal_rates(nports, LOAD), first, stop)
     rng = np.random.default_rng(env.seed * 31 + 5)
+    planned = set()
     for port in range(nports):
-        draw_rate_faults(env, port, first, stop, rng)
+        planned |= draw_rate_faults(env, port, first, stop, rng)
     env.set_error_rates(down_header=HEADER_ERROR_RATE, reports=REPORT_DROP_RATE)
     await env.wait_slot(stop)
     env.set_error_rates()
+    check_planned(env, planned)
     check_no_long_runs(env)
     check_stayed_scheduled(env, up_slot)
     await check_state_registers(env, up_slot)
@@ -192,8 +230,9 @@ async def rates_of_bad_links_stay_up(dut):
 @cocotb.test()
 async def two_lost_in_a_row_stay_up(dut):
     """Load 0.8 uniform and, every 24 slots on every port, two lost headers in a row: two cut cells, a header
-    error and a cut cell either way round, two stray start-of-cell faults, or two pairs with one good cell
-    between them. At phase 0, two cut cells, a cell cut late with a good header and two more cut cells.
+    error and a cut cell either way round, two stray start-of-cell faults, two pairs with one good cell
+    between them, or two cut cells with a slot without a cell between them. At phase 0, two cut cells, a cell
+    cut late with a good header and two more cut cells.
     No port leaves UP or DEGRADED and every cell is delivered once or counted."""
     env = await start_env(dut, 4000)
     await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
@@ -203,6 +242,7 @@ async def two_lost_in_a_row_stay_up(dut):
     first = env.slot + FAULT_LEAD_SLOTS
     stop = first + PAIR_SPACING_SLOTS * PAIR_ROUNDS[nports] + 20
     env.set_load(uniform_rates(nports, LOAD), first, stop)
+    planned = set()
     for port in range(nports):
         for index in range(PAIR_ROUNDS[nports]):
             slot = first + 10 + (port % 8) + PAIR_SPACING_SLOTS * index
@@ -210,59 +250,65 @@ async def two_lost_in_a_row_stay_up(dut):
                 pattern = PHASE0_PATTERN
             else:
                 pattern = PAIR_PATTERNS[(index + port) % len(PAIR_PATTERNS)]
-            schedule_pattern(env, port, slot, pattern)
+            schedule_pattern(env, port, slot, pattern, planned)
     await env.wait_slot(stop)
+    check_planned(env, planned)
     check_stayed_scheduled(env, up_slot)
     await check_state_registers(env, up_slot)
     await env.drain()
     await env.check_accounting()
-    placed = sum(len(pcs.injections) for pcs in env.pcs)
-    env.log.info(f"slot {env.slot}: {placed} faults in pairs, no port left the scheduled set")
+    env.log.info(f"slot {env.slot}: {len(planned)} faults in pairs, no port left the scheduled set")
 
 
 @cocotb.test()
 async def three_lost_in_a_row_take_port_down(dut):
-    """Load 0.8 uniform, and one port at each card phase in turn loses three headers in a row from slot f:
-    three cut cells, a header error with two cut cells in each order, or three stray start-of-cell faults
-    (on word 1 at phase 0, where a cut on word 2 is late and the cell keeps its header, and on word 2 at
-    the other phases). The port shows DOWN in the
-    downlink header of tx slot f + 2 and RESYNC in that of f + 4, leaves every matching within 8 slots, and
-    is readmitted after its VOQs were reported with no grant answered idle. The other ports stay UP and
-    every lost cell is counted."""
+    """Load 0.8 uniform, and one port at a time loses three headers in a row, the last in slot d: three cut
+    cells, a header error with two cut cells in each order, three stray start-of-cell faults (on word 1 at
+    phase 0, where a cut on word 2 is late and the cell keeps its header, on word 2 at the other phases),
+    or two cut cells, a slot with no cell and a cut cell, at every card phase. The slot with no cell leaves
+    the run as it is. The port shows DOWN in the downlink header of tx slot d and RESYNC in that of d + 2,
+    leaves every matching within 8 slots of its first fault, and is readmitted after its VOQs were reported,
+    with no grant answered idle. No other port changes state and every lost cell is counted."""
     env = await start_env(dut, 4000)
     await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
     up_slot = env.slot
     nports = env.nports
     first = env.slot + FAULT_LEAD_SLOTS
     base = first + TRIPLE_WARMUP_SLOTS
-    plan = {}
+    plan = []
     for index, pattern in enumerate(TRIPLE_PATTERNS):
         group = index * nports // len(TRIPLE_PATTERNS)
         port = group - group % 4 + index % 4
-        plan[port] = (base + TRIPLE_SPACING_SLOTS * index, pattern)
+        plan.append((port, base + TRIPLE_SPACING_SLOTS * index, pattern))
     stop = base + TRIPLE_SPACING_SLOTS * len(TRIPLE_PATTERNS) + READMIT_WAIT_SLOTS
     env.set_load(uniform_rates(nports, LOAD), first, stop)
-    for port, (slot, pattern) in plan.items():
-        schedule_pattern(env, port, slot, pattern)
+    planned = set()
+    for port, slot, pattern in plan:
+        schedule_pattern(env, port, slot, pattern, planned)
     await env.wait_slot(stop)
+    check_planned(env, planned)
 
-    # Check each failed port's transitions, isolation and readmission
+    # Check each failure's transitions, isolation and readmission
     wrong = []
-    for port, (fail_slot, _) in sorted(plan.items()):
+    for port, fail_slot, pattern in plan:
         card = env.cards[port]
-        history = [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history if slot > up_slot]
-        expected = [(fail_slot + DOWN_DELAY_SLOTS, "DOWN"), (fail_slot + RESYNC_DELAY_SLOTS, "RESYNC")]
+        down_slot = fail_slot + pattern[-1][0]
+        history = [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history
+                   if fail_slot - TRIPLE_SPACING_SLOTS // 2 < slot < fail_slot + TRIPLE_SPACING_SLOTS // 2]
+        expected = [(down_slot, "DOWN"), (down_slot + RESYNC_DELAY_SLOTS, "RESYNC")]
         if history[:2] != expected:
-            faults = [(injection.slot, injection.kind, injection.detail) for injection in env.pcs[port].injections]
+            faults = [(injection.slot, injection.kind, injection.detail) for injection in env.pcs[port].injections
+                      if fail_slot <= injection.slot < fail_slot + TRIPLE_SPACING_SLOTS]
             wrong.append(f"port {port} phase {env.pcs[port].phase}: faults (slot, kind, word) {faults}, fence history "
                          f"{history[:4]}, expected {expected} then UP")
             continue
         resync_slot, readmit_slot = check_readmission(env, port, fail_slot)
         check_port_isolated(env, port, fail_slot, "headers", readmit_slot)
         env.log.info(f"port {port} phase {env.pcs[port].phase}: faults from slot {fail_slot}, DOWN at tx slot "
-                     f"{fail_slot + DOWN_DELAY_SLOTS}, RESYNC at {resync_slot}, UP at {readmit_slot}")
+                     f"{down_slot}, RESYNC at {resync_slot}, UP at {readmit_slot}")
+    failed = {port for port, _, _ in plan}
     for card in env.cards:
-        if card.port not in plan:
+        if card.port not in failed:
             left = [(slot, state) for slot, state in card.fence_history if slot > up_slot]
             if left:
                 wrong.append(f"port {card.port}: fence history {left} with no fault of its own")
