@@ -65,6 +65,16 @@ TRIPLE_SPACING_SLOTS = 80
 TRIPLE_WARMUP_SLOTS = 100
 READMIT_WAIT_SLOTS = 150
 RESYNC_DELAY_SLOTS = 2
+THREE_CUTS = ((0, *CUT), (1, *CUT), (2, *CUT))
+RESYNC_PORT = 1
+DEGRADE_PORT = 2
+# Cut cells again once the port is in RESYNC, long before a report round could readmit it
+RESYNC_REFAULT_SLOTS = 6
+DEGRADE_ERRORS = 4
+DEGRADE_ERROR_SPACING_SLOTS = 50
+# Degrade at three errored cells in a window, and clear only at none
+WINDOW_DEGRADES_AT_THREE = 3
+WINDOW_PLACES = 1024
 LOST_KINDS = (HEADER_BIT, FRAMING_GAP, FRAMING_SOP)
 
 
@@ -318,14 +328,90 @@ async def three_lost_in_a_row_take_port_down(dut):
     await env.check_accounting(allow_fabric_drops=True)
 
 
+def history_from(card, slot):
+    return [(seen_slot, crc.FENCE_NAMES[state]) for seen_slot, state in card.fence_history if seen_slot >= slot]
+
+
+@cocotb.test()
+async def three_lost_in_resync_and_degraded(dut):
+    """Load 0.8 uniform with a degrade threshold of three errored cells. Port 1 loses three cells to cuts
+    from slot f, so it is DOWN from tx slot f + 2 and in RESYNC from f + 4, and three more cuts from f + 6
+    take it from RESYNC to DOWN at f + 8 and back to RESYNC at f + 10. Port 2 is degraded by header errors,
+    then three cuts from slot g take it from DEGRADED to DOWN at g + 2 and to RESYNC at g + 4. Both ports
+    are readmitted with no grant answered idle, and no other port changes state."""
+    env = await start_env(dut, 6000)
+    await env.bring_up(registers={"WINDOW": WINDOW_DEGRADES_AT_THREE})
+    up_slot = env.slot
+    nports = env.nports
+    first = env.slot + FAULT_LEAD_SLOTS
+    stop = first + 2 * WINDOW_PLACES + 4 * READMIT_WAIT_SLOTS
+    env.set_load(uniform_rates(nports, LOAD), first, stop)
+    planned = set()
+
+    # Fail port 1, then cut its cells again in RESYNC
+    resync_card = env.cards[RESYNC_PORT]
+    fail_slot = first + TRIPLE_WARMUP_SLOTS
+    refault_slot = fail_slot + RESYNC_REFAULT_SLOTS
+    schedule_pattern(env, RESYNC_PORT, fail_slot, THREE_CUTS, planned)
+    schedule_pattern(env, RESYNC_PORT, refault_slot, THREE_CUTS, planned)
+
+    # Degrade port 2 with header errors, then cut three of its cells
+    for index in range(DEGRADE_ERRORS):
+        schedule_pattern(env, DEGRADE_PORT, first + DEGRADE_ERROR_SPACING_SLOTS * (index + 1), ((0, *HEADER),), planned)
+    degrade_card = env.cards[DEGRADE_PORT]
+    deadline = first + 2 * WINDOW_PLACES + TRIPLE_WARMUP_SLOTS
+    while degrade_card.fence_state != crc.FENCE_DEGRADED:
+        if env.slot > deadline:
+            env.fail(f"slot {env.slot}: port {DEGRADE_PORT} not DEGRADED after {DEGRADE_ERRORS} header errors, "
+                     f"history {history_from(degrade_card, up_slot)}")
+        await env.wait_slots(1)
+    degrade_slot = env.slot + FAULT_LEAD_SLOTS
+    schedule_pattern(env, DEGRADE_PORT, degrade_slot, THREE_CUTS, planned)
+    await env.wait_slot(degrade_slot + READMIT_WAIT_SLOTS)
+    check_planned(env, planned)
+
+    # Check both ports' transitions and readmission
+    wrong = []
+    expected = [(fail_slot + 2, "DOWN"), (fail_slot + 4, "RESYNC"), (refault_slot + 2, "DOWN"), (refault_slot + 4, "RESYNC")]
+    seen = history_from(resync_card, fail_slot)
+    if seen[:4] != expected:
+        wrong.append(f"port {RESYNC_PORT}: fence history {seen[:6]}, expected {expected} then UP")
+    else:
+        resync_slot, readmit_slot = check_readmission(env, RESYNC_PORT, refault_slot)
+        check_port_isolated(env, RESYNC_PORT, fail_slot, "headers", readmit_slot)
+        env.log.info(f"port {RESYNC_PORT}: {seen[:4]}, UP at {readmit_slot}")
+    expected = [(degrade_slot + 2, "DOWN"), (degrade_slot + 4, "RESYNC")]
+    seen = history_from(degrade_card, degrade_slot)
+    if seen[:2] != expected:
+        wrong.append(f"port {DEGRADE_PORT}: fence history {seen[:4]}, expected {expected} then UP")
+    else:
+        resync_slot, readmit_slot = check_readmission(env, DEGRADE_PORT, degrade_slot)
+        check_port_isolated(env, DEGRADE_PORT, degrade_slot, "headers", readmit_slot)
+        env.log.info(f"port {DEGRADE_PORT}: DEGRADED before slot {degrade_slot}, {seen[:2]}, UP at {readmit_slot}")
+    for card in env.cards:
+        if card.port not in (RESYNC_PORT, DEGRADE_PORT) and history_from(card, up_slot + 1):
+            wrong.append(f"port {card.port}: fence history {history_from(card, up_slot + 1)} with no fault of its own")
+    if wrong:
+        env.fail(f"slot {env.slot}: " + "; ".join(wrong))
+    env.stop_load(env.slot)
+    await env.drain()
+    await env.check_accounting(allow_fabric_drops=True)
+
+
 @pytest.mark.parametrize(
     ("nports", "testcase"),
     cases(
-        ["rates_of_bad_links_stay_up", "two_lost_in_a_row_stay_up", "three_lost_in_a_row_take_port_down"],
+        [
+            "rates_of_bad_links_stay_up",
+            "two_lost_in_a_row_stay_up",
+            "three_lost_in_a_row_take_port_down",
+            "three_lost_in_resync_and_degraded",
+        ],
         long_cases={
             (32, "rates_of_bad_links_stay_up"),
             (32, "two_lost_in_a_row_stay_up"),
             (32, "three_lost_in_a_row_take_port_down"),
+            (32, "three_lost_in_resync_and_degraded"),
         },
     ),
 )
