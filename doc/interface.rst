@@ -12,7 +12,7 @@ The block has one clock (480 MHz, 2.083 ns) and one active-low reset, ``rst_n``.
 
 Cycles are counted from the first rising edge at which the logic is out of reset (cycle 0). A slot is four cycles. Slot ``s`` is cycles ``4s`` to ``4s+3`` and the phase of cycle ``c`` is ``c mod 4``. Slot numbers wrap at 2\ :sup:`16`. Stamps are slot numbers mod 256.
 
-While the block is in reset, ``pcs_tx_valid`` is low and the receive ports are ignored. ``pcs_tx_data`` is zero while the block is in reset and in cycles 0 to 2 after it. The first downlink cell after a reset starts in cycle 3 with ``pcs_tx_sop``, so no word of a cell that the reset cut is ever sent.
+While the block is in reset, ``pcs_tx_valid``, ``irq`` and ``trace_valid`` are low and the receive ports are ignored. ``pcs_tx_data`` is zero while the block is in reset and in cycles 0 to 2 after it. The first downlink cell after a reset starts in cycle 3 with ``pcs_tx_sop``, so no word of a cell that the reset cut is ever sent.
 
 Top-level ports
 ---------------
@@ -103,7 +103,7 @@ Top-level ports
    * - ``trace_valid``
      - out
      - 1
-     - A matching and its grants are on the trace ports (one cycle a slot)
+     - A matching and its grants are on the trace ports (one cycle in each slot that strobes a delivered matching)
    * - ``trace_slot``
      - out
      - 16
@@ -123,7 +123,7 @@ Top-level ports
    * - ``trace_match_valid``, ``trace_match_output``
      - out
      - NPORTS, NPORTS x 5
-     - Pre-fill auction matching, per input
+     - Pre-fill auction matching, per input, output 0 for an input that holds no output
    * - ``trace_match_weight``
      - out
      - 18
@@ -251,7 +251,7 @@ Downlink header (fabric to card)
      - freed, class 0
      -
 
-Idle downlink cells carry the control fields (grant, fence state, counts) and a zero payload. A header without a grant has all grant fields zero. The fence state and freed counts in the header of tx slot ``t`` are those of cycle ``4t + 1``.
+Idle downlink cells carry the control fields (grant, fence state, counts), zero source, class and marks, and a zero payload. A header without a grant has all grant fields zero. The fence state and freed counts in the header of tx slot ``t`` are those of cycle ``4t + 1``.
 
 Timing at the pins
 ------------------
@@ -264,7 +264,9 @@ Every port sends one cell in every slot. Word ``k`` of the cell of tx slot ``t``
 Receive and alignment
 ~~~~~~~~~~~~~~~~~~~~~
 
-A card may start its cells at any of the four phases, but it keeps its phase. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. A card at phase ``p`` (0 to 3) puts word 0 of the cell for slot ``s`` in cycle ``4s-2-p``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded. A discarded cell is not checked for a header error, so it counts only as a framing error. Every cut counts as one framing error, so a stray start-of-cell counts two when the words it opens are cut in turn by the next start-of-cell, and up to four framing errors can end in one slot. A framing error found after the cell's slot has begun (word 2 or 3 of a cell at phase 0, word 3 of a cell at phase 1) cannot stop the cell: its words from the cut on are sent as zero, and the cell is marked with a CRC error and a PCS error. It is counted as a framing error, and as a payload error if its header was good and it is a data cell. It is never counted as a header error. When such a cell is the fragment that a stray start-of-cell opened, its header is not a real one, so its slot usually takes the fate of a header error (the grant is written off). It counts in ``FRAMING_ERRORS`` and, in a granted slot, in ``HEADER_LOSSES``, but never in ``HEADER_ERRORS``. A cell cut late takes its slot, so it counts in ``CELLS_RX``, and a discarded cell does not. It counts in ``PCS_ERRORS`` when the PCS flagged a word of it that arrived before the cut. The marks that the fabric puts on a cell cut late are not PCS flags at the receive pins, so they do not count in ``PCS_ERRORS``.
+A card may start its cells at any of the four phases, but it keeps its phase while its port is out of DOWN. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. A card at phase ``p`` (0 to 3) puts word 0 of the cell for slot ``s`` in cycle ``4s-2-p``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded. A discarded cell is not checked for a header error, so it counts only as a framing error. Every cut counts as one framing error, so a stray start-of-cell counts two when the words it opens are cut in turn by the next start-of-cell, and up to four framing errors can end in one slot. A framing error found after the cell's slot has begun (word 2 or 3 of a cell at phase 0, word 3 of a cell at phase 1) cannot stop the cell: its words from the cut on are sent as zero, and the cell is marked with a CRC error and a PCS error. It is counted as a framing error, and as a payload error if its header was good and it is a data cell. It is never counted as a header error. When such a cell is the fragment that a stray start-of-cell opened, its header is not a real one, so its slot usually takes the fate of a header error (the grant is written off). It counts in ``FRAMING_ERRORS`` and, in a granted slot, in ``HEADER_LOSSES``, but never in ``HEADER_ERRORS``. A cell cut late takes its slot, so it counts in ``CELLS_RX``, and a discarded cell does not. It counts in ``PCS_ERRORS`` when the PCS flagged a word of it that arrived before the cut. The marks that the fabric puts on a cell cut late are not PCS flags at the receive pins, so they do not count in ``PCS_ERRORS``.
+
+While ``pcs_rx_link_up`` is low the receive words are ignored. A cell that this cuts is discarded or cut late by the rules above but is not counted in ``FRAMING_ERRORS``.
 
 Loop contract
 ~~~~~~~~~~~~~
@@ -354,7 +356,7 @@ Reports are applied whatever the fence state of the port, so the tracker is curr
 
 When a port enters RESYNC at the start of slot ``s``, every VOQ of that input counts as unreported from cycle ``4s + 1``. Until the VOQ's next accepted report (report A of slot ``s`` at the earliest), every event on it takes the estimate as zero, and the record itself is kept. The first such report that leaves a nonzero estimate therefore sets ``T``.
 
-Entering RESYNC does not change what a VOQ shows. Its live estimate and boost flag keep the values that its last event left until its first event from cycle ``4s + 1`` on. An answer or a grant then leaves an estimate of zero and a clear boost flag, and a report leaves the values computed from the report. While the port is not scheduled its row weighs zero and commit grants it nothing, so the kept values have no effect. They can still be used for one cycle at readmission. When report A of slot ``u - 1`` (applied in cycle ``4u - 1``) completes the port's round, the port is UP from cycle ``4u + 1`` but the report is live only from cycle ``4u + 2``, so the weight matrix of cycle ``4u + 2`` is computed from the values that VOQ kept.
+Entering RESYNC does not change what a VOQ shows. Its live estimate and boost flag keep the values that its last event left until its first event from cycle ``4s + 1`` on. An answer or a grant then leaves an estimate of zero and a clear boost flag, and a report leaves the values computed from the report. While the port is not scheduled its row weighs zero and commit grants it nothing, so the kept values have no effect. They can still be used for one cycle at readmission. When report A of slot ``u - 1`` (applied in cycle ``4u - 1``) completes the port's round, the port is UP from cycle ``4u + 1`` but the report is live only from cycle ``4u + 2``, so the weight matrix of cycle ``4u + 2`` is computed from the values that VOQ kept. Report B of slot ``u - 1``, applied in cycle ``4u``, counts toward the round from the boundary of slot ``u + 1``.
 
 An event uses the age threshold and the VOQ limit that are live in the cycle in which it is applied. If the new configuration is live from cycle ``4s``, report A of slot ``s - 1`` (applied in ``4s - 1``) is clamped to the old limit and judged against the old threshold, and report B and the grant of slot ``s - 1`` take the new ones. A ``Q`` held above the new limit is kept until the VOQ's next report.
 
@@ -403,7 +405,7 @@ Commit turns the matching it receives at phase 3 of slot ``m`` into the grants o
 1. Edge check. For each matched input ``i`` with output ``o``, a class is eligible when its live estimate, less the grants commit issued for that VOQ that the estimate does not yet include and less the grant that the matching of slot ``m - 1`` decided for it, is nonzero, the output has credit for the class after the grant that the matching of slot ``m - 1`` decided there, and both ports are scheduled. Commit picks a boosted eligible class first, then high, then low. An edge with no eligible class is dropped and counted.
 2. Fill. Inputs and outputs left idle are matched by two iterations of round-robin request, grant and accept over eligible pairs. Outputs grant the first requesting input at or after their grant pointer, inputs accept the first granting output at or after their accept pointer, and both pointers move one past the partner only on first-iteration accepts. The class is chosen as in the edge check.
 
-The edge check and the fill read the live estimates, boost flags, credit and scheduled set of cycle ``4m + 4``. At that cycle the grants of slot ``m - 1`` are decided but not counted: the credit counts them at the end of cycle ``4m + 7``, and the estimate less commit's own grants takes them off only from the capture of slot ``m + 1``. The matching of slot ``m - 1`` grants at most one cell per VOQ and one per output, so commit forms every edge and pair flag in two forms, as if that matching granted nothing there and as if it took one cell there: the estimate less the own grants must be above zero or above one, and the output must have credit for one cell (``credit_available``) or for two (``credit_available_two``) in the class. Each flag takes the form that the grant of slot ``m - 1`` on its VOQ and on its output and class selects. That grant is taken as the matching decided it, before the mask of its strobe below, so a grant that the mask removes has still been taken off for the matching of slot ``m``. The first-iteration accepts of slot ``m - 1`` move the fill pointers before the fill of slot ``m`` reads them. The grants are therefore those that commit would issue if the grants of slot ``m - 1`` had been counted before cycle ``4m + 4``.
+The edge check and the fill read the live estimates, credit and scheduled set of cycle ``4m + 4`` and the boost flags of cycle ``4m + 3``, which a grant issued in slot ``m - 1`` has not yet cleared. At that cycle the grants of slot ``m - 1`` are decided but not counted: the credit counts them at the end of cycle ``4m + 7``, and the estimate less commit's own grants takes them off only from the capture of slot ``m + 1``. The matching of slot ``m - 1`` grants at most one cell per VOQ and one per output, so commit forms every edge and pair flag in two forms, as if that matching granted nothing there and as if it took one cell there: the estimate less the own grants must be above zero or above one, and the output must have credit for one cell (``credit_available``) or for two (``credit_available_two``) in the class. Each flag takes the form that the grant of slot ``m - 1`` on its VOQ and on its output and class selects. That grant is taken as the matching decided it, before the mask of its strobe below, so a grant that the mask removes has still been taken off for the matching of slot ``m``. The first-iteration accepts of slot ``m - 1`` move the fill pointers before the fill of slot ``m`` reads them. Apart from the boost flags, the grants are therefore those that commit would issue if the grants of slot ``m - 1`` had been counted before cycle ``4m + 4``.
 
 .. list-table::
    :header-rows: 1
@@ -411,7 +413,7 @@ The edge check and the fill read the live estimates, boost flags, credit and sch
    * - Cycle
      - Stage
    * - ``4m + 3``
-     - Capture of the matching; estimates compared with the own grants issued so far, and with one more
+     - Capture of the matching and of the boost flags; estimates compared with the own grants issued so far, and with one more
    * - ``4m + 4``
      - Both credit flags; the edge check reads its inputs of this cycle
    * - ``4m + 5``
@@ -431,7 +433,7 @@ The edge check and the fill read the live estimates, boost flags, credit and sch
 
 The edge check and the fill of the matching delivered in slot ``m`` use the scheduled set that the fence shows in cycles ``4m + 3`` and ``4m + 4``, which is the same in both, and the grant set is masked again with the scheduled set of cycle ``4m + 10`` before it is strobed in cycle ``4m + 11``. The fence shows a new state from the second cycle of a slot. A port that enters the scheduled set at the start of slot ``u``, as at readmission, is therefore first granted in tx slot ``u + 3``. A port that leaves it at the start of slot ``u`` is granted for the last time in tx slot ``u``. In tx slots ``u + 1`` and ``u + 2`` its matching edges are dropped and counted, and its fill grants are removed with no second fill.
 
-The matching, its grants and its counts are on the trace ports, and counted in ``MATCHINGS``, ``CONVERGED`` and ``DROPPED_EDGES``, in its strobe cycle ``4m + 11``, so a read whose setup cycle is ``4m + 12`` or later includes it.
+The matching, its grants and its counts are on the trace ports, and counted in ``MATCHINGS``, ``CONVERGED`` and ``DROPPED_EDGES``, in its strobe cycle ``4m + 11``, so a read whose setup cycle is ``4m + 12`` or later includes it. A slot in which no matching arrived has no ``trace_valid`` pulse and is not counted in ``MATCHINGS``.
 
 Every grant set is a partial permutation: at most one grant per input and per output. Commit issues a grant set in every slot, empty when no matching arrived.
 
@@ -680,7 +682,7 @@ The run of lost headers is counted in slot order up to slot ``s``. A cell that e
 
 An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. This holds even when the same window also ends with at most ``clear_threshold`` errored cells, which can happen only when ``clear_threshold`` is at least ``degrade_threshold``. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
-An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A window is judged with the degrade and clear thresholds live in the slot in which it ends. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
+An errored cell is one with a header error, a payload error or a framing error. The window counts places, and a window ends after 1,024 of them. At each slot boundary the slot's cell and the first framing error that ended in the slot take one place together, which is errored if the cell had a header or payload error or a framing error ended. Every further framing error of the slot takes a place of its own, errored, in the cycles after the boundary. A slot in which no cell entered and no framing error ended takes no place. The UP, DEGRADED and DOWN transitions that depend on the error window are taken at the slot boundary after a window ends, not on the degraded level of the link. A window is judged with the degrade and clear thresholds live in the slot in which it ends. A port that returns through RESYNC to UP is therefore scheduled again even if its link is still degraded, and the next window end decides its state again. Grants already issued to or from a port that leaves the scheduled set are reclaimed at their answer slots: the cells are dropped and counted as fenced and credits are returned. A grant is written off unless its slot carried the matching data cell, which the card has already counted as served.
 
 Multicast
 ---------

@@ -24,7 +24,7 @@ Churu-XBAR is an input-queued cell crossbar with a pipelined auction scheduler, 
 - VOQ tracking from absolute occupancy reports with cumulative grant counts, so a lost report, a lost grant or a misread slot is repaired at the VOQ's next report. Reports above `VOQ_LIMIT` are clamped and counted as protocol errors, and every VOQ keeps an age. On the 32-port build each port's VOQ records sit in an ASAP7 64x64 register file behind the register-file wrapper, and the 8-port build keeps them in flops.
 - Weights of 13 bits with the high class shifted above the low, a starvation boost once a VOQ has waited `AGE_THRESHOLD` slots, the Q* maximum tree, and epsilon as Q* shifted right by `eps_shift` (at least 1) or a constant. High-class terms are held and refreshed when the tracker changes a VOQ and by a sweep of one output per row each cycle.
 - An epsilon-auction scheduler after the reference paper on iterative scheduling algorithms (Sections II-B, II-D and II-E): four interleaved contexts share one four-stage bid/assign datapath and deliver one matching a slot, with 18-bit prices carried between matchings and renormalized. Each input starts its tie order at its own offset, so equal weights give a perfect matching.
-- Commit as an eight-cycle pipeline with two matchings in flight: per-edge occupancy and credit checks, a two-iteration round-robin fill of idle pairs, and every round-robin pick in a cycle of its own. Each edge and pair flag is formed as if the matching before granted nothing there and as if it took one cell there, and the matching before's grants select the form, so the grants are those of a commit that finishes each matching before the next one starts. They reach the card one slot later than in the first release.
+- Commit as an eight-cycle pipeline with two matchings in flight: per-edge occupancy and credit checks, a two-iteration round-robin fill of idle pairs, and every round-robin pick in a cycle of its own. Each edge and pair flag is formed as if the matching before granted nothing there and as if it took one cell there, and the matching before's grants select the form, so apart from the boost flags the grants are those of a commit that finishes each matching before the next one starts. They reach the card one slot later than in the first release.
 - Multicast with fanout splitting, in progress. The MC header fields, loop rules, copy fates and registers are specified (`doc/interface.rst`, Multicast), the MC message protocol is model-checked in Murphi (`make model`), `dv/model` holds the MC tracker model and the card's MC queues, and the MC tracker (`rtl/mc_track`: group table, known cells, active windows with residues and ages, eligibility with the order rule, release, and the fence rules) is built and tested against that model as a unit of its own. The other units do not carry multicast yet, so it is not in the top.
 - Credit per output and class on 16-bit wrapping counts, repaired by the cumulative delivered counts in every downlink header.
 - A slot controller with a fixed loop latency of 2 to 64 slots that routes the crossbar by grant and flags empty and mismatched slots.
@@ -76,7 +76,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 ## Measured results
 
-Sustained figures are from the 8-port top, loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, with `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. The `make test-sched-long` rows were taken on release 1.0's RTL, with its one-slot commit, and the long 32-port cases of `make test-full` were last run there too. On this RTL load 0.95 was taken again by `test_top_sched_sustained[0.95]`, which `make test` runs: 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model). The rows that name `make test` were run on this RTL in `bash .ci/run` on a clean clone.
+Sustained figures are from the 8-port top on the diagonal pattern, in which each input i receives a cell in a slot with probability equal to the load, two thirds of them for output i and one third for output i + 1 (mod NPORTS), all in the high class. They were taken with loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, and `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. The `make test-sched-long` rows were taken on release 1.0's RTL, with its one-slot commit. The long cases of `make test-full` other than the MC tracker's were last run there too, so the 8-port rows for bad links, credit counters wrapping with lost returns and port failure with the link down, and the 32-port figures other than the MC tracker's, stand as measured on release 1.0's RTL. On this RTL load 0.95 was taken again by `test_top_sched_sustained[0.95]`, which `make test` runs: 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model). The rows that name `make test` were run on this RTL in `bash .ci/run` on a clean clone.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
@@ -178,7 +178,9 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - The MC tracker misses 2,083 ps at 32 ports by 1,643.3 ps (`make timing-mc_track32`, on its RTL before the last change), because the activation choice, the 64-way group select, the class choice and the group-table read select share one cycle.
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because both runs were ended by the kernel for lack of memory beside other builds (a run takes over 95 minutes and 4 GB).
 - The auction stage figures time the take-own and bidder flags as plain flops in the stage wrapper, where the unit now has reset flops, so only the whole-unit run would show their cost.
-- Occupancy misses 1.5 times the max-weight reference (`make test-sched-long`), because the loop's delay alone costs more than that at loads 0.90 and 0.95. `test_top_sched_occupancy` is a known failure.
+- Occupancy misses 1.5 times the max-weight reference at loads 0.90 and 0.95 (`make test-sched-long`), because the loop's delay alone costs more than that. `test_top_sched_occupancy` is a known failure.
+- Occupancy at load 0.98 is 950.7 cells (`make test-sched-long`), 5.54 times the max-weight reference, because of the auction. A max-weight matcher with the same loop delays holds 252.8 cells there, 1.47 times the reference and inside the target. In the occupancy study (`dv/model/BUDGET.txt`) the 0.98 occupancy was still rising at the end of every run, so the figure is that of a 20,000-slot run and not a steady state.
+- The sustained figures are not checked on the requirements' workload, the non-uniform pattern of the reference paper's simulations, because the paper does not give its arrival matrix. They are taken on the diagonal pattern instead.
 - Load 0.98 carried 99.27% on release 1.0's RTL, close to the 99% floor, and was not taken again on this RTL.
 - A cell cut late with a PCS flag on word 1 or 2 counts no `PCS_ERRORS`, against the specification (`test_link_rx_known_issue[pcs_flag_on_cut_cell]`), because link_rx counts a payload flag only on a cell that reached its last word.
 - The 32-port cases of `test_top_commit_overlap` have not run (marked long), because their build did not finish beside the other builds.
