@@ -1705,7 +1705,7 @@ def test_top_sched_sustained_throughput(load):
 @pytest.mark.xfail(
     reason="known issue: at loads 0.90 and 0.95 a max-weight matcher on the same loop (about 11 slots from report "
     "to answer) already holds more than 1.5 times the max-weight model's occupancy; at 0.98 it holds 1.47 times "
-    "and the auction holds most of the excess, with the occupancy still rising at the end of every study run",
+    "and the auction holds most of the excess, with the occupancy still rising at the end of the study run",
     strict=False,
 )
 def test_top_sched_occupancy(load):

@@ -179,7 +179,7 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because both runs were ended by the kernel for lack of memory beside other builds (a run takes over 95 minutes and 4 GB).
 - The auction stage figures time the take-own and bidder flags as plain flops in the stage wrapper, where the unit now has reset flops, so only the whole-unit run would show their cost.
 - Occupancy misses 1.5 times the max-weight reference at loads 0.90 and 0.95 (`make test-sched-long`), because the loop's delay alone costs more than that. `test_top_sched_occupancy` is a known failure.
-- Occupancy at load 0.98 is 950.7 cells (`make test-sched-long`), 5.54 times the max-weight reference, because of the auction. A max-weight matcher with the same loop delays holds 252.8 cells there, 1.47 times the reference and inside the target. In the occupancy study (`dv/model/BUDGET.txt`) the 0.98 occupancy was still rising at the end of every run, so the figure is that of a 20,000-slot run and not a steady state.
+- Occupancy at load 0.98 is 950.7 cells (`make test-sched-long`), 5.54 times the max-weight reference, because of the auction. A max-weight matcher with the same loop delays holds 252.8 cells there, 1.47 times the reference and inside the target. In the occupancy study (`dv/model/BUDGET.txt`) the 0.98 occupancy was still rising at the end of the run, so the figure is that of a 20,000-slot run and not a steady state.
 - The sustained figures are not checked on the requirements' workload, the non-uniform pattern of the reference paper's simulations, because the paper does not give its arrival matrix. They are taken on the diagonal pattern instead.
 - Load 0.98 carried 99.27% on release 1.0's RTL, close to the 99% floor, and was not taken again on this RTL.
 - A cell cut late with a PCS flag on word 1 or 2 counts no `PCS_ERRORS`, against the specification (`test_link_rx_known_issue[pcs_flag_on_cut_cell]`), because link_rx counts a payload flag only on a cell that reached its last word.
