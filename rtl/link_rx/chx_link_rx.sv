@@ -88,7 +88,6 @@ module chx_link_rx
   logic load_bypass;
 
   // Payload checks
-  logic payload_pcs_seen;
   logic payload_pcs_run_q;
   logic payload_pcs_done_q;
   logic crc_check_done;
@@ -315,20 +314,16 @@ module chx_link_rx
   end
 
   // PCS flags of words 1 to 3
-  always_comb begin
-    payload_pcs_seen = arrival_index_q != WORD_FIRST && (payload_pcs_run_q || arrival_pcs_q);
-  end
-
-  // Take the flags at the last word or at a late cut. At phase 1 the next cell's word 0 clears the
-  // run before the slot ends, so the run is not read at the boundary.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       payload_pcs_run_q  <= 1'b0;
       payload_pcs_done_q <= 1'b0;
     end else if (arrival_in_cell_q) begin
-      payload_pcs_run_q <= payload_pcs_seen;
+      payload_pcs_run_q <= arrival_index_q != WORD_FIRST && (payload_pcs_run_q || arrival_pcs_q);
+      // Take the flags at a late cut too, from the words before it. At phase 1 the next cell's word 0
+      // clears the run before the slot ends, so the run cannot wait for the boundary.
       if (arrival_index_q == WORD_LAST || (frame_cut && frame_presented_q)) begin
-        payload_pcs_done_q <= payload_pcs_seen;
+        payload_pcs_done_q <= payload_pcs_run_q || arrival_pcs_q;
       end
     end
   end

@@ -5,7 +5,6 @@ payload verdict and the event pulses with the reference model in dv/model/link_r
 the point of the test directly (counts, slots, flags) from the stream it built.
 """
 
-import os
 import random
 from pathlib import Path
 
@@ -47,8 +46,9 @@ from model.link_rx_model import (
 )
 from tb.packing import pack_cfg
 
-# Cases on which the RTL disagrees with the specification today: name -> reason. Each runs on its own in
-# test_link_rx_known_issue, which reports it without failing CI, and is skipped in the run of the others.
+# Cases on which the RTL disagrees with the specification today: name -> reason. The cocotb test of each
+# is skipped unless KNOWN_ISSUE_ENV names it, and test_link_rx_known_issue runs it on its own without
+# failing CI.
 KNOWN_ISSUES = {}
 KNOWN_ISSUE_ENV = "CHX_LINK_RX_KNOWN_ISSUE"
 CLOCK_PERIOD_NS = 2
@@ -934,10 +934,13 @@ def test_link_rx():
     run_link_rx()
 
 
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=pytest.mark.xfail(reason=f"known issue: {reason}", strict=False))
-    for case, reason in KNOWN_ISSUES.items()
-])
-def test_link_rx_known_issue(case):
-    """Run one case that the RTL fails today on its own, in the same build."""
-    run_link_rx(name=f"link_rx_{case}", testcase=case, extra_env={KNOWN_ISSUE_ENV: case})
+# Define the known-issue run only when there is a case, as an empty parameter list reports a skip
+if KNOWN_ISSUES:
+
+    @pytest.mark.parametrize("case", [
+        pytest.param(case, marks=pytest.mark.xfail(reason=f"known issue: {reason}", strict=False))
+        for case, reason in KNOWN_ISSUES.items()
+    ])
+    def test_link_rx_known_issue(case):
+        """Run one case that the RTL fails today on its own, in the same build."""
+        run_link_rx(name=f"link_rx_{case}", testcase=case, extra_env={KNOWN_ISSUE_ENV: case})
