@@ -15,21 +15,26 @@ module chx_weight_checker
     input est_update_t [NPORTS-1:0]                           track_weight_update
 );
 
-  // A lowered limit leaves older occupancies above it until their next report.
-  occ_t voq_limit_q;
-  logic limit_lowered_q;
+  // The tracker applies an event two cycles before its update arrives here, and the event takes the
+  // limit that is live in its apply cycle.
+  localparam int unsigned APPLY_TO_UPDATE = 2;
+  localparam int unsigned PORT_SEL_W = $clog2(NPORTS);
 
+  typedef logic [OCC_W:0] estimate_step_t;
+
+  occ_t [APPLY_TO_UPDATE-1:0] voq_limit_history_q;
+  occ_t                       voq_limit_applied;
+
+  // Delay the limit to each update's apply cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      voq_limit_q <= '0;
-      limit_lowered_q <= 1'b0;
+      voq_limit_history_q <= {APPLY_TO_UPDATE{CFG_RESET.voq_limit}};
     end else begin
-      voq_limit_q <= voq_limit;
-      if (voq_limit < voq_limit_q) begin
-        limit_lowered_q <= 1'b1;
-      end
+      voq_limit_history_q <= {voq_limit_history_q[APPLY_TO_UPDATE-2:0], voq_limit};
     end
   end
+
+  assign voq_limit_applied = voq_limit_history_q[APPLY_TO_UPDATE-1];
 
   // Epsilon floor
   assert property (@(posedge clk) disable iff (!rst_n) weight_epsilon != '0)
@@ -37,18 +42,41 @@ module chx_weight_checker
 
   for (genvar row = 0; row < NPORTS; row++) begin : g_row
 
-    // Estimates written within the VOQ limit
+    occ_t [    NPORTS-1:0][NCLASSES-1:0] estimate_last_q;
+    logic                                update_in_range;
+    logic [PORT_SEL_W-1:0]               update_output;
+    occ_t                                estimate_previous;
+
+    assign update_in_range = track_weight_update[row].valid &&
+        (PORT_W + 1)'(track_weight_update[row].port) < (PORT_W + 1)'(NPORTS);
+    assign update_output = track_weight_update[row].port[PORT_SEL_W-1:0];
+    assign estimate_previous = estimate_last_q[update_output][track_weight_update[row].cls];
+
+    // Keep the last estimate of every VOQ
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        estimate_last_q <= '0;
+      end else if (update_in_range) begin
+        estimate_last_q[update_output][track_weight_update[row].cls] <=
+            track_weight_update[row].estimate;
+      end
+    end
+
+    // A lowered limit keeps a held Q until the VOQ's next report. Only a report can raise an estimate
+    // by more than one, and it leaves the estimate within the limit of its apply cycle.
     assert property (@(posedge clk) disable iff (!rst_n)
-        track_weight_update[row].valid && !limit_lowered_q |->
-        track_weight_update[row].estimate <= voq_limit)
+        update_in_range |-> track_weight_update[row].estimate <= voq_limit_applied ||
+        estimate_step_t'(track_weight_update[row].estimate) <=
+        estimate_step_t'(estimate_previous) + 1'b1)
     else
       $error(
-          "weight: input %0d output %0d class %0d estimate %0d above limit %0d",
+          "weight: input %0d output %0d class %0d estimate %0d above limit %0d, previous %0d",
           row,
           track_weight_update[row].port,
           track_weight_update[row].cls,
           track_weight_update[row].estimate,
-          voq_limit
+          voq_limit_applied,
+          estimate_previous
       );
 
     for (genvar column = 0; column < NPORTS; column++) begin : g_column

@@ -3,10 +3,14 @@
 Every test compares the estimates, weights, pair cells and epsilon with the model in every cycle
 (weight_bench.py). Each directed test also checks the hand-computed values of its scenario."""
 
+import os
 import random
+import sys
 from pathlib import Path
 
 import cocotb
+import pytest
+from cocotb.regression import SimFailure
 
 from model.params import WEIGHT_MAX
 from model.weight_model import UPDATE_TO_WEIGHT, epsilon_latency, tree_stages
@@ -14,6 +18,10 @@ from weight_bench import SLOT_CYCLES, WeightBench
 
 WATCHDOG_US = 400
 SETTLE_CYCLES = 6
+# The checker's error ends the simulation, so the case that must fire it runs on its own
+FIRING_CASE = "estimate_jump_fires"
+CASE_ENV = "CHX_WEIGHT_CASE"
+LOWERED_LIMIT = 3
 
 
 def loader(entries):
@@ -348,6 +356,71 @@ async def unchanged_update_takes_new_hi_shift(dut):
     dut._log.info(f"NPORTS={n}: repeated estimate took the new shift in cycle {update_cycle + 2}, "
                   f"low-class update waited for the sweep until cycle {sweep_cycle + 2}")
 
+
+def scheduled_updates(plan):
+    """Stimulus that sends {cycle: [(input, output, class, estimate, boost), ...]} in the cycles named."""
+
+    def stimulus(bench, cycle):
+        for entry in plan.get(cycle, ()):
+            bench.inputs.updates[entry[0]] = entry[1:]
+
+    return stimulus
+
+
+async def lower_limit_over_held_estimates(bench, held, plan):
+    """Load the held estimates under the reset limit, then lower VOQ_LIMIT to LOWERED_LIMIT and send the
+    updates of `plan`, keyed by the cycle offset from the cfg_apply cycle a. The new limit is live from
+    cycle a + 1, and an update that reaches the unit in cycle x was applied by the tracker in x - 2."""
+    await bench.run(2, loader(held))
+    await bench.run(SETTLE_CYCLES)
+    apply_cycle = next_apply_cycle(bench)
+    bench.request_apply({"voq_limit": LOWERED_LIMIT})
+    timed = {apply_cycle + offset: entries for offset, entries in plan.items()}
+    await bench.run(apply_cycle + max(plan) + SETTLE_CYCLES - bench.cycle, scheduled_updates(timed))
+    assert bench.apply_cycles[-1] == apply_cycle, (
+        f"cfg_apply in cycle {bench.apply_cycles[-1]}, expected {apply_cycle}")
+    assert bench.inputs.cfg["voq_limit"] == LOWERED_LIMIT, f"VOQ limit {bench.inputs.cfg['voq_limit']} not live"
+    return apply_cycle
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def lowered_limit_keeps_held_estimates(dut):
+    """VOQ_LIMIT falls to 3 below held estimates. Updates applied under the old limit may still jump in the
+    first two cycles in which the new limit is live, and after that the held estimates step by one above
+    the limit, fall to zero or come back within it, and the checker stays quiet."""
+    bench = await started(dut)
+    held = [(4, 0, 1, 50, 0), (5, 1, 0, 50, 0), (6, 2, 1, 40, 0)]
+    plan = {
+        0: [(4, 0, 1, 55, 0)],
+        1: [(4, 0, 1, 60, 0)],
+        2: [(5, 1, 0, 4000, 0)],
+        3: [(4, 0, 1, 61, 0), (5, 1, 0, 4001, 1)],
+        4: [(4, 0, 1, 61, 0), (6, 2, 1, 41, 0)],
+        5: [(4, 0, 1, LOWERED_LIMIT, 0), (6, 2, 1, 0, 0)],
+        6: [(4, 0, 1, LOWERED_LIMIT + 1, 0), (6, 2, 1, 1, 0)],
+        7: [(4, 0, 1, 2, 0), (6, 2, 1, 2, 0), (5, 1, 0, 4000, 0)],
+        8: [(6, 2, 1, LOWERED_LIMIT, 0)],
+    }
+    await lower_limit_over_held_estimates(bench, held, plan)
+    _, _, estimates, _, _ = bench.read_outputs()
+    n = bench.nports
+    for (row, output, cls), want in (((4, 0, 1), 2), ((5, 1, 0), 4000), ((6, 2, 1), LOWERED_LIMIT)):
+        got = estimates[(row * n + output) * 2 + cls]
+        assert got == want, f"input {row} output {output} class {cls}: estimate {got} expected {want}"
+    dut._log.info(f"NPORTS={n}: {sum(len(entries) for entries in plan.values())} updates across a lowered "
+                  f"VOQ limit of {LOWERED_LIMIT} passed the checker")
+
+
+@cocotb.test(skip=os.environ.get(CASE_ENV) != FIRING_CASE, expect_error=SimFailure,
+             timeout_time=WATCHDOG_US, timeout_unit="us")
+async def estimate_jump_fires(dut):
+    """With VOQ_LIMIT lowered to 3 over a held estimate of 50, an update of 52 applied in the first cycle
+    of the new limit is two above the held estimate and above the limit, so the checker must end the run."""
+    bench = await started(dut)
+    dut._log.info("estimate_jump_fires: expecting the weight checker to stop the run on estimate 52")
+    await lower_limit_over_held_estimates(bench, [(4, 0, 1, 50, 0)], {1: [(4, 0, 1, 50, 0)], 3: [(4, 0, 1, 52, 0)]})
+
+
 def random_stimulus(rng, busy=True):
     def stimulus(bench, cycle):
         n = bench.nports
@@ -400,16 +473,43 @@ async def reset_in_mid_traffic(dut):
     assert bench.checked_cycles >= 2 * cycles, f"only {bench.checked_cycles} cycles checked"
 
 
-def test_weight():
+def run_weight(nports, name=None, testcase=None, extra_env=None):
     from tb import runner
-    here = Path(__file__).resolve().parent
+    env = {"CHX_NPORTS": str(nports)}
+    env.update(extra_env or {})
+    return runner.run(
+        name=name or f"weight_{nports}p",
+        toplevel="chx_weight",
+        filelists=["rtl/common/common.f", "rtl/weight/weight.f", "rtl/weight/weight_checkers.f"],
+        test_module="test_weight",
+        module_dir=Path(__file__).resolve().parent,
+        testcase=testcase,
+        parameters={"NPORTS": nports},
+        extra_env=env,
+        build_name=f"weight_{nports}p",
+    )
+
+
+def test_weight():
     for nports in (8, 32):
-        runner.run(
-            name=f"weight_{nports}p",
-            toplevel="chx_weight",
-            filelists=["rtl/common/common.f", "rtl/weight/weight.f", "rtl/weight/weight_checkers.f"],
-            test_module="test_weight",
-            module_dir=here,
-            parameters={"NPORTS": nports},
-            extra_env={"CHX_NPORTS": str(nports)},
-        )
+        run_weight(nports)
+
+
+def test_weight_estimate_check_fires(capfd):
+    """The estimate check must stop the run on the one update that breaks it, with its values. The stop
+    ends the simulator with an error, and the cocotb case passes only if the stop came before it ended."""
+    from cocotb_tools.runner import get_results
+    from tb.runner import BUILD
+    want = "weight: input 4 output 0 class 1 estimate 52 above limit 3, previous 50"
+    for nports in (8, 32):
+        name = f"weight_{nports}p_{FIRING_CASE}"
+        with pytest.raises(RuntimeError, match="return code"):
+            run_weight(nports, name=name, testcase=FIRING_CASE, extra_env={CASE_ENV: FIRING_CASE})
+        # Echo the run on stderr, which pytest shows on a failure and readouterr().out does not read back
+        output = capfd.readouterr().out
+        sys.stderr.write(output)
+        assert want in output, f"NPORTS={nports}: the weight checker did not report '{want}'"
+        assert output.count("Assertion failed") == 1, f"NPORTS={nports}: other assertions failed too"
+        results = BUILD / name / f"test_weight_{FIRING_CASE}_results.xml"
+        total, failed = get_results(results)
+        assert (total, failed) == (1, 0), f"NPORTS={nports}: {failed} of {total} cocotb cases failed"
