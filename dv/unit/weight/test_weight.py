@@ -22,6 +22,7 @@ SETTLE_CYCLES = 6
 FIRING_CASE = "estimate_jump_fires"
 CASE_ENV = "CHX_WEIGHT_CASE"
 LOWERED_LIMIT = 3
+OCC_MAX = 4095
 
 
 def loader(entries):
@@ -471,6 +472,48 @@ async def reset_in_mid_traffic(dut):
     # Updates from the first cycle out of reset on
     await bench.run(cycles, random_stimulus(rng))
     assert bench.checked_cycles >= 2 * cycles, f"only {bench.checked_cycles} cycles checked"
+
+
+def limit_rule_stimulus(rng):
+    """Random updates at the edges of what the tracker may send while VOQ_LIMIT moves: a report at or
+    below the limit live in its apply cycle, two cycles before the update, or another event one above,
+    equal to or below the VOQ's last estimate."""
+
+    def stimulus(bench, cycle):
+        n = bench.nports
+        if cycle - 2 not in bench._history:
+            return
+        applied_limit = bench._history[cycle - 2].cfg["voq_limit"]
+        for row in range(n):
+            if rng.random() < 0.7:
+                output, cls = rng.randrange(n), rng.randrange(2)
+                last = bench.model.estimate[bench.model.index(row, output, cls)]
+                estimate = rng.choice([
+                    applied_limit,
+                    rng.randrange(applied_limit + 1),
+                    min(OCC_MAX, last + 1),
+                    last,
+                    rng.randrange(last + 1),
+                    0,
+                ])
+                bench.inputs.updates[row] = (output, cls, estimate, rng.random() < 0.3)
+        if rng.random() < 0.05:
+            bench.request_apply({"voq_limit": rng.choice([0, 1, LOWERED_LIMIT, 100, OCC_MAX, rng.randrange(4096)])})
+
+    return stimulus
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def random_updates_across_limit_changes(dut):
+    """Updates at the edges of the estimate rule while VOQ_LIMIT rises and falls at random."""
+    bench = await started(dut)
+    bench.log_every = 1000
+    cycles = 2000 if bench.nports <= 8 else 300
+    applies = len(bench.apply_cycles)
+    await bench.run(cycles, limit_rule_stimulus(random.Random(31)))
+    assert bench.checked_cycles >= cycles, f"only {bench.checked_cycles} cycles checked"
+    assert len(bench.apply_cycles) - applies >= 3, f"only {len(bench.apply_cycles) - applies} limit changes"
+    dut._log.info(f"{len(bench.apply_cycles) - applies} VOQ limit applies with updates at the rule's edges")
 
 
 def run_weight(nports, name=None, testcase=None, extra_env=None):
