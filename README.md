@@ -182,7 +182,6 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - Occupancy at load 0.98 is 950.7 cells (`make test-sched-long`), 5.54 times the max-weight reference, because of the auction. A max-weight matcher with the same loop delays holds 252.8 cells there, 1.47 times the reference and inside the target. In the occupancy study (`dv/model/BUDGET.txt`) the 0.98 occupancy was still rising at the end of the run, so the figure is that of a 20,000-slot run and not a steady state.
 - The sustained figures are not checked on the requirements' workload, the non-uniform pattern of the reference paper's simulations, because the paper does not give its arrival matrix. They are taken on the diagonal pattern instead.
 - Load 0.98 carried 99.27% on release 1.0's RTL, close to the 99% floor, and was not taken again on this RTL.
-- A cell cut late with a PCS flag on word 1 or 2 counts no `PCS_ERRORS`, against the specification (`test_link_rx_known_issue[pcs_flag_on_cut_cell]`), because link_rx counts a payload flag only on a cell that reached its last word.
 - The 32-port cases of `test_top_commit_overlap` have not run (marked long), because their build did not finish beside the other builds.
 - A credit limit lowered at the start of slot m + 2 is live after the edge check of matching m, so m's grants are counted against the old limit (doc/interface.rst, Credit).
 - The credit unit bench compares both credit flags with the model in the first cycle of each slot only, and its counter-wrap case wraps about 600 slots before its end, so a change of seed or rates could lose the wrap.
