@@ -2,8 +2,11 @@
 
 import random
 
+import numpy as np
+
 from model.cell_format import CELL_DATA, PAYLOAD_DATA_BYTES, UP_FIELDS, build_cell, data_payload, flip_bit, pack_fields
 from model.link_rx_model import EV_FRAMING, EV_PCS, LINK_FRAMING_LOST, LINK_HEADER_LOST, LinkRxModel, PinStream
+from tb import pcs as pcs_model
 
 CYCLES = 4 * 48
 
@@ -107,3 +110,34 @@ def test_pcs_flag_on_late_cut_cell():
             events = model.expect[6].events
             assert events >> EV_PCS & 1 == int(flagged is not None), f"{where}: events {events:#07b}"
             assert events >> EV_FRAMING & 1, f"{where}: events {events:#07b}"
+
+
+def test_cut_fault_agrees_with_receive_model():
+    """The PCS model's cut fault (valid low from a word to the cell's end) at every card phase and word: both
+    models take the same slots and count the same cuts, and a cut after word 0 discards the cell."""
+    rng = random.Random(8)
+    for phase in range(4):
+        for word in (1, 2, 3):
+            port = pcs_model.PcsPort(0, phase, np.random.Generator(np.random.PCG64(phase)))
+            stream = PinStream(4 * 16)
+            for slot in range(2, 12):
+                cell = data_cell(rng)
+                if slot in (5, 6, 7):
+                    port.schedule(slot, pcs_model.FRAMING_CUT, word)
+                port.load_cell(slot, cell, CELL_DATA)
+                for index in range(4):
+                    flags = port.uplink_word(index)
+                    cycle = port.word_cycle(slot, index)
+                    stream.valid[cycle], stream.sop[cycle] = flags.valid, flags.sop
+                    stream.data[cycle] = int.from_bytes(flags.data, "little")
+            model = LinkRxModel(stream)
+            taken, cut = port.framing_outcome()
+            where = f"card phase {phase}, cut from word {word}"
+            assert len(cut) == len(model.framing_cycles) == 3, f"{where}: cuts {len(cut)} and {len(model.framing_cycles)}"
+            for slot in (5, 6, 7):
+                frame, cell = taken.get(slot), model.presented.get(slot)
+                assert (frame is None) == (cell is None), f"{where} slot {slot}: PCS model {frame}, receive model {cell}"
+                if word == 1:
+                    assert cell is None, f"{where} slot {slot}: a cell cut after word 0 took its slot"
+            if word == 1:
+                assert lost_slots(model) == [7], f"{where}: header_lost in slots {lost_slots(model)}"
