@@ -310,12 +310,12 @@ async def pcs_flag_before_late_cut(dut):
         env.fail("; ".join(wrong))
 
 
+TESTCASES = ["every_cell_cut_after_word0", "every_cell_cut_by_stray_sop", "mixed_lost_headers", "pcs_flag_before_late_cut"]
+
+
 @pytest.mark.parametrize(
     ("nports", "testcase"),
-    cases(
-        ["every_cell_cut_after_word0", "every_cell_cut_by_stray_sop", "mixed_lost_headers", "pcs_flag_before_late_cut"],
-        ((32, "every_cell_cut_after_word0"), (32, "every_cell_cut_by_stray_sop")),
-    ),
+    cases(TESTCASES, tuple((32, testcase) for testcase in TESTCASES)),
 )
 def test_top_discard(nports, testcase):
     run_top(__file__, nports, testcase)
