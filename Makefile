@@ -10,14 +10,20 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-# Verilator -Wall and slang on each shipped build, Verible lint and format on every RTL file
+# Verilator -Wall and slang on each build as simulated and on the 32-port build as synthesized, with the ASAP7
+# register-file wrapper and macro models, then Verible lint and format on every RTL file
+lint_asap7_rf = syn/pnr/asap7/chx_rf_1r1w.sv syn/pnr/asap7/fakeregfile_model.sv \
+	$(synth_macros_chx_top_32p:%=syn/pnr/asap7/%.sv)
+lint_files = $(patsubst rtl/common/chx_rf_1r1w.sv,$(or $2,rtl/common/chx_rf_1r1w.sv),$(call filelist,rtl/chx.f))
+lint_build = echo "lint: verilator $1$3" && \
+	verilator --lint-only -Wall rtl/lint/waivers.vlt $(call lint_files,$1,$2) $(call filelist,rtl/chx_checkers.f) \
+	  --top-module $1 && \
+	echo "lint: slang $1$3" && \
+	slang -q --top $1 $(call lint_files,$1,$2)
+
 lint:
-	@for top in $(BUILDS); do \
-	  echo "lint: verilator $$top"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/chx.f -f rtl/chx_checkers.f --top-module $$top || exit 1; \
-	  echo "lint: slang $$top"; \
-	  slang -q --top $$top $$(python3 -c "import sys; sys.path.insert(0, 'dv'); from tb.runner import read_filelist; print(' '.join(str(p) for p in read_filelist('rtl/chx.f')))") || exit 1; \
-	done
+	@$(foreach top,$(BUILDS),$(call lint_build,$(top)) && ) \
+	  $(call lint_build,chx_top_32p,$(lint_asap7_rf), with the ASAP7 register files)
 	@echo "lint: verible"
 	@verible-verilog-lint --rules_config=.rules.verible_lint $$(git ls-files 'rtl/*.sv')
 	@for file in $$(git ls-files 'rtl/*.sv'); do \

@@ -52,6 +52,12 @@ CXX_VN_CAP = "--param=sccvn-max-alias-queries-per-access=100"
 CXX_OPT_ARGS = [f"OPT_FAST=-Os {CXX_VN_CAP}", "OPT_SLOW=-O0", "OPT_GLOBAL=-Os"]
 # One line per simulator build, with its Verilator and C++ compile times
 BUILD_TIMES = "build_times.txt"
+# The 32-port synthesis and layout replace the generic register-file wrapper with the ASAP7 one on the
+# platform's register-file macros, which simulate through these models. They are read from the checkout,
+# because a mutant run copies only rtl/.
+GENERIC_REGISTER_FILE = "rtl/common/chx_rf_1r1w.sv"
+ASAP7_REGISTER_FILE = [REPO / "syn" / "pnr" / "asap7" / name for name in
+                       ("chx_rf_1r1w.sv", "fakeregfile_model.sv", "fakeregfile_64x64.sv", "fakeregfile_128x64.sv")]
 
 
 class ChxVerilator(Verilator):
@@ -139,9 +145,22 @@ def _build(runner, sources, toplevel, parameters, build_args, build_dir):
     _build_stamp(build_dir, toplevel, sources, VERILATOR_ARGS + list(build_args), parameters).write_text("built\n")
 
 
+def with_asap7_register_file(sources):
+    """Replace the generic register-file wrapper in `sources` with the ASAP7 wrapper and its macro models."""
+    generic = RTL_ROOT / GENERIC_REGISTER_FILE
+    if generic not in sources:
+        raise AssertionError(f"no {GENERIC_REGISTER_FILE} among the sources to replace")
+    index = sources.index(generic)
+    return sources[:index] + ASAP7_REGISTER_FILE + [source for source in sources[index + 1:] if source != generic]
+
+
 def run(name, toplevel, filelists, test_module, module_dir, parameters=None, testcase=None,
-        extra_sources=(), build_args=(), plusargs=(), extra_env=None, seed=1, build_name=None):
+        extra_sources=(), build_args=(), plusargs=(), extra_env=None, seed=1, build_name=None,
+        asap7_register_file=False):
     """Build `toplevel` into build/<name> and run the cocotb module `test_module` found in `module_dir`.
+
+    With `asap7_register_file`, the build reads the ASAP7 register-file wrapper and macro models in place of
+    the generic wrapper, as the 32-port synthesis and layout do.
 
     With `build_name`, the simulator is built once into build/<build_name> under a file lock, so
     parallel pytest workers share it, and the test runs in build/<name>.
@@ -149,6 +168,8 @@ def run(name, toplevel, filelists, test_module, module_dir, parameters=None, tes
     sources = []
     for filelist in filelists:
         sources += read_filelist(filelist)
+    if asap7_register_file:
+        sources = with_asap7_register_file(sources)
     sources += [Path(s) for s in extra_sources]
     build_args = list(build_args)
     if COVERAGE:

@@ -7,6 +7,7 @@ import random
 from pathlib import Path
 
 import cocotb
+import pytest
 
 from model.params import GRANT_EST_MAX
 from track_bench import (FATE_EMPTY, FATE_FENCED, FATE_FENCED_SERVED, FATE_FORWARDED, FATE_HEADER_ERROR,
@@ -508,16 +509,17 @@ async def reset_in_mid_traffic(dut):
     await random_run(dut, bench, seed=9, busy_slots=300 if bench.nports <= 8 else 100)
 
 
-def test_req_track():
+@pytest.mark.parametrize(("nports", "register_file"), [(8, "generic"), (32, "generic"), (32, "asap7")])
+def test_req_track(nports, register_file):
+    """Every case on each build; the ASAP7 row reads the register-file wrapper and macro models that ship."""
     from tb import runner
-    here = Path(__file__).resolve().parent
-    for nports in (8, 32):
-        runner.run(
-            name=f"req_track_{nports}p",
-            toplevel="chx_req_track",
-            filelists=["rtl/common/common.f", "rtl/req_track/req_track.f", "rtl/req_track/req_track_checkers.f"],
-            test_module="test_req_track",
-            module_dir=here,
-            parameters={"NPORTS": nports},
-            extra_env={"CHX_NPORTS": str(nports)},
-        )
+    runner.run(
+        name=f"req_track_{nports}p" + ("_asap7" if register_file == "asap7" else ""),
+        toplevel="chx_req_track",
+        filelists=["rtl/common/common.f", "rtl/req_track/req_track.f", "rtl/req_track/req_track_checkers.f"],
+        test_module="test_req_track",
+        module_dir=Path(__file__).resolve().parent,
+        parameters={"NPORTS": nports},
+        extra_env={"CHX_NPORTS": str(nports)},
+        asap7_register_file=register_file == "asap7",
+    )

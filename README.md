@@ -56,9 +56,9 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, Verible lint and format on every RTL file |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the 32-port build as synthesized (ASAP7 register-file wrapper and macro models), Verible lint and format on every RTL file |
 | `make elab` | Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory over 4,096 bits outside the register-file wrapper |
-| `make test` | unit tests and top-level tests on both builds, assertions on, random initial state, fixed seeds |
+| `make test` | unit tests and top-level tests on both builds, assertions on, random initial state, fixed seeds, and every req_track unit case at 32 ports on the ASAP7 register-file wrapper and macro models too |
 | `make formal` | SymbiYosys proofs of commit, slot_ctl (answers, and in-flight counters), credit, fence and auction, and a counterexample for each planted fault of `dv/formal/faults.txt`, run side by side |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy of the RTL against its unit test, after that test passes on the unmodified RTL |
 | `make coverage` | unit and 8-port top-level tests on a fresh copy of the tree: line and branch coverage per unit against 90% with the exclusions of `dv/coverage/exclusions.txt`, the cover properties and the functional cover points; fails on any short figure, unhit point or missing report |
