@@ -25,8 +25,8 @@ lint:
 	@$(foreach top,$(BUILDS),$(call lint_build,$(top)) && ) \
 	  $(call lint_build,chx_top_32p,$(lint_asap7_rf), with the ASAP7 register files)
 	@echo "lint: verible"
-	@verible-verilog-lint --rules_config=.rules.verible_lint $$(git ls-files 'rtl/*.sv')
-	@for file in $$(git ls-files 'rtl/*.sv'); do \
+	@verible-verilog-lint --rules_config=.rules.verible_lint $$(git ls-files 'rtl/*.sv' 'syn/pnr/asap7/*.sv')
+	@for file in $$(git ls-files 'rtl/*.sv' 'syn/pnr/asap7/*.sv'); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted by verible-verilog-format"; exit 1; }; \
 	done
 	@echo "lint: PASS"

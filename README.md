@@ -56,7 +56,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds and on the 32-port build as synthesized (ASAP7 register-file wrapper and macro models), Verible lint and format on every RTL file |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the 32-port build as synthesized (ASAP7 register-file wrapper and macro models), Verible lint and format on every RTL file and on the ASAP7 wrapper and models |
 | `make elab` | Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net, no inferred memory over 4,096 bits outside the register-file wrapper |
 | `make test` | unit tests and top-level tests on both builds, assertions on, random initial state, fixed seeds, and every req_track unit case at 32 ports on the ASAP7 register-file wrapper and macro models too |
 | `make formal` | SymbiYosys proofs of commit, slot_ctl (answers, and in-flight counters), credit, fence and auction, and a counterexample for each planted fault of `dv/formal/faults.txt`, run side by side |
