@@ -10,8 +10,11 @@ FILL_ITERATIONS = 2
 CLASS_ORDER = (CLASS_HI, CLASS_LO)
 DELIVERY_PHASE = 3
 
-# Commit reads the estimates, boost flags, credit and scheduled set in the cycle after the delivery
+# Commit reads the estimates, credit and scheduled set in the cycle after the delivery
 READ_AFTER_DELIVERY = 1
+
+# Commit captures the boost flags with the matching, before the grant of the slot before clears them
+BOOST_READ_AFTER_DELIVERY = 0
 
 # Commit decides tx slot t on the reports of slot t - VIEW_SLOTS, less its own grants of the tx slots between
 VIEW_SLOTS = COMMIT_TX_SLOT_AHEAD + 1
@@ -23,8 +26,14 @@ def delivery_cycle(slot):
 
 
 def read_cycle(slot):
-    """Return the cycle whose inputs the edge check and fill of the matching of `slot` use."""
+    """Return the cycle whose estimates, credit and scheduled set the edge check and fill of the matching of
+    `slot` use."""
     return delivery_cycle(slot) + READ_AFTER_DELIVERY
+
+
+def boost_read_cycle(slot):
+    """Return the cycle whose boost flags the edge check and fill of the matching of `slot` use."""
+    return delivery_cycle(slot) + BOOST_READ_AFTER_DELIVERY
 
 
 def strobe_cycle(slot):
@@ -143,8 +152,8 @@ def mask_grants(outcome, scheduled):
 
 
 class CommitPipeline:
-    """Commit with its timing: each matching is decided on the inputs of its read cycle, less the grants of
-    earlier matchings that the estimate may not yet include, masked again with the scheduled set of the cycle
+    """Commit with its timing: each matching is decided on the boost flags of its boost read cycle and the other
+    inputs of its read cycle, less the grants of earlier matchings that the estimate may not yet include, masked again with the scheduled set of the cycle
     before its strobe and strobed for its tx slot.
 
     A grant strobed in cycle x is in the live estimate from cycle x + GRANT_EST_MAX at the latest, so every
@@ -194,7 +203,8 @@ class CommitPipeline:
 
     def decide(self, slot, assigned, estimate, boost, credit_available, scheduled, info=None,
                credit_available_two=None):
-        """Decide the matching delivered in `slot` on the inputs of its read cycle. Return its tx slot."""
+        """Decide the matching delivered in `slot`. `boost` holds the flags of boost_read_cycle(slot), every other
+        input those of read_cycle(slot). Return its tx slot."""
         credit = self.credit(slot, credit_available, credit_available_two)
         outcome = self.model.commit(assigned, self.effective(slot, estimate), boost, credit, scheduled)
         tx_slot = tx_slot_of(slot)

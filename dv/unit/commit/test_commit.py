@@ -2,8 +2,10 @@
 
 The bench plays weight and credit by their contract: a grant strobed in cycle x leaves the estimate in cycle
 x + GRANT_EST_MAX, and credit_available reflects every grant strobed up to the previous cycle. Reports, credit
-returns, boost flags and the fence mask change in phase 3, with the matching."""
+returns and the fence mask change in phase 3, with the matching. Boost flags change in every cycle, and the
+model takes those of the delivery cycle."""
 
+import copy
 import os
 import random
 from pathlib import Path
@@ -13,7 +15,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from model.commit_model import CommitPipeline, strobe_cycle, tx_slot_of
+from model.commit_model import CommitPipeline, boost_read_cycle, read_cycle, strobe_cycle, tx_slot_of
 from model.params import CLASS_HI as HIGH
 from model.params import CLASS_LO as LOW
 from model.params import GRANT_EST_MAX, NCLASSES, OCC_W, PORT_W, SLOT_CYCLES, SLOT_MOD
@@ -47,12 +49,19 @@ class CommitBench:
         self.limit = [[limit] * NCLASSES for _ in range(NPORTS)]
         self.scheduled = [1] * NPORTS
         self.boost = [[[0] * NCLASSES for _ in range(NPORTS)] for _ in range(NPORTS)]
+        self.boost_history = {}
         self.delivered = None
+        self.last_matching = None
         self.cycle = 0
         self.strobes = 0
         self.grant_log = []
         self.phase3_hook = None
         self.fence_hook = None
+        self.cycle_hook = None
+        # Decide each matching again on the boost flags of the cycles around the capture and count the choices
+        # that differ, to show that the stimulus tells those cycles apart
+        self.probe_boost = False
+        self.boost_sensitive = {"early": 0, "late": 0}
         # Credit shows whether two grants fit once commit has a matching in flight past its read cycle
         try:
             self.credit_two_port = dut.credit_available_two
@@ -117,6 +126,10 @@ class CommitBench:
             matching = self.phase3_hook(self, slot)
         if phase == 1 and self.fence_hook is not None:
             self.fence_hook(self, slot)
+        if matching is not None:
+            self.last_matching = matching[:2]
+        if self.cycle_hook is not None:
+            self.cycle_hook(self, self.cycle)
 
         dut.credit_available.value = pack_fields(np.array(self.credit_ok(), dtype=np.int64), 1)
         if self.credit_two_port is not None:
@@ -126,6 +139,8 @@ class CommitBench:
         if boost != self.last_boost:
             dut.weight_boost.value = boost
             self.last_boost = boost
+        self.boost_history[self.cycle] = copy.deepcopy(self.boost)
+        self.boost_history.pop(self.cycle - 2 * SLOT_CYCLES, None)
 
         if strobed_grants is not None:
             for i, grant in enumerate(strobed_grants):
@@ -146,9 +161,13 @@ class CommitBench:
         if self.delivered is not None:
             delivered_slot, assigned, output, info = self.delivered
             matched = [output[i] if assigned[i] else None for i in range(NPORTS)]
-            self.model.decide(delivered_slot, matched, view.tolist(), self.boost, self.credit_ok(), self.scheduled,
+            credit_two = self.credit_ok(2) if self.credit_two_port is not None else None
+            boost = self.boost_history[boost_read_cycle(delivered_slot)]
+            if self.probe_boost:
+                self.probe_boost_cycles(delivered_slot, matched, view.tolist(), boost, credit_two)
+            self.model.decide(delivered_slot, matched, view.tolist(), boost, self.credit_ok(), self.scheduled,
                               info=(info, assigned, output, [list(row) for row in self.limit]),
-                              credit_available_two=self.credit_ok(2) if self.credit_two_port is not None else None)
+                              credit_available_two=credit_two)
             self.delivered = None
         self.model.mask(self.cycle, self.scheduled)
 
@@ -160,6 +179,21 @@ class CommitBench:
         dut.auction_commit_assigned.value = sum(bit << i for i, bit in enumerate(assigned))
         dut.auction_commit_output.value = sum(o << (i * PORT_W) for i, o in enumerate(output))
         self.delivered = (slot, assigned, output, info)
+
+    def probe_boost_cycles(self, slot, matched, view, boost, credit_two):
+        """Count the matchings whose grants would differ on the boost flags of the cycle before or after the
+        delivery cycle."""
+        want = self.trial_grants(slot, matched, view, boost, credit_two)
+        for label, cycle in (("early", boost_read_cycle(slot) - 1), ("late", read_cycle(slot))):
+            other = self.boost_history.get(cycle)
+            if other is not None and other != boost:
+                self.boost_sensitive[label] += self.trial_grants(slot, matched, view, other, credit_two) != want
+
+    def trial_grants(self, slot, matched, view, boost, credit_two):
+        trial = copy.deepcopy(self.model)
+        tx_slot = trial.decide(slot, matched, view, boost, self.credit_ok(), self.scheduled,
+                               credit_available_two=credit_two)
+        return trial.strobed(tx_slot)["outcome"]["grants"]
 
     # Outputs --------------------------------------------------------------------------------------------
 
@@ -268,7 +302,7 @@ def info_word(slot, rng):
 
 
 def random_phase3(bench, slot):
-    """Reports, credit returns, boost and fence changes, and a matching biased toward VOQs with cells."""
+    """Reports, credit returns, fence changes, and a matching biased toward VOQs with cells."""
     rng = bench.rng
     for i in range(NPORTS):
         if rng.random() < 0.35:
@@ -277,9 +311,6 @@ def random_phase3(bench, slot):
         for c in range(NCLASSES):
             if bench.outstanding[o][c] and rng.random() < 0.5:
                 bench.outstanding[o][c] -= rng.randint(1, bench.outstanding[o][c])
-    for _ in range(2):
-        i, o, c = rng.randrange(NPORTS), rng.randrange(NPORTS), rng.randrange(NCLASSES)
-        bench.boost[i][o][c] ^= 1
     if rng.random() < 0.05:
         port = rng.randrange(NPORTS)
         bench.scheduled[port] ^= 1
@@ -302,12 +333,31 @@ def random_phase3(bench, slot):
     return assigned, output, info_word(slot, rng)
 
 
+def random_boost(bench, cycle):
+    """Toggle a random boost flag in every cycle, and half the time a flag of an edge of the last matching, so
+    that a flag read a cycle early or late changes a class choice."""
+    rng = bench.rng
+    i, o, c = rng.randrange(NPORTS), rng.randrange(NPORTS), rng.randrange(NCLASSES)
+    bench.boost[i][o][c] ^= 1
+    if bench.last_matching is None or rng.random() < 0.5:
+        return
+    assigned, output = bench.last_matching
+    edges = [i for i in range(NPORTS) if assigned[i]]
+    if edges:
+        i = rng.choice(edges)
+        bench.boost[i][output[i]][rng.randrange(NCLASSES)] ^= 1
+
+
 @cocotb.test()
 async def random_matchings(dut):
     """Compares every grant set, dropped edge, pulse and trace field with the model for 2,000 slots (600 on
-    the 32-port build) of random matchings, reports, credit returns, boost flags and fence changes."""
+    the 32-port build) of random matchings, reports, credit returns, boost flags and fence changes. The boost
+    flags change in every cycle, and in some slots the model's grants must differ on the flags of the cycle
+    before and of the cycle after the capture."""
     bench = CommitBench(dut, seed=3)
     bench.phase3_hook = random_phase3
+    bench.cycle_hook = random_boost
+    bench.probe_boost = True
     await bench.start()
     block_slots = 500 if NPORTS <= 8 else 150
     for block in range(4):
@@ -316,6 +366,9 @@ async def random_matchings(dut):
         dut._log.info("random_matchings: slot %d, %d strobes, %d grants", (block + 1) * block_slots, bench.strobes,
                       granted)
     assert bench.strobes >= 4 * block_slots - 5, f"only {bench.strobes} grant strobes in {4 * block_slots} slots"
+    dut._log.info("random_matchings: matchings whose grants depend on the boost cycle: %s", bench.boost_sensitive)
+    assert min(bench.boost_sensitive.values()) > 0, (
+        f"the stimulus did not tell the boost capture cycle from its neighbours: {bench.boost_sensitive}")
 
 
 def steady_fence_phase3(bench, slot):
@@ -342,6 +395,7 @@ async def fence_change_before_strobe(dut):
     32-port build)."""
     bench = CommitBench(dut, seed=17)
     bench.phase3_hook = steady_fence_phase3
+    bench.cycle_hook = random_boost
     bench.fence_hook = fence_phase1
     await bench.start()
     await bench.run_slots(600 if NPORTS <= 8 else 200)
@@ -388,6 +442,7 @@ async def scoreboard_early_estimate(dut):
     for delay in range(1, GRANT_EST_MAX):
         bench = CommitBench(dut, seed=100 + delay, estimate_delay=delay, exact=False)
         bench.phase3_hook = random_phase3
+        bench.cycle_hook = random_boost
         await bench.start(clock=delay == 1)
         await bench.run_slots(300)
         dut._log.info("scoreboard_early_estimate: delay %d, %d strobes checked", delay, bench.strobes)
@@ -437,6 +492,49 @@ async def class_choice_with_boost(dut):
     for tx_slot, want in expected.items():
         got = by_slot[tx_slot][0]
         assert got == want, f"tx slot {tx_slot} input 0: grant {got}, expected {want}"
+
+
+def boost_capture_phase3(bench, slot):
+    """Input 0 matched to output 0 every slot; input 1 and output 1 are left to the fill."""
+    if slot == 2:
+        for port in range(2):
+            bench.add_cells(port, port, HIGH, 50)
+            bench.add_cells(port, port, LOW, 50)
+    return [1] + [0] * (NPORTS - 1), [0] * NPORTS, info_word(slot, bench.rng)
+
+
+def boost_pulse(cycle):
+    """Return a cycle hook that boosts the low class of pairs (0, 0) and (1, 1) in `cycle` only."""
+
+    def hook(bench, now):
+        for port in range(2):
+            bench.boost[port][port][LOW] = int(now == cycle)
+
+    return hook
+
+
+@cocotb.test()
+async def boost_read_at_capture(dut):
+    """Commit takes the boost flags of the delivery cycle 4m + 3, the other inputs of 4m + 4. Pairs (0, 0), a
+    matching edge, and (1, 1), a fill pair, hold cells of both classes with credit. A low-class boost set in
+    4m + 3 alone, as when the grant of slot m - 1 clears it at 4m + 4, gives the low class in tx slot m + 3.
+    A boost in 4m + 4 alone or in 4m + 2 alone gives the high class in every tx slot."""
+    pulses = {"delivery cycle": (10, 3), "cycle after": (10, 4), "cycle before": (10, 2)}
+    for label, (slot, phase) in pulses.items():
+        bench = CommitBench(dut, seed=21, limit=200)
+        bench.phase3_hook = boost_capture_phase3
+        bench.cycle_hook = boost_pulse(SLOT_CYCLES * slot + phase)
+        await bench.start(clock=label == "delivery cycle")
+        await bench.run_slots(20)
+        low_slot = tx_slot_of(slot) if label == "delivery cycle" else None
+        by_slot = dict(bench.grant_log)
+        for tx_slot in range(tx_slot_of(4), tx_slot_of(16)):
+            want = LOW if tx_slot == low_slot else HIGH
+            got = by_slot[tx_slot][:2]
+            assert got == [(0, want), (1, want)], (
+                f"boost in the {label} (cycle {SLOT_CYCLES * slot + phase}): tx slot {tx_slot} grants {got}, "
+                f"expected class {want} on pairs (0, 0) and (1, 1)")
+        dut._log.info("boost_read_at_capture: boost in the %s, low class granted in tx slot %s", label, low_slot)
 
 
 def saturated_phase3(bench, slot):
@@ -497,7 +595,8 @@ def test_commit():
 
     # The 32-port build runs the exact-compare tests that do not depend on the port count's square.
     for nports, cases in ((8, None), (32, ["random_matchings", "scoreboard_single_cell", "class_choice_with_boost",
-                                           "fill_pointer_rules", "fence_change_before_strobe"])):
+                                           "boost_read_at_capture", "fill_pointer_rules",
+                                           "fence_change_before_strobe"])):
         runner.run(name=f"commit_{nports}p", toplevel="chx_commit",
                    filelists=["rtl/common/common.f", "rtl/commit/commit.f", "rtl/commit/commit_checkers.f"],
                    test_module="test_commit", module_dir=Path(__file__).resolve().parent, testcase=cases,
