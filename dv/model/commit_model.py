@@ -153,8 +153,8 @@ def mask_grants(outcome, scheduled):
 
 class CommitPipeline:
     """Commit with its timing: each matching is decided on the boost flags of its boost read cycle and the other
-    inputs of its read cycle, less the grants of earlier matchings that the estimate may not yet include, masked again with the scheduled set of the cycle
-    before its strobe and strobed for its tx slot.
+    inputs of its read cycle, less the grants of earlier matchings that the estimate may not yet include, masked
+    again with the scheduled set of the cycle before its strobe and strobed for its tx slot.
 
     A grant strobed in cycle x is in the live estimate from cycle x + GRANT_EST_MAX at the latest, so every
     grant whose strobe is later than the read cycle less GRANT_EST_MAX is taken off, those of matchings not
