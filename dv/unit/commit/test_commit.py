@@ -334,8 +334,9 @@ def random_phase3(bench, slot):
 
 
 def random_boost(bench, cycle):
-    """Toggle a random boost flag in every cycle, and half the time a flag of an edge of the last matching, so
-    that a flag read a cycle early or late changes a class choice."""
+    """Toggle a random boost flag in every cycle, and half the time a flag of an edge of the last matching, one
+    with cells in both classes where there is one, so that a flag read a cycle early or late changes a class
+    choice."""
     rng = bench.rng
     i, o, c = rng.randrange(NPORTS), rng.randrange(NPORTS), rng.randrange(NCLASSES)
     bench.boost[i][o][c] ^= 1
@@ -343,6 +344,8 @@ def random_boost(bench, cycle):
         return
     assigned, output = bench.last_matching
     edges = [i for i in range(NPORTS) if assigned[i]]
+    both = [i for i in edges if all(bench.remaining[i][output[i]])]
+    edges = both or edges
     if edges:
         i = rng.choice(edges)
         bench.boost[i][output[i]][rng.randrange(NCLASSES)] ^= 1
