@@ -1463,7 +1463,7 @@ async def age_threshold_between_reports(dut):
     s and nothing else for 28 slots, and AGE_THRESHOLD 10 is live from the boundary between the two events
     (cycle 4s + 4). A is judged against 4095 and stays unboosted, B against 10 and is boosted, so commit,
     which takes a boosted class first, grants (4, 1) in the quiet slots and (3, 1) never. Commit sees the
-    boost until its own grant's event is live, so (4, 1) can be granted in up to three slots in a row."""
+    boost until its own grant's event is live, so (4, 1) can be granted in consecutive slots."""
     env = await start_env(dut, 2000)
     monitor = ApplyMonitor(env)
     card = env.cards[AGE_INPUT]
