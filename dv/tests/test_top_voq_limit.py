@@ -20,6 +20,8 @@ CYCLES_PER_SLOT = 4
 REPORT_APPLY_PHASE = (3, 4)
 REPORT_COUNT_PHASE = (5, 6)
 FIELD_NAMES = ("A", "B")
+# Slots in which the cards report every VOQ once
+REPORT_ROUND_SLOTS = {8: 16, 32: 32}
 
 # Limit lowered while grants are in flight
 HELD_INPUT = 4
@@ -27,6 +29,7 @@ HELD_VOQ = (0, 1)
 HELD_CELLS = 60
 APPLY_AFTER_SLOTS = 12
 LOWERED_SLOTS = 60
+FIRST_REPORT_SLOTS = 40
 WATCHDOG_SLOTS = 4000
 
 # Sweep of the live edge around the VOQ's reports
@@ -49,7 +52,8 @@ CYCLE_INPUT = 2
 CYCLE_VOQ = (5, 0)
 CYCLE_CELLS = 150
 CYCLE_LOWERED_SLOTS = 30
-CYCLE_RAISED_SLOTS = 24
+# The raise shows in the grants once the VOQ has been reported under it
+CYCLE_RAISED_EXTRA_SLOTS = 16
 ONE_SLOT_LEAD = 20
 ONE_SLOT_AFTER_SLOTS = 30
 
@@ -283,7 +287,20 @@ async def limit_lowered_with_grants_in_flight(dut):
     env = run.env
     card = env.cards[HELD_INPUT]
     card.add_cells(*HELD_VOQ, HELD_CELLS, env.slot)
-    reported = env.slot
+
+    # Wait for the card to report the cells
+    queued = env.slot
+    reported = None
+    while reported is None:
+        if env.slot > queued + FIRST_REPORT_SLOTS:
+            env.fail(f"slot {env.slot}: input {HELD_INPUT} has not reported VOQ {HELD_VOQ} since slot {queued}")
+        await env.wait_slots(1)
+        full = [
+            slot
+            for slot, _, report in run.reports[HELD_INPUT]
+            if (report.port, report.cls, report.occupancy) == (*HELD_VOQ, HELD_CELLS)
+        ]
+        reported = full[0] if full else None
     await env.wait_slot(reported + APPLY_AFTER_SLOTS)
     live = await run.apply_limit(LIMIT_LOW)
     live_slot = live // CYCLES_PER_SLOT
@@ -326,6 +343,15 @@ async def sweep_point(run, offset, field, phase):
     release()
     await env.wait_slot(clamp + CLAMPED_SLOTS)
 
+    # Check that an answer and a grant of the VOQ fall next to the live edge
+    grants = run.grant_slots(HELD_INPUT, HELD_VOQ)
+    answered = live_slot - 1 - env.latency
+    if answered not in grants or live_slot not in grants:
+        run.problems.append(
+            f"{where}: no grant of tx slot {answered} answered in slot {live_slot - 1} or no grant of tx slot {live_slot}, "
+            f"so no update of the held estimate reached the edge"
+        )
+
     # Check which limit judged the edge report and that a report judged on the old one kept Q
     judged_new = report_cycle(edge, field) >= live
     edge_report = [report for slot, fields, report in run.reports[HELD_INPUT] if slot == edge and fields == field]
@@ -356,9 +382,10 @@ async def limit_lowered_around_reports(dut):
     the new value live from cycle 4s. The VOQ is reported only in report A or B of slot s - 2, s - 1, s or
     s + 1, then in report A of slot s + 12. Reports applied before cycle 4s (A of s - 1, B of s - 2) are
     judged on 4095, so Q stays above 3 and the VOQ keeps more than 3 grants in flight until slot s + 12; the
-    others are clamped and counted. The VOQ's answers and grants fall in every slot, so an estimate update
-    above 3 reaches the weight unit at every phase of the first live slot. The APPLY's first access
-    cycle takes each of the four phases of slot s - 2, which must not move the live edge."""
+    others are clamped and counted. The VOQ's answer of slot s - 1 and its grant of tx slot s, both applied
+    on a held estimate above 3, reach the weight unit in the first live slot, with the report events moved
+    across the edge between them. The APPLY's first access cycle takes each of the four phases of slot
+    s - 2, which must not move the live edge."""
     run = await start_limit_run(dut, SWEEP_WATCHDOG_SLOTS)
     for index, (offset, field) in enumerate(SWEEP_REPORTS):
         await sweep_point(run, offset, field, index % CYCLES_PER_SLOT)
@@ -397,10 +424,10 @@ async def limit_lowered_under_load(dut):
 async def limit_raised_and_lowered(dut):
     """Input 2's VOQ (5, 0) holds 150 cells. VOQ_LIMIT falls to 3, rises to 4095 and falls to 3 again with
     grants in flight each time, and the VOQ is granted more than 3 times in L tx slots once the raise is
-    live. Then two applies one slot apart make 3 live for exactly slot x + 2, with the VOQ reported only in
-    report B of slot x + 1 and reports A and B of slot x + 2: the first two are clamped and counted, the
-    third is not. Every grant keeps within the clamped occupancy of its report and every cell is delivered
-    once."""
+    live and the VOQ has been reported under it. Then two applies one slot apart make 3 live for exactly
+    slot x + 2, with the VOQ reported only in report B of slot x + 1 and reports A and B of slot x + 2: the
+    first two are clamped and counted, the third is not. Every grant keeps within the clamped occupancy of
+    its report and every cell is delivered once."""
     run = await start_limit_run(dut, WATCHDOG_SLOTS)
     env = run.env
     card = env.cards[CYCLE_INPUT]
@@ -411,7 +438,7 @@ async def limit_raised_and_lowered(dut):
     lowered = await run.apply_limit(LIMIT_LOW) // CYCLES_PER_SLOT
     await env.wait_slot(lowered + CYCLE_LOWERED_SLOTS)
     raised = await run.apply_limit(LIMIT_HIGH) // CYCLES_PER_SLOT
-    await env.wait_slot(raised + CYCLE_RAISED_SLOTS)
+    await env.wait_slot(raised + REPORT_ROUND_SLOTS[env.nports] + CYCLE_RAISED_EXTRA_SLOTS)
     again = await run.apply_limit(LIMIT_LOW) // CYCLES_PER_SLOT
     await env.wait_slot(again + CYCLE_LOWERED_SLOTS)
     busiest = run.busiest_window(CYCLE_INPUT, CYCLE_VOQ, raised + VIEW_SLOTS, again - 1)
