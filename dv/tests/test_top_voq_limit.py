@@ -38,6 +38,8 @@ SWEEP_FIRST_REPORT_LEAD = 4
 HOLD_SLOTS = 12
 CLAMPED_SLOTS = 40
 SWEEP_WATCHDOG_SLOTS = 6000
+WRITE_OFF_SPAN = 2
+CLAMPED_WRITE_OFFS = 2
 
 # Several VOQs and ports under load
 LOAD = 0.8
@@ -176,7 +178,9 @@ class LimitRun:
     def check_grant_bounds(self, ports=None):
         """Every grant of tx slot t finds the VOQ's last report r at or before slot t - VIEW_SLOTS, clamped to
         the limit live when r was applied. Grants of tx slots r - L + 1 to t are in flight at r or charged
-        after it, so without a fault they can number at most the clamped occupancy of r."""
+        after it, so they can number at most the clamped occupancy of r. A grant that the card answered idle
+        is written off in its answer slot, and commit sees the write-off if that slot is at most
+        t - VIEW_SLOTS, so such a grant is not counted."""
         env = self.env
         latency = env.latency
         ports = range(env.nports) if ports is None else ports
@@ -186,8 +190,14 @@ class LimitRun:
             for slot, field, report in self.reports[port]:
                 if report.port < env.nports:
                     by_voq.setdefault((report.port, report.cls), []).append((slot, field, report))
+            idle = {
+                (answer.grant.port, answer.grant.cls, answer.grant.tx_slot)
+                for answer in env.cards[port].answers
+                if answer.empty and answer.grant.tx_slot is not None
+            }
             for voq in sorted({(grant.port, grant.cls) for grant in env.cards[port].grant_log}):
                 grants = self.grant_slots(port, voq)
+                written_off = [tx_slot for output, cls, tx_slot in idle if (output, cls) == voq]
                 reports = sorted(by_voq.get(voq, []), key=lambda entry: (entry[0], entry[1]))
                 for tx_slot in grants:
                     seen = [entry for entry in reports if entry[0] <= tx_slot - VIEW_SLOTS]
@@ -198,7 +208,9 @@ class LimitRun:
                     slot, field, report = seen[-1]
                     limit = self.limit_at(report_cycle(slot, field))
                     allowed = min(report.occupancy, limit)
-                    charged = sum(1 for grant in grants if slot - latency < grant <= tx_slot)
+                    charged = sum(1 for grant in grants if slot - latency < grant <= tx_slot) - sum(
+                        1 for grant in written_off if slot - latency < grant and grant + latency <= tx_slot - VIEW_SLOTS
+                    )
                     checked += 1
                     if charged > allowed:
                         self.problems.append(
@@ -215,16 +227,23 @@ class LimitRun:
         latency = self.env.latency
         return max((sum(1 for slot in grants if start <= slot < start + latency) for start in grants), default=0)
 
-    async def finish(self):
-        """Drain, check the grant bounds, protocol errors and accounting, and fail with every problem."""
+    async def finish(self, idle_answers=None):
+        """Drain, check the grant bounds, protocol errors and accounting, and fail with every problem. Grants
+        are answered idle only as `idle_answers` ({port: count}) plans, each counted in EMPTY_SLOTS."""
         env = self.env
+        idle_answers = idle_answers or {}
         await env.drain()
         self.check_grant_bounds()
         await self.check_protocol_errors(f"slot {env.slot}", model=True)
-        await env.check_accounting()
-        idle = {card.port: card.stats.sent_idle_granted for card in env.cards if card.stats.sent_idle_granted}
-        if idle:
-            self.problems.append(f"grants answered idle per port {idle}, expected none without faults")
+        counters = await env.check_accounting()
+        for card in env.cards:
+            idle = card.stats.sent_idle_granted
+            empty = counters[card.port]["EMPTY_SLOTS"]
+            planned = idle_answers.get(card.port, 0)
+            if idle != planned or empty != planned:
+                self.problems.append(
+                    f"port {card.port}: {idle} grants answered idle and EMPTY_SLOTS {empty}, expected {planned}"
+                )
         finish(env, self.monitor, self.problems)
 
 
@@ -393,6 +412,48 @@ async def limit_lowered_around_reports(dut):
 
 
 @cocotb.test()
+async def limit_lowered_with_write_offs(dut):
+    """Input 4's VOQ (0, 1) holds 60 cells with grants in every slot and is reported only in slots f and
+    s + 12, where VOQ_LIMIT falls from 4095 to 3 live from cycle 4s. The card answers the grants of answer
+    slots s - 2 to s + 2 idle, so each is written off and raises the held estimate, still above 3, by one
+    around the live edge. Once the report of slot s + 12 has clamped Q to 3, the card answers the first two
+    grants decided on it idle too, and their write-offs let commit grant again before the next report.
+    Every write-off counts in EMPTY_SLOTS, the grants it frees keep within the clamped occupancy of the
+    report, and every cell is delivered once."""
+    run = await start_limit_run(dut, WATCHDOG_SLOTS)
+    env = run.env
+    card = env.cards[HELD_INPUT]
+    first = env.slot + SWEEP_FIRST_REPORT_LEAD
+    live_slot = first + APPLY_AFTER_SLOTS + APPLY_LIVE_SLOTS
+    clamp = live_slot + HOLD_SLOTS
+    release = steer_reports(card, HELD_VOQ, {first: (0,), clamp: (0,)})
+    card.add_cells(*HELD_VOQ, HELD_CELLS, env.slot)
+    card.idle_answer_slots = set(range(live_slot - WRITE_OFF_SPAN, live_slot + WRITE_OFF_SPAN + 1))
+    await run.apply_limit(LIMIT_LOW, CYCLES_PER_SLOT * (live_slot - APPLY_LIVE_SLOTS))
+    await env.wait_slot(clamp + 1)
+    release()
+
+    # Answer the first grants decided on the clamped Q idle
+    clamped = []
+    while len(clamped) < CLAMPED_WRITE_OFFS:
+        if env.slot > clamp + CLAMPED_SLOTS:
+            env.fail(f"slot {env.slot}: {len(clamped)} grants of VOQ {HELD_VOQ} decided on the report of slot {clamp}")
+        await env.wait_slots(1)
+        clamped = [slot for slot in run.grant_slots(HELD_INPUT, HELD_VOQ) if slot >= clamp + VIEW_SLOTS]
+        clamped = clamped[:CLAMPED_WRITE_OFFS]
+    card.idle_answer_slots.update(slot + env.latency for slot in clamped)
+    await env.wait_slot(clamp + CLAMPED_SLOTS)
+
+    # Check that every planned slot wrote a grant off
+    idle = sorted(answer.grant.answer_slot for answer in card.answers if answer.empty)
+    env.log.info(f"slot {env.slot}: grants answered idle in slots {idle}")
+    if idle != sorted(card.idle_answer_slots):
+        run.problems.append(f"grants answered idle in slots {idle}, planned {sorted(card.idle_answer_slots)}")
+    await run.apply_limit(LIMIT_HIGH)
+    await run.finish({HELD_INPUT: len(idle)})
+
+
+@cocotb.test()
 async def limit_lowered_under_load(dut):
     """Uniform load 0.8 over both classes on every port, with backlogs in VOQs of inputs 1, 4, 6 and 7.
     VOQ_LIMIT falls from 4095 to 3 at once for every VOQ, holds for 150 slots and rises again. Every grant
@@ -471,6 +532,7 @@ async def limit_raised_and_lowered(dut):
 TESTCASES = (
     "limit_lowered_with_grants_in_flight",
     "limit_lowered_around_reports",
+    "limit_lowered_with_write_offs",
     "limit_lowered_under_load",
     "limit_raised_and_lowered",
 )
