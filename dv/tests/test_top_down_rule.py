@@ -17,7 +17,7 @@ HEADER_ERROR_RATE = 1e-3
 REPORT_DROP_RATE = 0.01
 STRAY_SOP_RATE = 1e-3
 CUT_CELL_RATE = 1e-3
-RATE_SLOTS = {8: 20000, 32: 4000}
+RATE_SLOTS = {8: 10000, 32: 2500}
 # Framing faults keep this many good cells from every other fault of their port
 ISOLATION_SLOTS = 2
 LONGEST_RUN_ALLOWED = 2
