@@ -34,6 +34,8 @@ WATCHDOG_SLOTS = 4000
 
 # Sweep of the live edge around the VOQ's reports
 SWEEP_REPORTS = tuple((offset, field) for offset in (-2, -1, 0, 1) for field in (0, 1))
+# The cards of inputs 4 to 7 send at phases 0 to 3
+SWEEP_INPUTS = (4, 5, 6, 7)
 SWEEP_FIRST_REPORT_LEAD = 4
 HOLD_SLOTS = 12
 CLAMPED_SLOTS = 40
@@ -337,12 +339,12 @@ async def limit_lowered_with_grants_in_flight(dut):
     await run.finish()
 
 
-async def sweep_point(run, offset, field, phase):
-    """One point of the sweep: the VOQ is reported with 60 cells, then only in `field` of slot live + `offset`
-    and in report A of slot live + HOLD_SLOTS, where the lower limit is live from cycle 4 live and the APPLY's
-    first access cycle is at `phase` of slot live - 2."""
+async def sweep_point(run, port, offset, field, phase):
+    """One point of the sweep: VOQ (0, 1) of input `port` is reported with 60 cells, then only in `field` of
+    slot live + `offset` and in report A of slot live + HOLD_SLOTS, where the lower limit is live from cycle
+    4 live and the APPLY's first access cycle is at `phase` of slot live - 2."""
     env = run.env
-    card = env.cards[HELD_INPUT]
+    card = env.cards[port]
     first = env.slot + SWEEP_FIRST_REPORT_LEAD
     live_slot = first + APPLY_AFTER_SLOTS + APPLY_LIVE_SLOTS
     edge = live_slot + offset
@@ -351,8 +353,8 @@ async def sweep_point(run, offset, field, phase):
     chosen[edge] = chosen.get(edge, ()) + (field,)
     release = steer_reports(card, HELD_VOQ, chosen)
     card.add_cells(*HELD_VOQ, HELD_CELLS, env.slot)
-    where = f"live slot {live_slot}, report {FIELD_NAMES[field]} of slot {edge}, APPLY at phase {phase}"
-    before = len(run.clamped_reports(HELD_INPUT))
+    where = f"input {port} live slot {live_slot}, report {FIELD_NAMES[field]} of slot {edge}, APPLY at phase {phase}"
+    before = len(run.clamped_reports(port))
 
     # Lower the limit with the live edge at the planned slot
     live = await run.apply_limit(LIMIT_LOW, CYCLES_PER_SLOT * (live_slot - APPLY_LIVE_SLOTS) + phase)
@@ -363,7 +365,7 @@ async def sweep_point(run, offset, field, phase):
     await env.wait_slot(clamp + CLAMPED_SLOTS)
 
     # Check that an answer and a grant of the VOQ fall next to the live edge
-    grants = run.grant_slots(HELD_INPUT, HELD_VOQ)
+    grants = run.grant_slots(port, HELD_VOQ)
     answered = live_slot - 1 - env.latency
     if answered not in grants or live_slot not in grants:
         run.problems.append(
@@ -373,12 +375,12 @@ async def sweep_point(run, offset, field, phase):
 
     # Check which limit judged the edge report and that a report judged on the old one kept Q
     judged_new = report_cycle(edge, field) >= live
-    edge_report = [report for slot, fields, report in run.reports[HELD_INPUT] if slot == edge and fields == field]
+    edge_report = [report for slot, fields, report in run.reports[port] if slot == edge and fields == field]
     if len(edge_report) != 1 or (edge_report[0].port, edge_report[0].cls) != HELD_VOQ:
         run.problems.append(f"{where}: the card sent {edge_report} in that field, expected one report of VOQ {HELD_VOQ}")
-    new_clamps = run.clamped_reports(HELD_INPUT)[before:]
+    new_clamps = run.clamped_reports(port)[before:]
     edge_clamped = any((slot, fields) == (edge, field) for slot, fields, _ in new_clamps)
-    held = run.busiest_window(HELD_INPUT, HELD_VOQ, live_slot + VIEW_SLOTS, clamp + VIEW_SLOTS - 1)
+    held = run.busiest_window(port, HELD_VOQ, live_slot + VIEW_SLOTS, clamp + VIEW_SLOTS - 1)
     env.log.info(
         f"{where}: edge report judged on the {'new' if judged_new else 'old'} limit, clamped {edge_clamped}; "
         f"at most {held} grants in {env.latency} tx slots between the live edge and the next report"
@@ -397,17 +399,18 @@ async def sweep_point(run, offset, field, phase):
 
 @cocotb.test()
 async def limit_lowered_around_reports(dut):
-    """Input 4's VOQ (0, 1) holds 60 cells with grants in every slot, and VOQ_LIMIT falls from 4095 to 3 with
-    the new value live from cycle 4s. The VOQ is reported only in report A or B of slot s - 2, s - 1, s or
-    s + 1, then in report A of slot s + 12. Reports applied before cycle 4s (A of s - 1, B of s - 2) are
-    judged on 4095, so Q stays above 3 and the VOQ keeps more than 3 grants in flight until slot s + 12; the
+    """VOQ (0, 1) of one of inputs 4 to 7, whose cards keep phases 0 to 3, holds 60 cells with grants in every
+    slot, and VOQ_LIMIT falls from 4095 to 3 with the new value live from cycle 4s. The VOQ is reported only
+    in report A or B of slot s - 2, s - 1, s or s + 1, then in report A of slot s + 12. Reports applied
+    before cycle 4s (A of s - 2 and s - 1, B of s - 2) are judged on 4095, so Q stays above 3 and the VOQ keeps more than 3 grants in flight until slot s + 12; the
     others are clamped and counted. The VOQ's answer of slot s - 1 and its grant of tx slot s, both applied
     on a held estimate above 3, reach the weight unit in the first live slot, with the report events moved
     across the edge between them. The APPLY's first access cycle takes each of the four phases of slot
     s - 2, which must not move the live edge."""
     run = await start_limit_run(dut, SWEEP_WATCHDOG_SLOTS)
     for index, (offset, field) in enumerate(SWEEP_REPORTS):
-        await sweep_point(run, offset, field, index % CYCLES_PER_SLOT)
+        port = SWEEP_INPUTS[index // 2 % len(SWEEP_INPUTS)]
+        await sweep_point(run, port, offset, field, index % CYCLES_PER_SLOT)
     await run.finish()
 
 
