@@ -65,6 +65,8 @@ TRIPLE_SPACING_SLOTS = 80
 TRIPLE_WARMUP_SLOTS = 100
 READMIT_WAIT_SLOTS = 150
 RESYNC_DELAY_SLOTS = 2
+# The isolation bound counts from the first of three consecutive lost headers, which a slot without a cell delays
+RUN_TO_DOWN_SLOTS = 2
 THREE_CUTS = ((0, *CUT), (1, *CUT), (2, *CUT))
 RESYNC_PORT = 1
 DEGRADE_PORT = 2
@@ -277,7 +279,7 @@ async def three_lost_in_a_row_take_port_down(dut):
     phase 0, where a cut on word 2 is late and the cell keeps its header, on word 2 at the other phases),
     or two cut cells, a slot with no cell and a cut cell, at every card phase. The slot with no cell leaves
     the run as it is. The port shows DOWN in the downlink header of tx slot d and RESYNC in that of d + 2,
-    leaves every matching within 8 slots of its first fault, and is readmitted after its VOQs were reported,
+    leaves every matching within 8 slots of slot d - 2, and is readmitted after its VOQs were reported,
     with no grant answered idle. No other port changes state and every lost cell is counted."""
     env = await start_env(dut, 4000)
     await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
@@ -313,7 +315,7 @@ async def three_lost_in_a_row_take_port_down(dut):
                          f"{history[:4]}, expected {expected} then UP")
             continue
         resync_slot, readmit_slot = check_readmission(env, port, fail_slot)
-        check_port_isolated(env, port, fail_slot, "headers", readmit_slot)
+        check_port_isolated(env, port, down_slot - RUN_TO_DOWN_SLOTS, "headers", readmit_slot)
         env.log.info(f"port {port} phase {env.pcs[port].phase}: faults from slot {fail_slot}, DOWN at tx slot "
                      f"{down_slot}, RESYNC at {resync_slot}, UP at {readmit_slot}")
     failed = {port for port, _, _ in plan}
