@@ -101,6 +101,7 @@ module chx_link_rx
   logic sop_seen_q;
   framing_count_t missing_slots_q;
   framing_count_t missing_slots_next;
+  logic slot_discarded;
   hdr_count_t header_bad_run_q;
   hdr_count_t header_bad_run_next;
   logic window_degraded;
@@ -319,7 +320,9 @@ module chx_link_rx
       payload_pcs_done_q <= 1'b0;
     end else if (arrival_in_cell_q) begin
       payload_pcs_run_q <= arrival_index_q != WORD_FIRST && (payload_pcs_run_q || arrival_pcs_q);
-      if (arrival_index_q == WORD_LAST) begin
+      // Take the flags at a late cut too, from the words before it. At phase 1 the next cell's word 0
+      // clears the run before the slot ends, so the run cannot wait for the boundary.
+      if (arrival_index_q == WORD_LAST || (frame_cut && frame_presented_q)) begin
         payload_pcs_done_q <= payload_pcs_run_q || arrival_pcs_q;
       end
     end
@@ -365,13 +368,14 @@ module chx_link_rx
     end
   end
 
-  // Consecutive cells with header errors
+  // Consecutive slots with a header error or a discarded cell
   always_comb begin
+    slot_discarded = !cell_enters && (framing_seen_q != '0 || frame_framing_error);
     if (!pcs_rx_link_up) begin
       header_bad_run_next = '0;
-    end else if (!cell_enters) begin
+    end else if (!cell_enters && !slot_discarded) begin
       header_bad_run_next = header_bad_run_q;
-    end else if (header_ok) begin
+    end else if (cell_enters && header_ok) begin
       header_bad_run_next = '0;
     end else if (header_bad_run_q == HDR_LOSS_COUNT) begin
       header_bad_run_next = header_bad_run_q;
@@ -441,8 +445,7 @@ module chx_link_rx
     slot_events.header_error = rx_slot_cell.present && !rx_slot_cell.header_ok && !slot_cut_q;
     slot_events.framing_error = framing_slot_count != '0;
     slot_events.payload_error = payload_verdict.crc_error || payload_verdict.pcs_error;
-    slot_events.pcs_error = rx_slot_cell.present &&
-        (slot_header_pcs_q || (!slot_cut_q && payload_pcs_done_q));
+    slot_events.pcs_error = rx_slot_cell.present && (slot_header_pcs_q || payload_pcs_done_q);
   end
 
   // Pulse the framing errors beyond the first at phases 1 to 3, one a cycle. A slot can end up to
