@@ -542,7 +542,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-The fence, credit and commit rows were laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time. The other rows come from layouts on the earlier SDC, whose minimum input delay was 40 ps, so the hold slack that they give at an input port is up to 20 ps more than the present SDC allows. Of these, the csr and auction rows are also from release 1.0's RTL of those units, which has changed since (``HEADER_LOSSES`` and the bounded read index, and the auction's stage reset), and link_rx is from an earlier RTL of that unit.
+The link_rx, link_tx, slot_ctl, req_track, commit, credit and fence rows were laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time. The xbar, weight, csr and auction rows come from layouts on the earlier SDC, whose minimum input delay was 40 ps, so the hold slack that they give at an input port is up to 20 ps more than the present SDC allows. The csr and auction rows are also from release 1.0's RTL of those units, which has changed since (``HEADER_LOSSES`` and the bounded read index, and the auction's stage reset).
 
 .. list-table::
    :header-rows: 1
@@ -561,40 +561,40 @@ The fence, credit and commit rows were laid out on the present SDC, whose minimu
      - Peak memory (GB)
    * - link_rx
      - per port
-     - 22,510
-     - 3,242.1
-     - +500.3
-     - +30.0
-     - +998.3
-     - +27.7
+     - 22,422
+     - 3,231.7
+     - +564.7
+     - +2.7
+     - +1,004.8
+     - +6.4
      - 0
      - 0
-     - 28
-     - 9.0
+     - 26
+     - 9.6
    * - link_tx
      - per port
      - 12,450
      - 1,850.9
      - +667.1
-     - +28.6
+     - +8.6
      - +1,060.3
-     - +31.8
+     - +11.8
      - 0
      - 0
-     - 31
-     - 5.2
+     - 13
+     - 6.1
    * - slot_ctl
      - 8 ports
      - 37,975
      - 5,963.1
      - +701.2
-     - +32.7
+     - +12.7
      - +1,149.2
-     - +27.2
+     - +16.0
      - 0
      - 0
-     - 107
-     - 13.3
+     - 68
+     - 14.4
    * - weight
      - 4 ports
      - 11,397
@@ -612,13 +612,13 @@ The fence, credit and commit rows were laid out on the present SDC, whose minimu
      - 16,014
      - 2,408.5
      - +636.4
-     - +26.8
+     - +6.8
      - +1,128.7
-     - +18.7
+     - +9.8
      - 0
      - 0
-     - 65
-     - 5.5
+     - 23
+     - 6.7
    * - xbar
      - 4 ports
      - 21,074
@@ -692,7 +692,7 @@ The fence, credit and commit rows were laid out on the present SDC, whose minimu
      - 23
      - 8.1
 
-Every row is clean. link_rx's first run on the earlier SDC was stopped by lack of memory at 40% of the router's first pass, and its figures are those of the second run, which took the flow on from global routing with four cores.
+Every row is clean.
 
 Hold repair
 ~~~~~~~~~~~
