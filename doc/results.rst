@@ -542,7 +542,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-The link_rx, link_tx, slot_ctl, req_track, commit, credit and fence rows were laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time. The xbar, weight, csr and auction rows come from layouts on the earlier SDC, whose minimum input delay was 40 ps, so the hold slack that they give at an input port is up to 20 ps more than the present SDC allows. The csr and auction rows are also from release 1.0's RTL of those units, which has changed since (``HEADER_LOSSES`` and the bounded read index, and the auction's stage reset).
+Every row but weight and csr was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time. The weight and csr rows come from layouts on the earlier SDC, whose minimum input delay was 40 ps, so the hold slack that they give at an input port is up to 20 ps more than the present SDC allows. The csr row is also from release 1.0's RTL of that unit, which has changed since (``HEADER_LOSSES`` and the bounded read index).
 
 .. list-table::
    :header-rows: 1
@@ -621,16 +621,16 @@ The link_rx, link_tx, slot_ctl, req_track, commit, credit and fence rows were la
      - 6.7
    * - xbar
      - 4 ports
-     - 21,074
-     - 3,275.5
-     - +1,070.6
-     - +46.2
-     - +1,348.3
-     - +14.9
+     - 21,082
+     - 3,276.1
+     - +1,072.6
+     - +32.9
+     - +1,348.4
+     - +14.4
      - 0
      - 0
-     - 24
-     - 7.4
+     - 23
+     - 8.4
    * - commit
      - 8 ports
      - 14,069
@@ -681,16 +681,16 @@ The link_rx, link_tx, slot_ctl, req_track, commit, credit and fence rows were la
      - 10.7
    * - auction
      - 4 ports
-     - 21,445
-     - 3,041.0
-     - +465.8
-     - +39.7
-     - +1,186.4
-     - +12.1
+     - 21,927
+     - 3,103.9
+     - +499.0
+     - +6.0
+     - +1,204.9
+     - +11.7
      - 0
      - 0
-     - 23
-     - 8.1
+     - 24
+     - 8.2
 
 Every row is clean.
 
@@ -699,7 +699,7 @@ Hold repair
 
 The flow repairs hold after clock tree synthesis and again after global routing, on estimated parasitics, until every path has at least the unit's hold repair margin. Detailed routing then takes a few ps from some paths at BC, mostly through a slower clock leaf at the capture flop. This matters in xbar, whose output register takes the previous stage's Q with no logic between them (``group_word_s1_q`` to ``xbar_tx_word``), so its hold slack is set by clock skew alone.
 
-xbar repairs to 20 ps. With a margin of 0 ps, and again with 5 ps, no hold buffer was inserted and one of these paths missed BC hold by 0.016 ps after detailed routing. With 5 ps the worst of them had +5.1 ps after global routing, just above the margin. With 20 ps the repair inserted 151 hold buffers (99 after clock tree synthesis and 52 after global routing), and the worst BC hold slack after routing is +14.9 ps on the same kind of path. csr and the auction repair to 5 ps, which inserted no buffer in either, and the other units to 0 ps.
+xbar repairs to 20 ps. With a margin of 0 ps, and again with 5 ps, no hold buffer was inserted and one of these paths missed BC hold by 0.016 ps after detailed routing. With 5 ps the worst of them had +5.1 ps after global routing, just above the margin. With 20 ps the repair inserts 159 hold buffers (106 after clock tree synthesis and 53 after global routing), and the worst BC hold slack after routing is +14.4 ps on the same kind of path. csr and the auction repair to 5 ps, and the other units to 0 ps. On the present SDC the repair inserted hold buffers in commit (14) and link_rx (1) and none in the other units laid out on it but xbar.
 
 Layout sizes
 ~~~~~~~~~~~~
