@@ -739,15 +739,13 @@ At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area: 5.2 GB for link_tx (5,764 um2 of core), 9.0 GB for link_rx (10,317 um2), 10.7 GB for csr (10,952 um2) and 13.3 GB for slot_ctl (14,533 um2). Small cores need more per um2 (6.1 GB for weight at 4 ports, 3,112 um2, and 7.4 GB for xbar at 4 ports, 7,303 um2). In these runs the thread count (two to six) changed the time more than the memory. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
+A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 9.6 GB for link_rx (10,268 um2) and 14.4 GB for slot_ctl (14,533 um2). Small cores need more per um2 (6.7 GB for req_track at 4 ports, 5,728 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than the two to four threads of earlier runs of the same units. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
 
-weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB beside slot_ctl's 13.3 GB, so weight was laid out at 4 ports instead. req_track's first detailed routing was ended half way through its first pass to leave memory for slot_ctl. It was taken on again from global routing, and its figures count only the final detailed routing.
+weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB, so weight is laid out at 4 ports.
 
-csr is laid out at 8 ports, because its 32,203 cells after synthesis are below the 40,000-cell limit. Its core is 10,952 um2, and its detailed routing took 39 minutes with three cores and 10.7 GB. The first detailed routing of csr was ended by the kernel for lack of memory at half of its first pass (9.3 GB), while xbar's router and a large simulator build ran beside it. It was taken on again from global routing, and its figures count only the final detailed routing. The auction at 4 ports (23,293 cells after synthesis, 7,521 um2 of core) routed in 16 minutes with six cores and 8.1 GB.
+csr is laid out at 8 ports, because its 32,203 cells after synthesis are below the 40,000-cell limit. Its core is 10,952 um2, and its detailed routing took 39 minutes with three cores and 10.7 GB. The first detailed routing of csr was ended by the kernel for lack of memory at half of its first pass (9.3 GB), while xbar's router and a large simulator build ran beside it. It was taken on again from global routing, and its figures count only the final detailed routing. The auction at 4 ports (7,662 um2 of core) routed in 17 minutes with six cores and 8.2 GB.
 
-The auction's RTL changed three times while it was being laid out, and its row comes from the final RTL. The layout of the first version ended clean (21,282 cells, BC hold +16.5 ps). The runs on the second and third versions were ended in detailed routing when the next version was merged, because only a layout of the final RTL counts. The last change wrote the key compare back in its original form, and it left the flow's netlist exactly as it was, so the run on the third version would have given the same figures.
-
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_tx 2,343 on 12,450 cells, slot_ctl 12,390 on 37,975, credit 3,862 on 16,007, commit 2,884 on 9,078, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,985 on 21,074 and the auction 6,207 on 21,445, and csr 9,646 on 35,939 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 86 minutes of detailed routing with three cores on a loaded machine. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,114 on 22,422 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 9,646 on 35,939 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 20 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 
