@@ -542,7 +542,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-Every row but weight and csr was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time. The weight and csr rows come from layouts on the earlier SDC, whose minimum input delay was 40 ps, so the hold slack that they give at an input port is up to 20 ps more than the present SDC allows. The csr row is also from release 1.0's RTL of that unit, which has changed since (``HEADER_LOSSES`` and the bounded read index).
+Every row but csr was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time. The csr row comes from a layout on the earlier SDC, whose minimum input delay was 40 ps, so the hold slack that it gives at an input port is up to 20 ps more than the present SDC allows. It is also from release 1.0's RTL of csr, which has changed since (``HEADER_LOSSES`` and the bounded read index).
 
 .. list-table::
    :header-rows: 1
@@ -600,13 +600,13 @@ Every row but weight and csr was laid out on the present SDC, whose minimum inpu
      - 11,397
      - 1,366.9
      - +474.9
-     - +29.2
+     - +9.2
      - +1,017.0
-     - +28.3
+     - +11.7
      - 0
      - 0
-     - 38
-     - 6.1
+     - 11
+     - 7.0
    * - req_track
      - 4 ports
      - 16,014
@@ -739,7 +739,7 @@ At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 9.6 GB for link_rx (10,268 um2) and 14.4 GB for slot_ctl (14,533 um2). Small cores need more per um2 (6.7 GB for req_track at 4 ports, 5,728 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than the two to four threads of earlier runs of the same units. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
+A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 9.6 GB for link_rx (10,268 um2) and 14.4 GB for slot_ctl (14,533 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than the two to four threads of earlier runs of the same units. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
 
 weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB, so weight is laid out at 4 ports.
 
