@@ -24,6 +24,8 @@ DOWN_AFTER_SLOTS = 2
 # The two good headers of DOWN to RESYNC are the first two whole cells
 RESYNC_AFTER_SLOTS = 1
 READMIT_SLACK_SLOTS = 8
+# A round whose last VOQ comes in report B counts from one boundary later (interface specification, VOQ tracking)
+REPORT_B_SLOTS = 1
 RATE_FIRST_SLOT = 20
 RATE_SLOTS = 40
 MIXED_LOAD = 0.5
@@ -137,9 +139,9 @@ async def discarded_port(dut, faults, framing_per_slot):
     if resync_slot != restore_slot + RESYNC_AFTER_SLOTS:
         problems.append(f"port {FAULT_PORT}: whole cells from slot {restore_slot}, RESYNC from tx slot {resync_slot}, "
                         f"expected {restore_slot + RESYNC_AFTER_SLOTS}")
-    if up_slot is None or resync_slot is None or up_slot > resync_slot + report_round(nports):
+    if up_slot is None or resync_slot is None or up_slot > resync_slot + report_round(nports) + REPORT_B_SLOTS:
         problems.append(f"port {FAULT_PORT}: RESYNC at tx slot {resync_slot}, UP at {up_slot}, expected within one "
-                        f"report round of {report_round(nports)} slots")
+                        f"report round of {report_round(nports)} slots and the slot of its last report B")
 
     # Check isolation, the other ports and readmission
     collect(problems, check_port_isolated, env, FAULT_PORT, fail_slot, "headers", restore_slot)

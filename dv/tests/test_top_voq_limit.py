@@ -445,7 +445,7 @@ async def limit_lowered_with_write_offs(dut):
         clamped = [slot for slot in run.grant_slots(HELD_INPUT, HELD_VOQ) if slot >= clamp + VIEW_SLOTS]
         clamped = clamped[:CLAMPED_WRITE_OFFS]
     card.idle_answer_slots.update(slot + env.latency for slot in clamped)
-    await env.wait_slot(clamp + CLAMPED_SLOTS)
+    await env.wait_slot(max(clamp + CLAMPED_SLOTS, max(card.idle_answer_slots) + 1))
 
     # Check that every planned slot wrote a grant off
     idle = sorted(answer.grant.answer_slot for answer in card.answers if answer.empty)
