@@ -76,7 +76,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 ## Measured results
 
-Sustained figures are from the 8-port top on the diagonal pattern, in which each input i receives a cell in a slot with probability equal to the load, two thirds of them for output i and one third for output i + 1 (mod NPORTS), all in the high class. They were taken with loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, and `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. The `make test-sched-long` rows were taken on release 1.0's RTL, with its one-slot commit. The long cases of `make test-full` other than the MC tracker's were last run there too, so the 8-port rows for bad links, credit counters wrapping with lost returns and port failure with the link down, and the 32-port figures other than the MC tracker's, stand as measured on release 1.0's RTL. On this RTL load 0.95 was taken again by `test_top_sched_sustained[0.95]`, which `make test` runs: 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model). The rows that name `make test` were run on this RTL in `bash .ci/run` on a clean clone.
+Sustained figures are from the 8-port top on the diagonal pattern, in which each input i receives a cell in a slot with probability equal to the load, two thirds of them for output i and one third for output i + 1 (mod NPORTS), all in the high class. They were taken with loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, and `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. The `make test-sched-long` rows were taken on release 1.0's RTL, with its one-slot commit. The long cases of `make test-full` other than the MC tracker's were last run there too, so the 8-port row for credit counters wrapping with lost returns and the 32-port figures other than the MC tracker's stand as measured on release 1.0's RTL. On this RTL `test_top_errors[8-bad_links]` was run again and its row gives the new figures, and the 8-port long cases of `test_top_fence` passed again without their figures being kept, so the port failure row gives release 1.0's figures. On this RTL load 0.95 was taken again by `test_top_sched_sustained[0.95]`, which `make test` runs: 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model). The rows that name `make test` were run on this RTL in `bash .ci/run` on a clean clone.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
@@ -88,10 +88,14 @@ Sustained figures are from the 8-port top on the diagonal pattern, in which each
 | Lemma 2 bound on converged slots | W* - n epsilon | held on every converged matching (14,013, 14,238 and 14,537 of 20,000 a run, smallest margin 6) | `make test-sched-long` |
 | Snapshot weights against the tracker and weight models | equal | about 1,280,000 pair weights a sustained run and 640,000 in `all_weights_equal`, no mismatch | `make test-sched-long`, `make test` |
 | All weights equal for 10,000 slots | converged matchings, Lemma 2 on each, even service | 10,000 of 10,000 converged and checked, each pair granted exactly 4 times in every 32-slot window | `make test` (`test_top_sched[all_weights_equal]`) |
-| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,358 against 25,417 cells carried (0.23% less, 63 headers corrupted, 603 reports dropped); 32 ports: 20,222 against 20,276 (0.27% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
+| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,361 against 25,417 cells carried (0.22% less, 68 headers corrupted, 614 reports dropped), every port UP throughout; 32 ports, on release 1.0's RTL: 20,222 against 20,276 (0.27% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
 | Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sent 67,000 cells to its output through the 16-bit wrap with 1 uplink and 1 downlink header in 200 corrupted, all 536,000 cells accounted for, Lemma 2 held on all 68,177 converged of 68,504 matchings, and with the egress held each output then took exactly its limit of 16 | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
 | Port failure, other ports' throughput | under 1% loss | 8 ports: 7,983 against 7,983 cells (no loss); 32 ports: 9,792 against 9,788 (link down) and 9,747 against 9,788 (bad headers, 0.42% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`) |
 | Port readmission under load, 32 ports, L = 40 | no stale grants after readmission | passed: no grant to or from the readmitted port finds its VOQ empty, with reclaimed grants whose cells the card served kept charged | `make test-full` (`test_top_fence[32-readmission_waits_for_grants]`) |
+| Port whose every cell is discarded (cut after word 0, or by a stray start-of-cell ahead of its slot), load 0.8, L = 8 | leaves every matching within 8 slots, readmitted after one report round with no stale grants | 8 ports: DOWN from the third cut slot (f + 2), RESYNC one slot after whole cells return and UP one 16-slot report round later, no grant answered idle after readmission, the other ports carried 440 cells against 432 in a run without the fault; 32 ports passed, UP one report round and one slot after RESYNC where the round ends on report B | `make test` (`test_top_discard[8-*]`), `make test-full` (`[32-*]`) |
+| Three lost headers (header errors and discarded cells in any order, every card phase) against two | three take the port DOWN in the header of the third one's slot and out of every matching, two never do | passed on both builds, 12 patterns of three and six of two; with use case 2's error rates plus a stray start-of-cell and a cut cell at one in 1,000 slots on every port, no port left UP over 10,000 slots at 8 ports (87 header, 82 stray and 83 cut faults, 1,523 reports dropped) and 2,500 at 32 ports | `make test` (`test_top_down_rule[8-*]`), `make test-full` (`[32-*]`) |
+| A PCS flag on word 1 or 2 of a cell cut late | counted in `PCS_ERRORS` | passed at 8 ports for card phases 0 and 1, and in the link_rx unit test at every flagged word | `make test` (`test_top_discard[8-pcs_flag_before_late_cut]`, `dv/unit/link_rx`) |
+| `VOQ_LIMIT` lowered below held estimates with grants in flight, around reports A and B, with write-offs, under load and raised and lowered again | no assertion, held Q kept until the next report, clamped reports counted in `PROTOCOL_ERRORS`, grants within the clamped occupancy | passed, 5 cases on both builds | `make test` (`test_top_voq_limit[8-*]`), `make test-full` (`[32-*]`) |
 | Credit with every egress held, 32 ports | each output takes exactly its limit per class | passed: every output took 5 class-0 and 3 class-1 cells, and every cell was delivered once after the drain | `make test-full` (`test_top_datapath[32-credit_with_egress_held]`) |
 | Report and grant of one VOQ in one slot across the grant count wrap | no lost slot, counts equal the tracker model | passed on both builds: every input granted in each of 160 tx slots while its count wrapped from 4095 to 0, no empty slot, RECONCILES and PROTOCOL_ERRORS equal to the tracker model | `make test` (`test_top_wrap`) |
 | Served cell lost to a header error | excess grants answered idle, none after the report's slot plus 2 | passed on both builds, with two grants charged after the report that removed their excess | `make test` (`test_top_errors[served_cell_header_lost]`) |
