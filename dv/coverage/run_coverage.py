@@ -35,7 +35,7 @@ TOP_SELECT = "not 32 and not model"
 BUILD_MARKER = ".coverage_build"
 SNAPSHOT = "tree"
 # The run builds and tests a copy of these, so edits to the work tree during the run change nothing
-SNAPSHOT_PARTS = ("rtl", "dv", "doc", "sw", "pytest.ini")
+SNAPSHOT_PARTS = ("rtl", "syn/pnr/asap7", "dv", "doc", "sw", "pytest.ini")
 RESULTS_GLOB = "*_results.xml"
 
 
@@ -168,7 +168,8 @@ def fresh_build(build):
 
 
 def snapshot_tree(build):
-    """Copy the RTL, the testbench and the register header into the build folder; the run uses this copy."""
+    """Copy the RTL, the ASAP7 register-file models, the testbench and the register header into the build folder;
+    the run uses this copy."""
     root = build / SNAPSHOT
     for part in SNAPSHOT_PARTS:
         source = REPO / part
