@@ -542,7 +542,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-Every row but csr was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time. The csr row comes from a layout on the earlier SDC, whose minimum input delay was 40 ps, so the hold slack that it gives at an input port is up to 20 ps more than the present SDC allows. It is also from release 1.0's RTL of csr, which has changed since (``HEADER_LOSSES`` and the bounded read index).
+Every row was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time.
 
 .. list-table::
    :header-rows: 1
@@ -669,16 +669,16 @@ Every row but csr was laid out on the present SDC, whose minimum input delay is 
      - 1.6
    * - csr
      - 8 ports
-     - 35,939
-     - 4,673.7
-     - +373.9
-     - +43.7
-     - +979.4
-     - +27.2
+     - 36,332
+     - 4,842.4
+     - +458.0
+     - +29.1
+     - +968.8
+     - +17.4
      - 0
      - 0
-     - 53
-     - 10.7
+     - 34
+     - 11.9
    * - auction
      - 4 ports
      - 21,927
@@ -730,7 +730,7 @@ A unit past 40,000 cells at 8 ports is laid out at 4 ports, as the requirements 
      - synthesis
      - 4 ports
    * - csr
-     - 32,203
+     - 32,450
      - synthesis
      - 8 ports
 
@@ -739,13 +739,13 @@ At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 9.6 GB for link_rx (10,268 um2) and 14.4 GB for slot_ctl (14,533 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than the two to four threads of earlier runs of the same units. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
+A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 9.6 GB for link_rx (10,268 um2), 11.9 GB for csr (11,351 um2) and 14.4 GB for slot_ctl (14,533 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than two to four threads on the same unit. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
 
 weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB, so weight is laid out at 4 ports.
 
-csr is laid out at 8 ports, because its 32,203 cells after synthesis are below the 40,000-cell limit. Its core is 10,952 um2, and its detailed routing took 39 minutes with three cores and 10.7 GB. The first detailed routing of csr was ended by the kernel for lack of memory at half of its first pass (9.3 GB), while xbar's router and a large simulator build ran beside it. It was taken on again from global routing, and its figures count only the final detailed routing. The auction at 4 ports (7,662 um2 of core) routed in 17 minutes with six cores and 8.2 GB.
+csr is laid out at 8 ports, because its 32,450 cells after synthesis are below the 40,000-cell limit, and its detailed routing took 21 minutes with six cores. The auction at 4 ports (7,662 um2 of core) routed in 17 minutes with six cores and 8.2 GB.
 
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,114 on 22,422 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 9,646 on 35,939 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,114 on 22,422 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 10,278 on 36,332 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 20 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. With 10 ps of hold uncertainty, the -10 ps output minimum lets a unit change an output 20 ps after its clock, which is the input minimum of the unit that receives it, so the hold budgets of two units meet. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 
@@ -799,6 +799,6 @@ Occupancy misses its target of 1.5 times the max-weight reference at every load.
 Figures on this RTL
 -------------------
 
-These figures were taken again on the RTL of this document: ``make timing-link_rx`` (link_rx with discarded cells in the run of lost headers and the PCS flags of a cell cut late), ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the commit layout at 8 ports (``make pnr PNR_UNITS=commit``), ``make synth SYNTH_TOPS=chx_top_8p``, the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
+These figures were taken again on the RTL of this document: ``make timing-link_rx`` (link_rx with discarded cells in the run of lost headers and the PCS flags of a cell cut late), ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every unit in the layout flow (``make pnr``), ``make synth SYNTH_TOPS=chx_top_8p``, the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
 
-These were not taken again and stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full``, the layouts of credit, csr and the auction, the whole 32-port ``make synth``, ``make gate-test``, ``make gate-reset`` and ``make gate-test-port``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
+These were not taken again and stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full``, the whole 32-port ``make synth``, ``make gate-test``, ``make gate-reset`` and ``make gate-test-port``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.

@@ -166,9 +166,9 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 | mc_track | -1,643.3 ps, missed, on the RTL before its last change (+271.7 ps at 8 ports) | not laid out |
 | credit | +440.5 ps | clean at both corners (8 ports) |
 | fence | +1,628.6 ps | clean at both corners (8 ports) |
-| csr | +458.2 ps | clean at both corners (8 ports), 40 ps input minimum, on release 1.0's RTL |
+| csr | +458.2 ps | clean at both corners (8 ports) |
 
-`make pnr` lays out link_rx and link_tx per port, and the other units at 8 ports except xbar, req_track, weight and the auction, which pass 40,000 cells at 8 ports in the layout flow's own synthesis and are laid out at 4 ports (doc/results.rst, Layout sizes). A layout is clean when every net is routed, the router leaves no DRC violation and no setup or hold slack is negative at WC or BC. The unit SDC takes 20 ps as the minimum input delay, the earliest change that the output budget of a neighbouring unit allows, so the hold budgets of two units meet (doc/results.rst, Layout). Every unit but csr is laid out on this SDC and on this RTL, and every one is clean. The layout of csr is clean on the earlier SDC, whose minimum input delay was 40 ps, and on release 1.0's RTL of that unit. The MC tracker has no layout. xbar, csr and the auction repair hold past zero by a margin in the unit table (20 ps for xbar, whose one output path moved by more than 5 ps between global and detailed routing, and 5 ps for the other two).
+`make pnr` lays out link_rx and link_tx per port, and the other units at 8 ports except xbar, req_track, weight and the auction, which pass 40,000 cells at 8 ports in the layout flow's own synthesis and are laid out at 4 ports (doc/results.rst, Layout sizes). A layout is clean when every net is routed, the router leaves no DRC violation and no setup or hold slack is negative at WC or BC. The unit SDC takes 20 ps as the minimum input delay, the earliest change that the output budget of a neighbouring unit allows, so the hold budgets of two units meet (doc/results.rst, Layout). Every unit in the table but the MC tracker is laid out on this SDC and on this RTL, and every layout is clean. The MC tracker has no layout. xbar, csr and the auction repair hold past zero by a margin in the unit table (20 ps for xbar, whose one output path moved by more than 5 ps between global and detailed routing, and 5 ps for the other two).
 
 `make synth` passed on both builds on release 1.0's RTL: at 8 ports +770.0 ps assembled over 583,096 cells, and at 32 ports +510.3 ps assembled over 4,123,839 cells, both with the worst path inside the auction. On this RTL `make synth SYNTH_TOPS=chx_top_8p` passes with +533.1 ps over 592,431 cells, with the worst path between units from slot_ctl to credit and the worst unit alone credit (+717.5 ps). The 32-port build was not synthesized whole on this RTL; its changed units csr and the auction stages were synthesized and timed alone, unplaced, and each meets.
 
@@ -178,7 +178,6 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 
 - Multicast is not in the top, because link_rx, link_tx, weight, commit, slot_ctl, credit, xbar, fence and csr do not carry MC yet; only the MC tracker is built, and the MC registers and headers are specified but not in the RTL.
 - commit misses 2,083 ps at 32 ports by 1,068.1 ps (`make timing-commit32`), because the second accept of one matching selects the forms of the next matching's first-grant requests in the next cycle (doc/results.rst, commit). Release 1.0's commit missed by 554.8 ps.
-- csr has no layout yet on the unit SDC with its 20 ps minimum input delay, and the MC tracker has none at all.
 - The MC tracker misses 2,083 ps at 32 ports by 1,643.3 ps (`make timing-mc_track32`, on its RTL before the last change), because the activation choice, the 64-way group select, the class choice and the group-table read select share one cycle.
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because both runs were ended by the kernel for lack of memory beside other builds (a run takes over 95 minutes and 4 GB).
 - The auction stage figures time the take-own and bidder flags as plain flops in the stage wrapper, where the unit now has reset flops, so only the whole-unit run would show their cost.
