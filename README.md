@@ -50,7 +50,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On a clean clone of this RTL with an empty HOME, `bash .ci/run` on the 8-core machine passed in 64 minutes while a 32-port synthesis and other runs shared the machine: `make lint` 168 s, `make elab` 272 s, `make test` 1,642 s (305 passed, 2 known failures: `occupancy[0.95]` and the link_rx late-cut PCS case), `make formal` 137 s, `make mutants` 665 s (54 of 54 rows pass, one waived on an equivalence proof) and `make coverage` 890 s. This misses the half-hour aim. The 32-port simulator build took 650 s in Verilator and 648 s of C++ with four jobs on the loaded machine. Its C++ had been bound by one 7 MB model function in which GCC's value numbering ran for over 1,250 s, and `dv/tb/runner.py` now caps the alias queries per load, which took that file to 35 s. The slowest 32-port cases ran behind that build for up to 22 minutes, and commit's unit test, which now builds at 8 and 32 ports, takes about 9 minutes in each of its planted-fault runs.
+On a clean clone of this RTL with an empty HOME, `bash .ci/run` on the 8-core machine passed in 40 minutes: `make lint` 233 s, `make elab` 121 s, `make test` 749 s (327 passed, 1 known failure: `occupancy[0.95]`), `make formal` 60 s, `make mutants` 408 s (57 of 57 rows pass, one waived on an equivalence proof) and `make coverage` 835 s (99.8% of source lines, 99.9% of line points and 99.3% of branch points, every unit at 92.5% or more). This misses the half-hour aim. The 32-port simulator build took 161 s in Verilator and 400 s of C++ with four jobs. `dv/tb/runner.py` caps GCC's alias queries per load, which keeps the 32-port top's largest C++ file from binding that build, and commit's unit test builds at 8 and 32 ports in each of its planted-fault runs.
 
 The simulators make public only the top module and the signals listed in `dv/tb/public.vlt`, so a test that reaches a signal below the top must add it there. `make test` ends by printing each build's Verilator and C++ times. `dv/formal/run.sh` runs the proofs and the planted faults of the proofs at the same time, up to half the core count, each with its own time limit.
 
@@ -134,8 +134,8 @@ Sustained figures are from the 8-port top on the diagonal pattern, in which each
 | Consecutive matchings on the last credit of an output class and on the last cell of a VOQ | the second matching's edge dropped, no grant past the credit limit, no second grant, no empty slot | 8 ports: passed, 16 and 14 cases of each kind; a copy of commit whose flags always take the form for no grant of the matching before fails both (its credit and commit checkers fire). 32 ports not run | `make test` (`test_top_commit_overlap[8-*]`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 54 rows, all run on this RTL: 53 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). Five commit rows whose lines the two-matching commit removed left the table and five were drawn from its changed lines, one auction row left and one was drawn, and four rows were drawn from the MC tracker | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on this RTL: 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; commit and the MC tracker 100%); 29 of 29 cover properties and every functional bin hit; 890 s with 8 jobs | `make coverage` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 57 rows, all run on this RTL: 56 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). Three rows were drawn from link_rx's new lines for discarded cells and late-cut PCS flags | `make mutants` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on this RTL: 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; link_rx, commit and the MC tracker 100%); every cover property and functional bin hit; 835 s with 8 jobs | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 16 planted faults of `dv/formal/faults.txt` give a counterexample.
 
