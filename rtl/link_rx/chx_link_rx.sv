@@ -111,6 +111,7 @@ module chx_link_rx
   logic window_good_seen_q;
 
   // Events
+  logic cut_seen_q;
   framing_events_t framing_seen_q;
   framing_events_t framing_slot_count;
   framing_events_t framing_backlog_q;
@@ -370,7 +371,7 @@ module chx_link_rx
 
   // Consecutive slots with a header error or a discarded cell
   always_comb begin
-    slot_discarded = !cell_enters && (framing_seen_q != '0 || frame_framing_error);
+    slot_discarded = !cell_enters && (cut_seen_q || frame_cut);
     if (!pcs_rx_link_up) begin
       header_bad_run_next = '0;
     end else if (!cell_enters && !slot_discarded) begin
@@ -420,6 +421,17 @@ module chx_link_rx
     end else begin
       window_bad_seen_q  <= window_bad_seen_q || window_bad;
       window_good_seen_q <= window_good_seen_q || window_good;
+    end
+  end
+
+  // Cells cut since the last slot boundary, by framing or by the link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_seen_q <= 1'b0;
+    end else if (slot_boundary) begin
+      cut_seen_q <= 1'b0;
+    end else if (frame_cut) begin
+      cut_seen_q <= 1'b1;
     end
   end
 

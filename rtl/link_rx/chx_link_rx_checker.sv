@@ -37,8 +37,8 @@ module chx_link_rx_checker
   phase_t       cycles_since_reset_q;
 
   logic         pin_word;
-  logic         pin_framing_error;
-  logic         framing_in_slot_q;
+  logic         pin_cut;
+  logic         cut_in_slot_q;
   logic         slot_lost;
   logic         run_cleared;
   logic   [1:0] lost_history_q;
@@ -57,24 +57,23 @@ module chx_link_rx_checker
     end
   end
 
-  // Framing errors and lost headers seen from the pins
+  // Cuts and lost headers seen from the pins
   always_comb begin
     pin_word = pcs_rx_link_up && pcs_rx_valid;
-    pin_framing_error = frame_active_q && (!pin_word || pcs_rx_sop) && pcs_rx_link_up;
-    slot_lost = pcs_rx_link_up &&
-        (cell_enters ? !header_ok : framing_in_slot_q || pin_framing_error);
+    pin_cut = frame_active_q && (!pin_word || pcs_rx_sop);
+    slot_lost = pcs_rx_link_up && (cell_enters ? !header_ok : cut_in_slot_q || pin_cut);
     run_cleared = !pcs_rx_link_up || (cell_enters && header_ok);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      framing_in_slot_q <= 1'b0;
-      lost_history_q    <= '0;
+      cut_in_slot_q  <= 1'b0;
+      lost_history_q <= '0;
     end else if (slot_boundary) begin
-      framing_in_slot_q <= 1'b0;
-      lost_history_q    <= {lost_history_q[0], slot_lost};
+      cut_in_slot_q  <= 1'b0;
+      lost_history_q <= {lost_history_q[0], slot_lost};
     end else begin
-      framing_in_slot_q <= framing_in_slot_q || pin_framing_error;
+      cut_in_slot_q <= cut_in_slot_q || pin_cut;
     end
   end
 
