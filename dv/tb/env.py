@@ -32,7 +32,8 @@ from tb import crc
 from tb.apb import COUNTER_NAMES, ApbMaster, RegisterMap
 from tb.funcov import FunctionalCoverage
 from tb.linecard import LineCard
-from tb.pcs import FRAMING_CUT, FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER, PcsPort
+from tb.pcs import (FRAMING_CUT, FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, LINK_DOWN, LINK_SILENT, PCS_HEADER,
+                    PcsPort)
 
 CLOCK_PS = 2084
 RESET_CYCLES = 8
@@ -495,7 +496,7 @@ class Env:
                 sop |= bit
             if word.error:
                 error |= bit
-            if pcs.link_up:
+            if pcs.link_up and not word.link_drop:
                 link_up |= bit
             words.append(word.data)
         if cycle == 0 and cell_now:
@@ -654,7 +655,8 @@ class Env:
         """Data cells the environment destroyed on the uplink: {(source, seq): reason}.
 
         Uplink header bit errors and PCS errors on word 0 make a header error, framing faults a framing
-        error, and a cell sent while link_up is low or the link is silent never reaches the fabric."""
+        error, and a cell sent while link_up is low or the link is silent never reaches the fabric. A cell
+        cut by link_up low is lost as one sent while link_up is low, unless it was cut late."""
         reasons = {
             HEADER_BIT: "header error",
             PCS_HEADER: "header error",
@@ -663,6 +665,7 @@ class Env:
             FRAMING_CUT: "framing",
             LINK_DOWN: "link down",
             LINK_SILENT: "link silent",
+            LINK_CUT: "link down",
         }
         by_slot = {}
         for card in self.cards:
@@ -676,7 +679,8 @@ class Env:
                     continue
                 # Skip a cell cut after its slot has begun, as it still reaches the crossbar marked
                 frame = taken.get(injection.slot)
-                if injection.kind in (FRAMING_GAP, FRAMING_SOP, FRAMING_CUT) and frame and frame.source == (injection.slot, 0):
+                cuts = (FRAMING_GAP, FRAMING_SOP, FRAMING_CUT, LINK_CUT)
+                if injection.kind in cuts and frame and frame.source == (injection.slot, 0):
                     continue
                 key = by_slot.get((injection.port, injection.slot))
                 if key is not None:

@@ -23,10 +23,11 @@ FRAMING_SOP = "framing_sop"  # start-of-cell also on word 2 (or the word named):
 FRAMING_CUT = "framing_cut"  # valid low from word 1 (or the word named) to the cell's end: the cell ends early
 LINK_DOWN = "link_down"  # cell sent while link_up is low: the PCS presents no valid word, the cell is lost
 LINK_SILENT = "link_silent"  # cell built while sending is off: link_up stays high, no word reaches the pins
+LINK_CUT = "link_cut"  # link_up low for word 1 (or the word named) only, valid low after it: cut, no framing error
 UPLINK_KINDS = (HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, FRAMING_CUT, LINK_DOWN,
-                LINK_SILENT)
+                LINK_SILENT, LINK_CUT)
 # Kinds that a schedule call may aim at one word
-WORD_KINDS = (PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, FRAMING_CUT)
+WORD_KINDS = (PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, FRAMING_CUT, LINK_CUT)
 
 # Injection kind on the downlink, applied before the card reads the cell
 DOWN_HEADER_BIT = "down_header_bit"
@@ -35,6 +36,7 @@ DOWN_HEADER_BIT = "down_header_bit"
 # the cell; a later cut is forwarded marked (interface specification, Receive and alignment)
 FRAMING_GAP_WORD = 1
 FRAMING_SOP_WORD = 2
+LINK_CUT_WORD = 1
 
 
 @dataclass
@@ -53,14 +55,16 @@ class Frame:
     """Words the fabric takes as one cell: from a start-of-cell to four words or to a cut.
 
     `slot` is the slot its word 0 aligns to, `source` the card slot and word it began with, `cut` the
-    word at which a gap or start-of-cell cut it (None when whole), `late` whether the cut came in or after
-    the first cycle of its slot, and `words` its words with those from the cut on zero."""
+    word at which a gap, a start-of-cell or link_up low cut it (None when whole), `late` whether the cut came
+    in or after the first cycle of its slot, `words` its words with those from the cut on zero, and `by_link`
+    whether link_up low made the cut, which is no framing error."""
 
     slot: int
     source: tuple
     cut: int
     late: bool
     words: list
+    by_link: bool = False
 
     @property
     def takes_slot(self):
@@ -81,6 +85,7 @@ class UplinkWord:
     sop: int
     error: int
     data: bytes
+    link_drop: int = 0
 
 
 IDLE_WORD = bytes(crc.WORD_BYTES)
@@ -101,8 +106,10 @@ class PcsPort:
       errors_enabled: random faults are drawn only while this is True.
     One-shot faults: ``schedule(slot, kind)`` hits the cell entering in that slot (uplink kinds) or the
     downlink cell of that tx slot (DOWN_HEADER_BIT); ``schedule(slot, kind, word)`` places a framing
-    fault or a payload PCS flag on word 1, 2 or 3. Cells hit by a framing fault are kept in ``framed`` ({slot: (words,
-    flags)}) for the receive model of ``framing_outcome``.
+    fault, a link cut or a payload PCS flag on word 1, 2 or 3. Cells hit by a framing fault or a link cut
+    are kept in ``framed`` ({slot: (words, flags)}, flags as on the pins) for the receive model of
+    ``framing_outcome``. A link cut drives pcs_rx_link_up low in the cycle of its word alone, through
+    ``UplinkWord.link_drop``, while the word itself stays on the pins with valid high.
     """
 
     def __init__(self, port, phase, rng):
@@ -124,13 +131,15 @@ class PcsPort:
         self.first_load_slot = None
         self._words = None
         self._flags = None
+        self._link_cut = None
         self._down_words = []
 
     def schedule(self, slot, kind, word=None):
         """Inject fault `kind` into the cell of `slot` (entering slot on the uplink, tx slot on the downlink);
         `word` picks the word of a framing fault or a payload PCS flag."""
         if word is not None and kind not in WORD_KINDS:
-            raise ValueError(f"port {self.port}: only a framing fault or a payload PCS flag takes a word, not {kind}")
+            raise ValueError(f"port {self.port}: only a framing fault, a link cut or a payload PCS flag takes a word, "
+                             f"not {kind}")
         if word is not None and not 1 <= word < crc.CELL_WORDS:
             raise ValueError(f"port {self.port}: framing fault on word {word}, expected 1 to 3")
         self.scheduled.setdefault(slot, []).append((kind, word))
@@ -164,6 +173,7 @@ class PcsPort:
     def load_cell(self, slot, cell, cell_type):
         """Serialize the cell entering in `slot`, applying the faults due for it."""
         flags = [[1, 1 if word == 0 else 0, 0] for word in range(crc.CELL_WORDS)]
+        link_cut = None
         if not self.link_up:
             self.injections.append(Injection(slot, self.port, LINK_DOWN, cell_type, 0))
             self._words = None
@@ -191,12 +201,18 @@ class PcsPort:
                 detail = FRAMING_GAP_WORD if word is None else word
                 for cut in range(detail, crc.CELL_WORDS):
                     flags[cut][0] = 0
+            elif kind == LINK_CUT:
+                detail = LINK_CUT_WORD if word is None else word
+                link_cut = detail if link_cut is None else min(link_cut, detail)
+                for cut in range(detail + 1, crc.CELL_WORDS):
+                    flags[cut][0] = 0
             else:
                 raise ValueError(f"port {self.port}: unknown uplink fault {kind}")
             self.injections.append(Injection(slot, self.port, kind, cell_type, detail))
         self._words = crc.cell_words(cell)
         self._flags = flags
-        if any(not valid or (sop and word) for word, (valid, sop, _) in enumerate(flags)):
+        self._link_cut = link_cut
+        if link_cut is not None or any(not valid or (sop and word) for word, (valid, sop, _) in enumerate(flags)):
             self.framed[slot] = (self._words, flags)
         self.loaded += 1
         if self.first_load_slot is None:
@@ -207,9 +223,10 @@ class PcsPort:
         if self._words is None:
             return SILENT
         valid, sop, error = self._flags[word_index]
+        link_drop = int(word_index == self._link_cut)
         if not valid:
-            return UplinkWord(0, 0, 0, IDLE_WORD)
-        return UplinkWord(1, sop, error, self._words[word_index])
+            return UplinkWord(0, 0, 0, IDLE_WORD, link_drop)
+        return UplinkWord(1, sop, error, self._words[word_index], link_drop)
 
     def stop(self):
         """Drop the loaded cell, as a link that went quiet."""
@@ -226,8 +243,9 @@ class PcsPort:
 
     def framing_outcome(self):
         """Delineate the uplink around every cell in ``framed`` as the receive link must, and return
-        (frames by the slot they take, every cut frame). A run of framed cells is replayed from the whole
-        cell before it to the whole cell after it."""
+        (frames by the slot they take, every frame cut by a framing error). A frame cut by link_up low is
+        never in the second list, and it takes its slot only when cut late. A run of framed cells is replayed
+        from the whole cell before it to the whole cell after it."""
         taken = {}
         cut = []
         slots = sorted(self.framed)
@@ -242,7 +260,7 @@ class PcsPort:
                     if frame.slot in taken:
                         raise ValueError(f"port {self.port}: two frames take slot {frame.slot}")
                     taken[frame.slot] = frame
-                if frame.cut is not None:
+                if frame.cut is not None and not frame.by_link:
                     cut.append(frame)
             index = last + 1
         return taken, cut
@@ -250,22 +268,28 @@ class PcsPort:
     def _delineate(self, first_slot, last_slot):
         frames = []
         current = None
+        link_cuts = {}
+        for injection in self.injected(LINK_CUT):
+            link_cuts[injection.slot] = min(injection.detail, link_cuts.get(injection.slot, injection.detail))
 
         # Close the open frame at a cut
-        def close(word_index, cycle):
+        def close(word_index, cycle, by_link):
             slot, source, words = current
             late = cycle >= crc.CELL_WORDS * slot
             words = words + [IDLE_WORD] * (crc.CELL_WORDS - word_index)
-            frames.append(Frame(slot, source, word_index, late, words))
+            frames.append(Frame(slot, source, word_index, late, words, by_link))
 
         for cell_slot in range(first_slot, last_slot + 1):
             words, flags = self.framed.get(cell_slot, (None, None))
             for word_index in range(crc.CELL_WORDS):
                 valid, sop = (1, int(word_index == 0)) if flags is None else flags[word_index][:2]
+                # Ignore a word sent while link_up is low
+                link_drop = link_cuts.get(cell_slot) == word_index
+                valid = valid and not link_drop
                 data = words[word_index] if words is not None else None
                 cycle = self.word_cycle(cell_slot, word_index)
                 if current is not None and not (valid and not sop):
-                    close(len(current[2]), cycle)
+                    close(len(current[2]), cycle, link_drop)
                     current = None
                 if valid and sop:
                     current = (-(-(cycle + 2) // crc.CELL_WORDS), (cell_slot, word_index), [])
