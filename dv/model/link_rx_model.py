@@ -101,6 +101,7 @@ class LinkRxModel:
         self.clear_threshold = clear_threshold
         self.cells = []
         self.framing_cycles = []
+        self.link_cut_cycles = []
         self._delineate()
         self.slots = stream.cycles // 4 + 2
         self.presented = {}
@@ -123,6 +124,8 @@ class LinkRxModel:
                 current.cut_index = len(current.words)
                 if s.link_up[c]:
                     self.framing_cycles.append(c)
+                else:
+                    self.link_cut_cycles.append(c)
                 current = None
             if sop:
                 current = ModelCell(start=c, words=[s.data[c]], pcs=[s.error[c]])
@@ -229,6 +232,7 @@ class LinkRxModel:
             self.degraded_steps.append((cycle, degraded))
         self.degraded_cycles = [cycle for cycle, _ in self.degraded_steps]
         # Link status loaded at each boundary 4s - 1 for slot s
+        cut_cycles = sorted(self.framing_cycles + self.link_cut_cycles)
         missing = 0
         header_run = 0
         for s in range(1, self.slots):
@@ -237,12 +241,13 @@ class LinkRxModel:
             link_up = self._link_up_at(boundary)
             sop_seen = self._sop_in(boundary - 4, boundary - 1)
             missing = 0 if (not link_up or sop_seen) else min(FRAMING_LOSS_SLOTS, missing + 1)
-            # Count a discarded cell as a lost header: no cell entered and a cut ended in cycles 4s - 4 to 4s - 1
+            # Count a discarded cell as a lost header: no cell entered and a framing error or link_up low cut a
+            # cell in cycles 4s - 4 to 4s - 1
             if not link_up:
                 header_run = 0
             elif s in self.presented:
                 header_run = 0 if e.header_ok else min(HDR_LOSS_SLOTS, header_run + 1)
-            elif self._framing_in(boundary - 3, boundary):
+            elif self._cut_in(cut_cycles, boundary - 3, boundary):
                 header_run = min(HDR_LOSS_SLOTS, header_run + 1)
             # The degraded flag at the boundary follows the window pulses of earlier cycles
             degraded = self._degraded_before(boundary)
@@ -256,9 +261,10 @@ class LinkRxModel:
                 | (self.window_verdicts.get(s, (0, 0))[1] << LINK_WINDOW_GOOD)
             )
 
-    def _framing_in(self, first, last):
-        index = bisect.bisect_left(self.framing_cycles, first)
-        return index < len(self.framing_cycles) and self.framing_cycles[index] <= last
+    @staticmethod
+    def _cut_in(cycles, first, last):
+        index = bisect.bisect_left(cycles, first)
+        return index < len(cycles) and cycles[index] <= last
 
     def _degraded_before(self, cycle):
         index = bisect.bisect_left(self.degraded_cycles, cycle)

@@ -1,11 +1,12 @@
-"""Receive model: run of lost headers and PCS flags on cut cells."""
+"""Receive model: run of lost headers, link cuts and PCS flags on cut cells."""
 
 import random
 
 import numpy as np
 
 from model.cell_format import CELL_DATA, PAYLOAD_DATA_BYTES, UP_FIELDS, build_cell, data_payload, flip_bit, pack_fields
-from model.link_rx_model import EV_FRAMING, EV_PCS, LINK_FRAMING_LOST, LINK_HEADER_LOST, LinkRxModel, PinStream
+from model.link_rx_model import (EV_FRAMING, EV_PCS, LINK_FRAMING_LOST, LINK_HEADER_LOST, LINK_UP, LinkRxModel,
+                                  PinStream)
 from tb import pcs as pcs_model
 
 CYCLES = 4 * 48
@@ -24,9 +25,16 @@ def lost_slots(model):
     return [slot for slot in range(model.slots) if model.expect[slot].link >> LINK_HEADER_LOST & 1]
 
 
+def put_link_cut(stream, cell, start, word=1):
+    """Put words 0 to `word` of `cell` from cycle `start` with link_up low in the cycle of `word` alone."""
+    stream.put_cell(start, cell, words=word + 1)
+    stream.set_link(start + word, start + word + 1, 0)
+
+
 def put_plan(stream, rng, plan, first_slot, phase=0):
     """Put one cell a slot from `first_slot`: G whole, B header CRC error, D cut after word 0, S cut after
-    word 0 by a stray start-of-cell whose fragment the next cell cuts, x nothing."""
+    word 0 by a stray start-of-cell whose fragment the next cell cuts, C cut by link_up low on word 1,
+    x nothing."""
     for offset, symbol in enumerate(plan):
         slot = first_slot + offset
         start = word0_cycle(slot, phase)
@@ -40,6 +48,8 @@ def put_plan(stream, rng, plan, first_slot, phase=0):
         elif symbol == "S":
             stream.put_cell(start, cell)
             stream.sop[start + 1] = 1
+        elif symbol == "C":
+            put_link_cut(stream, cell, start)
 
 
 def test_discarded_cells_take_the_run():
@@ -140,4 +150,108 @@ def test_cut_fault_agrees_with_receive_model():
                 if word == 1:
                     assert cell is None, f"{where} slot {slot}: a cell cut after word 0 took its slot"
             if word == 1:
+                assert lost_slots(model) == [7], f"{where}: header_lost in slots {lost_slots(model)}"
+
+
+def test_link_cuts_take_the_run():
+    """Every cell cut by link_up low on word 1 at card phases 1 to 3, with link_up high in every other cycle:
+    each slot counts as a lost header, so header_lost is raised from the slot of the third cut cell and the
+    first whole cell clears it. The cuts count no framing error and no event, so the error window takes no
+    place for them, and the missing start-of-cell rule never fires."""
+    rng = random.Random(9)
+    for phase in (1, 2, 3):
+        stream = PinStream(CYCLES)
+        put_plan(stream, rng, "GGG" + "C" * 20 + "G" * 10, 4, phase)
+        model = LinkRxModel(stream)
+        where = f"phase {phase}"
+        print(f"{where}: header_lost in slots {lost_slots(model)}, link cuts in cycles {model.link_cut_cycles[:3]} ...")
+        assert lost_slots(model) == list(range(9, 27)), f"{where}: header_lost in slots {lost_slots(model)}"
+        assert model.framing_cycles == [], f"{where}: framing errors in cycles {model.framing_cycles}"
+        assert model.link_cut_cycles == [word0_cycle(slot, phase) + 1 for slot in range(7, 27)], (
+            f"{where}: link cuts in cycles {model.link_cut_cycles}")
+        busy = [slot for slot in range(7, 27) if model.expect[slot].events or slot in model.presented]
+        assert not busy, f"{where}: cut slots {busy} took a cell or an event"
+        framing_lost = [slot for slot in range(6, 37) if model.expect[slot].link >> LINK_FRAMING_LOST & 1]
+        assert not framing_lost, f"{where}: framing_lost in slots {framing_lost}"
+        link_down = [slot for slot in range(1, 37) if not model.expect[slot].link >> LINK_UP & 1]
+        assert not link_down, f"{where}: link_up low at the boundary of slots {link_down}"
+
+
+def test_link_cut_word_and_phase():
+    """A run of cells cut by link_up low on word k at card phase p, with word k in cycle 4s - 2 - p + k. Before
+    cycle 4s - 1 the cell is discarded and the run reaches three. In cycle 4s - 1 the drop is at the boundary,
+    which shows link_up low and clears the run. From cycle 4s on the cell enters cut late with its good
+    header, which clears the run."""
+    rng = random.Random(10)
+    for phase in range(4):
+        for word in (1, 2, 3):
+            stream = PinStream(CYCLES)
+            put_plan(stream, rng, "GGG", 4, phase)
+            for slot in range(7, 17):
+                put_link_cut(stream, data_cell(rng), word0_cycle(slot, phase), word)
+            put_plan(stream, rng, "G" * 10, 17, phase)
+            model = LinkRxModel(stream)
+            offset = -2 - phase + word
+            where = f"phase {phase} word {word} (cycle 4s{offset:+d})"
+            lost = list(range(9, 17)) if offset < -1 else []
+            assert lost_slots(model) == lost, f"{where}: header_lost in slots {lost_slots(model)}, expected {lost}"
+            entered = [slot for slot in range(7, 17) if slot in model.presented]
+            assert entered == (list(range(7, 17)) if offset >= 0 else []), f"{where}: cells took slots {entered}"
+            link_down = [slot for slot in range(7, 17) if not model.expect[slot].link >> LINK_UP & 1]
+            assert link_down == (list(range(7, 17)) if offset == -1 else []), f"{where}: link_up low in {link_down}"
+            assert model.framing_cycles == [], f"{where}: framing errors in cycles {model.framing_cycles}"
+            print(f"{where}: header_lost in slots {lost_slots(model)}")
+
+
+def test_link_cuts_mixed_with_lost_headers():
+    """Link cuts join header errors and framing cuts in one run. A slot with no cell and no cut leaves the run
+    as it is, and a good header clears it."""
+    rng = random.Random(11)
+    cases = (("GCBCG", [7]), ("GCDCG", [7]), ("GDCBG", [7]), ("GCCGCCG", []), ("GCxCxDG", [9]), ("GBCxG", []),
+             ("GCxxCxxCG", [11]))
+    for phase in (1, 2, 3):
+        for plan, lost in cases:
+            stream = PinStream(CYCLES)
+            put_plan(stream, rng, plan, 4, phase)
+            model = LinkRxModel(stream)
+            seen = lost_slots(model)
+            assert seen == lost, f"phase {phase} plan {plan}: header_lost in slots {seen}, expected {lost}"
+            framing = len(model.framing_cycles)
+            assert framing == plan.count("D"), f"phase {phase} plan {plan}: {framing} framing errors"
+
+
+def test_link_cut_fault_agrees_with_receive_model():
+    """The PCS model's link cut at every card phase and word, driven with its per-cycle link level: both models
+    take the same slots, neither counts a framing error, and the receive model sees one link cut a cell. A
+    cut on word 1 at phases 1 to 3 raises header_lost in the slot of the third cut cell."""
+    rng = random.Random(12)
+    for phase in range(4):
+        for word in (1, 2, 3):
+            port = pcs_model.PcsPort(0, phase, np.random.Generator(np.random.PCG64(phase)))
+            stream = PinStream(4 * 16)
+            for slot in range(2, 12):
+                cell = data_cell(rng)
+                if slot in (5, 6, 7):
+                    port.schedule(slot, pcs_model.LINK_CUT, word)
+                port.load_cell(slot, cell, CELL_DATA)
+                for index in range(4):
+                    pins = port.uplink_word(index)
+                    cycle = port.word_cycle(slot, index)
+                    stream.valid[cycle], stream.sop[cycle] = pins.valid, pins.sop
+                    stream.link_up[cycle] = int(port.link_up and not pins.link_drop)
+                    stream.data[cycle] = int.from_bytes(pins.data, "little")
+            model = LinkRxModel(stream)
+            taken, cut = port.framing_outcome()
+            where = f"card phase {phase}, link cut on word {word}"
+            assert cut == [] and model.framing_cycles == [], f"{where}: framing cuts {cut}, {model.framing_cycles}"
+            drops = [port.word_cycle(slot, word) for slot in (5, 6, 7)]
+            assert model.link_cut_cycles == drops, f"{where}: link cuts in {model.link_cut_cycles}, expected {drops}"
+            assert len(port.injected(pcs_model.LINK_CUT)) == 3, f"{where}: injections {port.injections}"
+            for slot in (5, 6, 7):
+                frame, cell = taken.get(slot), model.presented.get(slot)
+                assert (frame is None) == (cell is None), f"{where} slot {slot}: PCS model {frame}, receive model {cell}"
+                if frame is not None:
+                    assert frame.by_link and frame.late and frame.cut == cell.cut_index == word, (
+                        f"{where} slot {slot}: PCS model frame {frame.cut, frame.late}, receive model {cell.cut_index}")
+            if word == 1 and phase > 0:
                 assert lost_slots(model) == [7], f"{where}: header_lost in slots {lost_slots(model)}"
