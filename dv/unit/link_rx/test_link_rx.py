@@ -5,6 +5,7 @@ payload verdict and the event pulses with the reference model in dv/model/link_r
 the point of the test directly (counts, slots, flags) from the stream it built.
 """
 
+import itertools
 import random
 from pathlib import Path
 
@@ -16,6 +17,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from model.cell_format import (
     CELL_DATA,
     CELL_IDLE,
+    CELL_WORDS,
     PAYLOAD_DATA_BYTES,
     UP_FIELDS,
     build_cell,
@@ -55,6 +57,7 @@ CLOCK_PERIOD_NS = 2
 RESET_CYCLES = 3
 WATCHDOG_MARGIN = 64
 MAX_REPORTED = 8
+LOST_HEADER_RUN = 3
 PORT = 0
 OUTPUTS = [
     "rx_xbar_word",
@@ -729,6 +732,236 @@ async def header_lost_discarded(dut):
     discarded_runs = sum(1 for slot in expected if kinds.get(slot) == "D")
     assert discarded_runs >= 10, f"port {PORT}: {discarded_runs} header_lost slots ended by a discarded cell"
     dut._log.info(f"header_lost_discarded: header_lost in {len(expected)} slots")
+    watch.cancel()
+
+
+def put_link_cut(stream, start, cell, word, rest=False):
+    """Put `cell` from cycle `start` with pcs_rx_link_up low in the cycle of word `word`. The words after it
+    stay on the pins, without a start-of-cell, only with `rest`."""
+    stream.put_cell(start, cell, words=CELL_WORDS if rest else word + 1)
+    stream.set_link(start + word, start + word + 1, 0)
+
+
+def lost_header_slots(slots, entered, cut_cycles, link_low):
+    """Slots whose link status shows header_lost by the rule of the run of lost headers.
+
+    `entered` maps each slot whose cell entered to its header verdict, `cut_cycles` holds every cut by a
+    framing error or by the link, and `link_low` every cycle with pcs_rx_link_up low."""
+    lost = []
+    run = 0
+    for slot in range(slots):
+        boundary = 4 * slot - 1
+        if boundary in link_low:
+            run = 0
+        elif slot in entered:
+            run = 0 if entered[slot] else min(LOST_HEADER_RUN, run + 1)
+        elif any(boundary - 3 <= cycle <= boundary for cycle in cut_cycles):
+            run = min(LOST_HEADER_RUN, run + 1)
+        if run == LOST_HEADER_RUN:
+            lost.append(slot)
+    return lost
+
+
+@cocotb.test()
+async def header_lost_link_cut(dut):
+    """A cell cut by pcs_rx_link_up low before its slot counts in the run of lost headers as a discarded
+    cell, at every card phase and on every word that cuts before the slot, alone and in every order of
+    runs of two and three with framing cuts and header errors. A link cut is no framing error. A slot with
+    neither a cell nor a cut holds the run, also when the link drops between cells, and the link low at
+    the boundary clears it. A cell cut by the link after its slot began is judged by its header, and its
+    cut counts for the next slot when no cell enters there."""
+    rng = random.Random(27)
+    # G good, B CRC-16 error, D framing cut before the slot, C link cut before the slot, W link cut on word 1
+    # with no word after it, F stray start-of-cell on word 1 with the fragment cut by the link, K link low at
+    # the boundary, L and M good and bad header cut by the link after the slot began, n link low between
+    # cells, x nothing
+    patterns = {}
+    for phase in range(4):
+        kinds = "CDB" + ("F" if phase >= 2 else "")
+        groups = []
+        if phase:
+            for length in (3, 2):
+                groups += ["".join(run) + "G" for run in itertools.product(kinds, repeat=length)
+                           if set(run) & {"C", "F"}]
+            # At phase 3 the link low at the boundary also drops word 0 of the next cell
+            groups += ["WWWWWWG", "CnCCG", "CxCxCG", "CCnG", "CGCCG", "CCK" + "x" * (phase == 3) + "CCG"]
+        if phase <= 1:
+            groups += ["BBKBBG", "LxBBG", "MxDG", "BnBBG", "DDLG", "BBMG", "MBBG", "LnBG"]
+        patterns[phase] = "G" + "".join(groups)
+    cycles = 4 * (sum(len(pattern) + 4 for pattern in patterns.values()) + 8)
+    watch = start_clock(dut, "header_lost_link_cut", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    kinds = {}
+    entered = {}
+    framing_cycles = []
+    link_cycles = []
+    cut_words = {phase: itertools.cycle(range(1, phase + 1)) for phase in range(1, 4)}
+    words_cut = set()
+    slot = 3
+
+    # Place each symbol at its slot
+    for phase, pattern in patterns.items():
+        for index, symbol in enumerate(pattern):
+            start = 4 * slot - 2 - phase
+            cell = random_data_cell(rng)
+            bad_cell = flip_bit(cell, rng.randrange(16 * 8))
+            rest = bool(rng.randrange(2))
+            if symbol in "GB":
+                stream.put_cell(start, cell if symbol == "G" else bad_cell)
+                entered[slot] = symbol == "G"
+            elif symbol == "D":
+                words = rng.randrange(1, min(3, phase + 1) + 1)
+                stream.put_cell(start, cell, words=words)
+                framing_cycles.append(start + words)
+            elif symbol == "C":
+                word = next(cut_words[phase])
+                put_link_cut(stream, start, cell, word, rest)
+                link_cycles.append(start + word)
+                words_cut.add((phase, word))
+            elif symbol == "W":
+                put_link_cut(stream, start, cell, 1)
+                link_cycles.append(start + 1)
+            elif symbol == "F":
+                stream.put_cell(start, cell, words=CELL_WORDS if rest else 3)
+                stream.sop[start + 1] = 1
+                stream.set_link(start + 2, start + 3, 0)
+                framing_cycles.append(start + 1)
+                link_cycles.append(start + 2)
+            elif symbol == "K":
+                if phase == 3:
+                    assert pattern[index + 1] == "x", "the next cell at phase 3 loses its word 0"
+                    stream.put_cell(start, cell)
+                    stream.set_link(4 * slot - 1, 4 * slot, 0)
+                    entered[slot] = True
+                else:
+                    put_link_cut(stream, start, cell, phase + 1, rest)
+                    link_cycles.append(4 * slot - 1)
+            elif symbol in "LM":
+                assert phase in (0, 1), "a cut after the slot began needs card phase 0 or 1"
+                word = 2 + rng.randrange(2) if phase == 0 else 3
+                put_link_cut(stream, start, cell if symbol == "L" else bad_cell, word, rest)
+                link_cycles.append(start + word)
+                entered[slot] = symbol == "L"
+            elif symbol == "n":
+                cycle = rng.randrange(max(4 * slot - 4, 4 * slot - 2 - phase), 4 * slot - 1)
+                stream.set_link(cycle, cycle + 1, 0)
+            kinds[slot] = symbol
+            slot += 1
+        slot += 4
+    assert 4 * slot + 16 <= cycles
+    assert words_cut == {(phase, word) for phase in range(1, 4) for word in range(1, phase + 1)}
+    dut._log.info(f"header_lost_link_cut: {len(kinds)} slots, {len(link_cycles)} link cuts, "
+                  f"{len(framing_cycles)} framing cuts")
+    model, observed = await run_stream(dut, stream, "header_lost_link_cut")
+    assert sorted(model.framing_cycles) == sorted(framing_cycles), "model and stimulus disagree on the framing errors"
+
+    # Only framing cuts pulse framing_error
+    framing_slots = events_in(observed, EV_FRAMING)
+    expected_framing = sorted(cycle // 4 for cycle in framing_cycles)
+    assert framing_slots == expected_framing, (
+        f"port {PORT}: framing_error pulses for slots {framing_slots}, expected {expected_framing}")
+    for slot, symbol in kinds.items():
+        present = bit(slot_values(observed, slot, "rx_slot_cell"), RX_CELL_PRESENT)
+        assert present == int(slot in entered), f"slot {slot} port {PORT}: {symbol} slot has present {present}"
+
+    # Apply the run rule slot by slot
+    slots = len(observed) // 4
+    link_low = {cycle for cycle in range(cycles) if not stream.link_up[cycle]}
+    expected = lost_header_slots(slots, entered, framing_cycles + link_cycles, link_low)
+    lost = [s for s in range(slots) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
+    assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
+    link_ended = [slot for slot in expected if kinds.get(slot) in ("C", "W", "F")]
+    assert len(link_ended) >= 40, f"port {PORT}: {len(link_ended)} header_lost slots ended by a link cut"
+    dut._log.info(f"header_lost_link_cut: header_lost in {len(expected)} slots, {len(link_ended)} ended by a link cut")
+    watch.cancel()
+
+
+@cocotb.test()
+async def link_cut_window(dut):
+    """Cells cut by the link before their slot take no place in the error window and are no errors. Two
+    windows of cells with many link cuts among them end where the cells, header errors and framing errors
+    alone fill 1,024 places: the first, with clear_threshold errors, ends good, and the second, with
+    degrade_threshold errors, ends bad and degrades the link."""
+    rng = random.Random(28)
+    degrade_threshold = 4
+    clear_threshold = 3
+    # Card phase and errors of each window
+    plan = ((1, clear_threshold), (3, degrade_threshold))
+    symbols = []
+    for phase, errors in plan:
+        errored = dict(zip(sorted(rng.sample(range(WINDOW_CELLS), errors)), itertools.cycle("DB")))
+        for place in range(WINDOW_CELLS):
+            # A framing cut after a slot without a cell takes a place of its own
+            symbols += [(phase, "C")] * rng.choice((0, 0, 1, 2))
+            if errored.get(place) == "D":
+                symbols += [(phase, "C"), (phase, "D")]
+            elif errored.get(place) == "B":
+                symbols.append((phase, "B"))
+            else:
+                symbols.append((phase, "G"))
+        symbols += [(phase, "x")] * 4
+    cycles = 4 * (len(symbols) + 12)
+    watch = start_clock(dut, "link_cut_window", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    entered = {}
+    framing_cycles = []
+    link_cuts = 0
+    cut_words = {phase: itertools.cycle(range(1, phase + 1)) for phase, _ in plan}
+    slot = 3
+
+    # Place the cells
+    for phase, symbol in symbols:
+        start = 4 * slot - 2 - phase
+        cell = random_data_cell(rng)
+        if symbol == "G":
+            stream.put_cell(start, cell)
+            entered[slot] = True
+        elif symbol == "B":
+            stream.put_cell(start, flip_bit(cell, rng.randrange(16 * 8)))
+            entered[slot] = False
+        elif symbol == "D":
+            words = rng.randrange(1, min(3, phase + 1) + 1)
+            stream.put_cell(start, cell, words=words)
+            framing_cycles.append(start + words)
+        elif symbol == "C":
+            put_link_cut(stream, start, cell, next(cut_words[phase]), bool(rng.randrange(2)))
+            link_cuts += 1
+        slot += 1
+    assert 4 * slot + 32 <= cycles
+    dut._log.info(f"link_cut_window: {len(entered)} cells, {len(framing_cycles)} framing cuts, {link_cuts} link cuts")
+    model, observed = await run_stream(dut, stream, "link_cut_window", degrade_threshold, clear_threshold)
+    assert sorted(model.framing_cycles) == framing_cycles, "model and stimulus disagree on the framing errors"
+    assert events_in(observed, EV_FRAMING) == [cycle // 4 for cycle in framing_cycles], (
+        f"port {PORT}: framing_error pulses differ from the framing cuts")
+
+    # Count the places: the event pulse of a slot's cell and of the framing errors of its cycles
+    pulses = {}
+    for cell_slot, good in entered.items():
+        pulses[4 * (cell_slot + 1)] = not good
+    for cycle in framing_cycles:
+        pulses[4 * (cycle // 4 + 1)] = True
+    ends = []
+    errors = 0
+    for place, cycle in enumerate(sorted(pulses), start=1):
+        errors += pulses[cycle]
+        if place % WINDOW_CELLS == 0:
+            ends.append((cycle // 4 + 1, errors))
+            errors = 0
+    assert [count for _, count in ends] == [count for _, count in plan], f"windows and their errors {ends}"
+    good_slot, bad_slot = ends[0][0], ends[1][0]
+
+    # Check the window flags and the degraded level
+    slots = range(len(observed) // 4)
+    bad_slots = [s for s in slots if bit(slot_values(observed, s, "rx_fence_link"), LINK_WINDOW_BAD)]
+    good_slots = [s for s in slots if bit(slot_values(observed, s, "rx_fence_link"), LINK_WINDOW_GOOD)]
+    degraded = [s for s in slots if bit(slot_values(observed, s, "rx_fence_link"), LINK_DEGRADED)]
+    assert good_slots == [good_slot], f"port {PORT}: window_good in slots {good_slots}, expected {good_slot}"
+    assert bad_slots == [bad_slot], f"port {PORT}: window_bad in slots {bad_slots}, expected {bad_slot}"
+    assert degraded == list(range(bad_slot, len(slots))), (
+        f"port {PORT}: degraded from slot {degraded[:1]}, expected from slot {bad_slot}")
+    assert link_cuts >= 1000, f"{link_cuts} link cuts"
     watch.cancel()
 
 
