@@ -101,6 +101,7 @@ module chx_link_rx
   logic sop_seen_q;
   framing_count_t missing_slots_q;
   framing_count_t missing_slots_next;
+  logic cut_seen_q;
   logic slot_discarded;
   hdr_count_t header_bad_run_q;
   hdr_count_t header_bad_run_next;
@@ -111,7 +112,6 @@ module chx_link_rx
   logic window_good_seen_q;
 
   // Events
-  logic cut_seen_q;
   framing_events_t framing_seen_q;
   framing_events_t framing_slot_count;
   framing_events_t framing_backlog_q;
