@@ -40,6 +40,7 @@ module chx_link_rx_checker
   logic         pin_cut;
   logic         cut_in_slot_q;
   logic         slot_lost;
+  logic         slot_neutral;
   logic         run_cleared;
   logic   [1:0] lost_history_q;
   logic         frame_flag_q;
@@ -62,16 +63,22 @@ module chx_link_rx_checker
     pin_word = pcs_rx_link_up && pcs_rx_valid;
     pin_cut = frame_active_q && (!pin_word || pcs_rx_sop);
     slot_lost = pcs_rx_link_up && (cell_enters ? !header_ok : cut_in_slot_q || pin_cut);
+    slot_neutral = pcs_rx_link_up && !cell_enters && !cut_in_slot_q && !pin_cut;
     run_cleared = !pcs_rx_link_up || (cell_enters && header_ok);
   end
 
+  // Keep the lost slots of the run, which a slot without a cell or a cut leaves as it is
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_in_slot_q  <= 1'b0;
       lost_history_q <= '0;
     end else if (slot_boundary) begin
-      cut_in_slot_q  <= 1'b0;
-      lost_history_q <= {lost_history_q[0], slot_lost};
+      cut_in_slot_q <= 1'b0;
+      if (run_cleared) begin
+        lost_history_q <= '0;
+      end else if (slot_lost) begin
+        lost_history_q <= {lost_history_q[0], 1'b1};
+      end
     end else begin
       cut_in_slot_q <= cut_in_slot_q || pin_cut;
     end
@@ -198,6 +205,19 @@ module chx_link_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_boundary && slot_lost && lost_history_q == 2'b11 |=> rx_fence_link.header_lost)
   else $error("link_rx: three slots lost a header or discarded a cell without header_lost");
+
+  // Fewer than three lost slots leave the header up
+  assert_header_lost_not_before_three :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_boundary && slot_lost && lost_history_q != 2'b11 |=> !rx_fence_link.header_lost)
+  else $error("link_rx: header_lost before three slots lost a header or discarded a cell");
+
+  // A slot without a cell or a cut holds the run
+  assert_header_lost_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_boundary && slot_neutral |=> $stable(
+      rx_fence_link.header_lost
+  ))
+  else $error("link_rx: header_lost changed in a slot without a cell or a cut");
 
   // A good header or a link loss ends the run
   assert_header_lost_cleared :
