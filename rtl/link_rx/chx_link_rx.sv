@@ -56,6 +56,7 @@ module chx_link_rx
   logic frame_word;
   logic frame_cut;
   logic frame_framing_error;
+  logic frame_discarded;
 
   // Arrival register and one-cell buffer
   word_t arrival_word_q;
@@ -111,7 +112,7 @@ module chx_link_rx
   logic window_good_seen_q;
 
   // Events
-  logic cut_seen_q;
+  logic discard_seen_q;
   framing_events_t framing_seen_q;
   framing_events_t framing_slot_count;
   framing_events_t framing_backlog_q;
@@ -129,6 +130,7 @@ module chx_link_rx
     frame_cut           = frame_active_q && (!pin_word || pcs_rx_sop);
     // Losing link_up ends the cell without a framing error
     frame_framing_error = frame_cut && pcs_rx_link_up;
+    frame_discarded     = frame_cut && frame_pending_q;
     slot_boundary       = slot_phase == PHASE_LAST;
     cell_enters         = slot_boundary && frame_pending_q && !frame_cut;
   end
@@ -371,7 +373,7 @@ module chx_link_rx
 
   // Consecutive slots with a header error or a discarded cell
   always_comb begin
-    slot_discarded = !cell_enters && (cut_seen_q || frame_cut);
+    slot_discarded = !cell_enters && (discard_seen_q || frame_discarded);
     if (!pcs_rx_link_up) begin
       header_bad_run_next = '0;
     end else if (!cell_enters && !slot_discarded) begin
@@ -424,14 +426,14 @@ module chx_link_rx
     end
   end
 
-  // Cells cut since the last slot boundary, by framing or by the link
+  // Cells cut before their slot since the last boundary, by framing or by the link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cut_seen_q <= 1'b0;
+      discard_seen_q <= 1'b0;
     end else if (slot_boundary) begin
-      cut_seen_q <= 1'b0;
-    end else if (frame_cut) begin
-      cut_seen_q <= 1'b1;
+      discard_seen_q <= 1'b0;
+    end else if (frame_discarded) begin
+      discard_seen_q <= 1'b1;
     end
   end
 

@@ -37,8 +37,8 @@ module chx_link_rx_checker
   phase_t       cycles_since_reset_q;
 
   logic         pin_word;
-  logic         pin_cut;
-  logic         cut_in_slot_q;
+  logic         pin_discard;
+  logic         discard_in_slot_q;
   logic         slot_lost;
   logic         run_cleared;
   logic   [1:0] lost_history_q;
@@ -57,23 +57,23 @@ module chx_link_rx_checker
     end
   end
 
-  // Cuts and lost headers seen from the pins
+  // Discarded cells and lost headers seen from the pins
   always_comb begin
     pin_word = pcs_rx_link_up && pcs_rx_valid;
-    pin_cut = frame_active_q && (!pin_word || pcs_rx_sop);
-    slot_lost = pcs_rx_link_up && (cell_enters ? !header_ok : cut_in_slot_q || pin_cut);
+    pin_discard = frame_active_q && !frame_presented_q && (!pin_word || pcs_rx_sop);
+    slot_lost = pcs_rx_link_up && (cell_enters ? !header_ok : discard_in_slot_q || pin_discard);
     run_cleared = !pcs_rx_link_up || (cell_enters && header_ok);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cut_in_slot_q  <= 1'b0;
-      lost_history_q <= '0;
+      discard_in_slot_q <= 1'b0;
+      lost_history_q    <= '0;
     end else if (slot_boundary) begin
-      cut_in_slot_q  <= 1'b0;
-      lost_history_q <= {lost_history_q[0], slot_lost};
+      discard_in_slot_q <= 1'b0;
+      lost_history_q    <= {lost_history_q[0], slot_lost};
     end else begin
-      cut_in_slot_q <= cut_in_slot_q || pin_cut;
+      discard_in_slot_q <= discard_in_slot_q || pin_discard;
     end
   end
 
