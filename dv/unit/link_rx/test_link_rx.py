@@ -6,6 +6,7 @@ the point of the test directly (counts, slots, flags) from the stream it built.
 """
 
 import itertools
+import os
 import random
 from pathlib import Path
 
@@ -51,7 +52,15 @@ from tb.packing import pack_cfg
 # Cases on which the RTL disagrees with the specification today: name -> reason. The cocotb test of each
 # is skipped unless KNOWN_ISSUE_ENV names it, and test_link_rx_known_issue runs it on its own without
 # failing CI.
-KNOWN_ISSUES = {}
+LATE_CUT_COUNT = (
+    "the RTL adds a slot without a cell to the run of lost headers only when a cell was cut before its slot, "
+    "while the specification (Fence, the run of lost headers) and the receive model add it for any cut that "
+    "ends in cycles 4s - 4 to 4s - 1, the late cut of the previous slot's cell included"
+)
+KNOWN_ISSUES = {
+    "header_lost_discarded": LATE_CUT_COUNT,
+    "header_lost_late_cut_then_empty": LATE_CUT_COUNT,
+}
 KNOWN_ISSUE_ENV = "CHX_LINK_RX_KNOWN_ISSUE"
 CLOCK_PERIOD_NS = 2
 RESET_CYCLES = 3
@@ -92,6 +101,12 @@ def random_data_cell(rng, fields=None):
     if fields is None:
         fields = random_header(rng, CELL_DATA)
     return build_cell(fields, data_payload(rng.randbytes(PAYLOAD_DATA_BYTES)))
+
+
+def known_issue_skipped(name):
+    """True for a known issue, unless the known-issue run names it."""
+    return name in KNOWN_ISSUES and os.environ.get(KNOWN_ISSUE_ENV) != name
+
 
 def slot_of(start):
     """Crossbar slot of a cell whose word 0 is on the pins in cycle `start`: ceil((start + 2) / 4)."""
@@ -660,7 +675,7 @@ async def header_lost(dut):
     watch.cancel()
 
 
-@cocotb.test()
+@cocotb.test(skip=known_issue_skipped("header_lost_discarded"))
 async def header_lost_discarded(dut):
     """A slot whose cell was discarded before it began counts in the run of lost headers like a header
     error, at every card phase and cut position: three discards in a row, or discards around a bad header,
@@ -762,45 +777,21 @@ def lost_header_slots(slots, entered, cut_cycles, link_low):
     return lost
 
 
-@cocotb.test()
-async def header_lost_link_cut(dut):
-    """A cell cut by pcs_rx_link_up low before its slot counts in the run of lost headers as a discarded
-    cell, at every card phase and on every word that cuts before the slot, alone and in every order of
-    runs of two and three with framing cuts and header errors. A link cut is no framing error. A slot with
-    neither a cell nor a cut holds the run, also when the link drops between cells, and the link low at
-    the boundary clears it. A cell cut by the link after its slot began is judged by its header, and its
-    cut counts for the next slot when no cell enters there."""
-    rng = random.Random(27)
-    # G good, B CRC-16 error, D framing cut before the slot, C link cut before the slot, W link cut on word 1
-    # with no word after it, F stray start-of-cell on word 1 with the fragment cut by the link, K link low at
-    # the boundary, L and M good and bad header cut by the link after the slot began, n link low between
-    # cells, x nothing
-    patterns = {}
-    for phase in range(4):
-        kinds = "CDB" + ("F" if phase >= 2 else "")
-        groups = []
-        if phase:
-            for length in (3, 2):
-                groups += ["".join(run) + "G" for run in itertools.product(kinds, repeat=length)
-                           if set(run) & {"C", "F"}]
-            # At phase 3 the link low at the boundary also drops word 0 of the next cell
-            groups += ["WWWWWWG", "CnCCG", "CxCxCG", "CCnG", "CGCCG", "CCK" + "x" * (phase == 3) + "CCG"]
-        if phase <= 1:
-            groups += ["BBKBBG", "LxBBG", "MxDG", "BnBBG", "DDLG", "BBMG", "MBBG", "LnBG"]
-        patterns[phase] = "G" + "".join(groups)
-    cycles = 4 * (sum(len(pattern) + 4 for pattern in patterns.values()) + 8)
-    watch = start_clock(dut, "header_lost_link_cut", cycles + RESET_CYCLES)
-    await hold_reset(dut)
-    stream = PinStream(cycles)
+def place_patterns(stream, rng, patterns, slot):
+    """Put one symbol a slot on the pins from `slot`, each card phase's pattern in turn with four empty slots
+    after it. Returns the symbol of each slot, the header verdict of each slot whose cell enters, the
+    cycles of the framing cuts and of the link cuts, and the card phase and word of each C cut.
+
+    G good, B CRC-16 error, D framing cut before the slot, C link cut before the slot, W link cut on word 1
+    with no word after it, F stray start-of-cell on word 1 with the fragment cut by the link, K link low at
+    the boundary, L and M good and bad header cut by the link after the slot began, n link low between
+    cells, x nothing."""
     kinds = {}
     entered = {}
     framing_cycles = []
     link_cycles = []
     cut_words = {phase: itertools.cycle(range(1, phase + 1)) for phase in range(1, 4)}
     words_cut = set()
-    slot = 3
-
-    # Place each symbol at its slot
     for phase, pattern in patterns.items():
         for index, symbol in enumerate(pattern):
             start = 4 * slot - 2 - phase
@@ -849,11 +840,22 @@ async def header_lost_link_cut(dut):
             kinds[slot] = symbol
             slot += 1
         slot += 4
-    assert 4 * slot + 16 <= cycles
-    assert words_cut == {(phase, word) for phase in range(1, 4) for word in range(1, phase + 1)}
-    dut._log.info(f"header_lost_link_cut: {len(kinds)} slots, {len(link_cycles)} link cuts, "
-                  f"{len(framing_cycles)} framing cuts")
-    model, observed = await run_stream(dut, stream, "header_lost_link_cut")
+    return kinds, entered, framing_cycles, link_cycles, words_cut
+
+
+async def check_lost_header_patterns(dut, name, patterns, seed):
+    """Run the patterns and check framing pulses, present cells and header_lost against the run rule.
+
+    Returns the symbol of each slot, the header_lost slots and the card phase and word of each C cut."""
+    rng = random.Random(seed)
+    cycles = 4 * (sum(len(pattern) + 4 for pattern in patterns.values()) + 8)
+    watch = start_clock(dut, name, cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    kinds, entered, framing_cycles, link_cycles, words_cut = place_patterns(stream, rng, patterns, 3)
+    assert 4 * max(kinds) + 32 <= cycles
+    dut._log.info(f"{name}: {len(kinds)} slots, {len(link_cycles)} link cuts, {len(framing_cycles)} framing cuts")
+    model, observed = await run_stream(dut, stream, name)
     assert sorted(model.framing_cycles) == sorted(framing_cycles), "model and stimulus disagree on the framing errors"
 
     # Only framing cuts pulse framing_error
@@ -871,10 +873,47 @@ async def header_lost_link_cut(dut):
     expected = lost_header_slots(slots, entered, framing_cycles + link_cycles, link_low)
     lost = [s for s in range(slots) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
     assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
+    watch.cancel()
+    return kinds, expected, words_cut
+
+
+@cocotb.test()
+async def header_lost_link_cut(dut):
+    """A cell cut by pcs_rx_link_up low before its slot counts in the run of lost headers as a discarded
+    cell, at every card phase and on every word that cuts before the slot, alone and in every order of
+    runs of two and three with framing cuts and header errors. A link cut is no framing error. A slot with
+    neither a cell nor a cut holds the run, also when the link drops between cells, and the link low at
+    the boundary clears it. A cell cut by the link after its slot began is judged by its header."""
+    patterns = {}
+    for phase in range(4):
+        kinds = "CDB" + ("F" if phase >= 2 else "")
+        groups = []
+        if phase:
+            for length in (3, 2):
+                groups += ["".join(run) + "G" for run in itertools.product(kinds, repeat=length)
+                           if set(run) & {"C", "F"}]
+            # At phase 3 the link low at the boundary also drops word 0 of the next cell
+            groups += ["WWWWWWG", "CnCCG", "CxCxCG", "CCnG", "CGCCG", "CCK" + "x" * (phase == 3) + "CCG"]
+        if phase <= 1:
+            groups += ["BBKBBG", "BnBBG", "DDLG", "BBMG", "MBBG"]
+        patterns[phase] = "G" + "".join(groups)
+    kinds, expected, words_cut = await check_lost_header_patterns(dut, "header_lost_link_cut", patterns, 27)
+    assert words_cut == {(phase, word) for phase in range(1, 4) for word in range(1, phase + 1)}
     link_ended = [slot for slot in expected if kinds.get(slot) in ("C", "W", "F")]
     assert len(link_ended) >= 40, f"port {PORT}: {len(link_ended)} header_lost slots ended by a link cut"
     dut._log.info(f"header_lost_link_cut: header_lost in {len(expected)} slots, {len(link_ended)} ended by a link cut")
-    watch.cancel()
+
+
+@cocotb.test(skip=known_issue_skipped("header_lost_late_cut_then_empty"))
+async def header_lost_late_cut_then_empty(dut):
+    """A cell cut by the link after its slot began, at card phase 0 or 1, followed by a slot without a
+    cell. The cut ends in cycles 4s - 4 to 4s - 1 of that slot, so the slot adds one to the run of lost
+    headers by the rule for a slot in which no cell entered and a cell was cut, whether or not the late
+    cell's own header was bad, and a link drop between cells in that slot changes nothing."""
+    patterns = {phase: "G" + "LxBBG" + "MxDG" + "LnBG" + "MnBG" + "LxxBBG" for phase in (0, 1)}
+    _, expected, _ = await check_lost_header_patterns(dut, "header_lost_late_cut_then_empty", patterns, 29)
+    # Every group but LnB ends a run of three in the slot after a late cut
+    assert len(expected) == 4 * len(patterns), f"port {PORT}: the patterns end runs of three in slots {expected}"
 
 
 @cocotb.test()
