@@ -102,7 +102,6 @@ module chx_link_rx
   logic sop_seen_q;
   framing_count_t missing_slots_q;
   framing_count_t missing_slots_next;
-  logic discard_seen_q;
   logic slot_discarded;
   hdr_count_t header_bad_run_q;
   hdr_count_t header_bad_run_next;
@@ -113,6 +112,7 @@ module chx_link_rx
   logic window_good_seen_q;
 
   // Events
+  logic discard_seen_q;
   framing_events_t framing_seen_q;
   framing_events_t framing_slot_count;
   framing_events_t framing_backlog_q;
