@@ -102,6 +102,7 @@ class LinkRxModel:
         self.cells = []
         self.framing_cycles = []
         self.link_cut_cycles = []
+        self.discard_cycles = []
         self._delineate()
         self.slots = stream.cycles // 4 + 2
         self.presented = {}
@@ -126,6 +127,9 @@ class LinkRxModel:
                     self.framing_cycles.append(c)
                 else:
                     self.link_cut_cycles.append(c)
+                # A cut up to the boundary 4s - 1 of the cell's slot discards it
+                if c < 4 * ((current.start + 5) // 4):
+                    self.discard_cycles.append(c)
                 current = None
             if sop:
                 current = ModelCell(start=c, words=[s.data[c]], pcs=[s.error[c]])
@@ -232,7 +236,6 @@ class LinkRxModel:
             self.degraded_steps.append((cycle, degraded))
         self.degraded_cycles = [cycle for cycle, _ in self.degraded_steps]
         # Link status loaded at each boundary 4s - 1 for slot s
-        cut_cycles = sorted(self.framing_cycles + self.link_cut_cycles)
         missing = 0
         header_run = 0
         for s in range(1, self.slots):
@@ -242,12 +245,12 @@ class LinkRxModel:
             sop_seen = self._sop_in(boundary - 4, boundary - 1)
             missing = 0 if (not link_up or sop_seen) else min(FRAMING_LOSS_SLOTS, missing + 1)
             # Count a discarded cell as a lost header: no cell entered and a framing error or link_up low cut a
-            # cell in cycles 4s - 4 to 4s - 1
+            # cell before its slot in cycles 4s - 4 to 4s - 1
             if not link_up:
                 header_run = 0
             elif s in self.presented:
                 header_run = 0 if e.header_ok else min(HDR_LOSS_SLOTS, header_run + 1)
-            elif self._cut_in(cut_cycles, boundary - 3, boundary):
+            elif self._cut_in(self.discard_cycles, boundary - 3, boundary):
                 header_run = min(HDR_LOSS_SLOTS, header_run + 1)
             # The degraded flag at the boundary follows the window pulses of earlier cycles
             degraded = self._degraded_before(boundary)

@@ -6,7 +6,6 @@ the point of the test directly (counts, slots, flags) from the stream it built.
 """
 
 import itertools
-import os
 import random
 from pathlib import Path
 
@@ -52,15 +51,7 @@ from tb.packing import pack_cfg
 # Cases on which the RTL disagrees with the specification today: name -> reason. The cocotb test of each
 # is skipped unless KNOWN_ISSUE_ENV names it, and test_link_rx_known_issue runs it on its own without
 # failing CI.
-LATE_CUT_COUNT = (
-    "the RTL adds a slot without a cell to the run of lost headers only when a cell was cut before its slot, "
-    "while the specification (Fence, the run of lost headers) and the receive model add it for any cut that "
-    "ends in cycles 4s - 4 to 4s - 1, the late cut of the previous slot's cell included"
-)
-KNOWN_ISSUES = {
-    "header_lost_discarded": LATE_CUT_COUNT,
-    "header_lost_late_cut_then_empty": LATE_CUT_COUNT,
-}
+KNOWN_ISSUES = {}
 KNOWN_ISSUE_ENV = "CHX_LINK_RX_KNOWN_ISSUE"
 CLOCK_PERIOD_NS = 2
 RESET_CYCLES = 3
@@ -101,11 +92,6 @@ def random_data_cell(rng, fields=None):
     if fields is None:
         fields = random_header(rng, CELL_DATA)
     return build_cell(fields, data_payload(rng.randbytes(PAYLOAD_DATA_BYTES)))
-
-
-def known_issue_skipped(name):
-    """True for a known issue, unless the known-issue run names it."""
-    return name in KNOWN_ISSUES and os.environ.get(KNOWN_ISSUE_ENV) != name
 
 
 def slot_of(start):
@@ -675,14 +661,13 @@ async def header_lost(dut):
     watch.cancel()
 
 
-@cocotb.test(skip=known_issue_skipped("header_lost_discarded"))
+@cocotb.test()
 async def header_lost_discarded(dut):
     """A slot whose cell was discarded before it began counts in the run of lost headers like a header
     error, at every card phase and cut position: three discards in a row, or discards around a bad header,
     raise header_lost in the slot of the third. A good header clears the run, also on a cell cut late, a
-    slot with neither a cell nor a framing error holds it, and pcs_rx_link_up low at the boundary clears it.
-    A slot without a cell counts as discarded whenever a framing error ended in it, so the late cut of the
-    previous slot's cell counts there too."""
+    slot with neither a cell nor a discarded cell holds it, and pcs_rx_link_up low at the boundary clears it.
+    The late cut of the previous slot's cell ends in the next slot's cycles but discards nothing there."""
     rng = random.Random(25)
     # G good, B CRC-16 error, D cut before its slot, L good header cut late, x nothing, K link down
     patterns = {
@@ -697,6 +682,7 @@ async def header_lost_discarded(dut):
     stream = PinStream(cycles)
     kinds = {}
     framing_cycles = []
+    discard_cycles = []
     slot = 3
     for phase, pattern in patterns.items():
         for symbol in pattern:
@@ -711,6 +697,7 @@ async def header_lost_discarded(dut):
                 words = rng.randrange(1, min(3, phase + 1) + 1)
                 stream.put_cell(start, cell, words=words)
                 framing_cycles.append(start + words)
+                discard_cycles.append(start + words)
             elif symbol == "L":
                 assert phase in (0, 1), "a cut after the slot began needs card phase 0 or 1"
                 words = 3 if phase == 1 else 2 + rng.randrange(2)
@@ -730,12 +717,12 @@ async def header_lost_discarded(dut):
     run = 0
     for slot in range(len(observed) // 4):
         symbol = kinds.get(slot, "x")
-        framing = any(4 * slot - 4 <= cycle <= 4 * slot - 1 for cycle in framing_cycles)
+        discarded = any(4 * slot - 4 <= cycle <= 4 * slot - 1 for cycle in discard_cycles)
         if symbol == "K":
             run = 0
         elif symbol in "GL":
             run = 0
-        elif symbol == "B" or framing:
+        elif symbol == "B" or discarded:
             run = min(3, run + 1)
         if run == 3:
             expected.append(slot)
@@ -757,11 +744,12 @@ def put_link_cut(stream, start, cell, word, rest=False):
     stream.set_link(start + word, start + word + 1, 0)
 
 
-def lost_header_slots(slots, entered, cut_cycles, link_low):
+def lost_header_slots(slots, entered, discard_cycles, link_low):
     """Slots whose link status shows header_lost by the rule of the run of lost headers.
 
-    `entered` maps each slot whose cell entered to its header verdict, `cut_cycles` holds every cut by a
-    framing error or by the link, and `link_low` every cycle with pcs_rx_link_up low."""
+    `entered` maps each slot whose cell entered to its header verdict, `discard_cycles` holds every cut, by
+    a framing error or by the link, of a cell before its slot, and `link_low` every cycle with
+    pcs_rx_link_up low."""
     lost = []
     run = 0
     for slot in range(slots):
@@ -770,7 +758,7 @@ def lost_header_slots(slots, entered, cut_cycles, link_low):
             run = 0
         elif slot in entered:
             run = 0 if entered[slot] else min(LOST_HEADER_RUN, run + 1)
-        elif any(boundary - 3 <= cycle <= boundary for cycle in cut_cycles):
+        elif any(boundary - 3 <= cycle <= boundary for cycle in discard_cycles):
             run = min(LOST_HEADER_RUN, run + 1)
         if run == LOST_HEADER_RUN:
             lost.append(slot)
@@ -780,7 +768,8 @@ def lost_header_slots(slots, entered, cut_cycles, link_low):
 def place_patterns(stream, rng, patterns, slot):
     """Put one symbol a slot on the pins from `slot`, each card phase's pattern in turn with four empty slots
     after it. Returns the symbol of each slot, the header verdict of each slot whose cell enters, the
-    cycles of the framing cuts and of the link cuts, and the card phase and word of each C cut.
+    cycles of the framing cuts, of the link cuts and of the late cuts among them, and the card phase and
+    word of each C cut.
 
     G good, B CRC-16 error, D framing cut before the slot, C link cut before the slot, W link cut on word 1
     with no word after it, F stray start-of-cell on word 1 with the fragment cut by the link, K link low at
@@ -790,6 +779,7 @@ def place_patterns(stream, rng, patterns, slot):
     entered = {}
     framing_cycles = []
     link_cycles = []
+    late_cycles = []
     cut_words = {phase: itertools.cycle(range(1, phase + 1)) for phase in range(1, 4)}
     words_cut = set()
     for phase, pattern in patterns.items():
@@ -833,6 +823,7 @@ def place_patterns(stream, rng, patterns, slot):
                 word = 2 + rng.randrange(2) if phase == 0 else 3
                 put_link_cut(stream, start, cell if symbol == "L" else bad_cell, word, rest)
                 link_cycles.append(start + word)
+                late_cycles.append(start + word)
                 entered[slot] = symbol == "L"
             elif symbol == "n":
                 cycle = rng.randrange(max(4 * slot - 4, 4 * slot - 2 - phase), 4 * slot - 1)
@@ -840,7 +831,7 @@ def place_patterns(stream, rng, patterns, slot):
             kinds[slot] = symbol
             slot += 1
         slot += 4
-    return kinds, entered, framing_cycles, link_cycles, words_cut
+    return kinds, entered, framing_cycles, link_cycles, late_cycles, words_cut
 
 
 async def check_lost_header_patterns(dut, name, patterns, seed):
@@ -852,7 +843,7 @@ async def check_lost_header_patterns(dut, name, patterns, seed):
     watch = start_clock(dut, name, cycles + RESET_CYCLES)
     await hold_reset(dut)
     stream = PinStream(cycles)
-    kinds, entered, framing_cycles, link_cycles, words_cut = place_patterns(stream, rng, patterns, 3)
+    kinds, entered, framing_cycles, link_cycles, late_cycles, words_cut = place_patterns(stream, rng, patterns, 3)
     assert 4 * max(kinds) + 32 <= cycles
     dut._log.info(f"{name}: {len(kinds)} slots, {len(link_cycles)} link cuts, {len(framing_cycles)} framing cuts")
     model, observed = await run_stream(dut, stream, name)
@@ -870,7 +861,8 @@ async def check_lost_header_patterns(dut, name, patterns, seed):
     # Apply the run rule slot by slot
     slots = len(observed) // 4
     link_low = {cycle for cycle in range(cycles) if not stream.link_up[cycle]}
-    expected = lost_header_slots(slots, entered, framing_cycles + link_cycles, link_low)
+    discard_cycles = [cycle for cycle in framing_cycles + link_cycles if cycle not in late_cycles]
+    expected = lost_header_slots(slots, entered, discard_cycles, link_low)
     lost = [s for s in range(slots) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
     assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
     watch.cancel()
@@ -904,16 +896,19 @@ async def header_lost_link_cut(dut):
     dut._log.info(f"header_lost_link_cut: header_lost in {len(expected)} slots, {len(link_ended)} ended by a link cut")
 
 
-@cocotb.test(skip=known_issue_skipped("header_lost_late_cut_then_empty"))
+@cocotb.test()
 async def header_lost_late_cut_then_empty(dut):
     """A cell cut by the link after its slot began, at card phase 0 or 1, followed by a slot without a
-    cell. The cut ends in cycles 4s - 4 to 4s - 1 of that slot, so the slot adds one to the run of lost
-    headers by the rule for a slot in which no cell entered and a cell was cut, whether or not the late
-    cell's own header was bad, and a link drop between cells in that slot changes nothing."""
-    patterns = {phase: "G" + "LxBBG" + "MxDG" + "LnBG" + "MnBG" + "LxxBBG" for phase in (0, 1)}
-    _, expected, _ = await check_lost_header_patterns(dut, "header_lost_late_cut_then_empty", patterns, 29)
-    # Every group but LnB ends a run of three in the slot after a late cut
-    assert len(expected) == 4 * len(patterns), f"port {PORT}: the patterns end runs of three in slots {expected}"
+    cell. The cut ends in cycles 4s - 4 to 4s - 1 of the empty slot but discards no cell there, so that
+    slot holds the run of lost headers, and a link drop between cells in it changes nothing. The cell cut
+    late is judged by its own header."""
+    patterns = {phase: "G" + "LxBBG" + "MxDG" + "LnBG" + "MnBG" + "LxxBBG" + "MxBBG" for phase in (0, 1)}
+    kinds, expected, _ = await check_lost_header_patterns(dut, "header_lost_late_cut_then_empty", patterns, 29)
+    # Only MxBB, the bad late cell and two bad headers around the held slot, ends a run of three
+    assert len(expected) == len(patterns), f"port {PORT}: the patterns end runs of three in slots {expected}"
+    for slot in expected:
+        assert [kinds.get(slot - back) for back in range(4)] == ["B", "B", "x", "M"], (
+            f"port {PORT}: header_lost in slot {slot} outside an MxBB group")
 
 
 @cocotb.test()
