@@ -1,4 +1,5 @@
-"""Top-level tests of discarded cells in the run of lost headers, and PCS flags on cells cut late."""
+"""Top-level tests of discarded cells in the run of lost headers, cells cut by a link drop, and PCS flags on
+cells cut late."""
 
 import os
 
@@ -7,7 +8,7 @@ import pytest
 
 from tb import crc
 from tb.env import Env, uniform_rates
-from tb.pcs import FRAMING_CUT, FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PCS_PAYLOAD
+from tb.pcs import FRAMING_CUT, FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, PCS_PAYLOAD
 from tb.top_run import cases, run_top
 from test_top_fence import OTHER_PORTS_LOSS, carried_between_others, check_port_isolated, check_readmission, report_round
 from test_top_framing import give_backlog, place_on_granted, read_cells_rx
@@ -15,6 +16,8 @@ from test_top_framing import give_backlog, place_on_granted, read_cells_rx
 LOAD = 0.8
 CLASS1_SHARE = 0.5
 FAULT_PORT = 4
+# Ports 5 to 7 have card phases 1 to 3 on both builds
+LINK_CUT_PORTS = {1: 5, 2: 6, 3: 7}
 WARMUP_SLOTS = {8: 300, 32: 150}
 FAULT_SLOTS = 90
 AFTER_SLOTS = {8: 300, 32: 200}
@@ -66,10 +69,11 @@ async def read_aligned(env, name, port, slot):
     return await env.apb.read_reg(name, port=port, aligned=True)
 
 
-async def discard_run(dut, faults, framing_per_slot=None):
-    """Uniform load 0.8 over both classes. From slot f on, port 4's card stops its arrivals, and with `faults`
-    every cell it sends for FAULT_SLOTS slots carries them. Returns the env, f, the first whole slot r, and
-    the slot at which the port was first seen UP after r with EMPTY_SLOTS read then."""
+async def discard_run(dut, faults, framing_per_slot=None, port=FAULT_PORT, phase=0):
+    """Uniform load 0.8 over both classes. From slot f on, the card of `port` (at card `phase`) stops its
+    arrivals, and with `faults` every cell it sends for FAULT_SLOTS slots carries them. Returns the env, f,
+    the first whole slot r, and the slot at which the port was first seen UP after r with EMPTY_SLOTS read
+    then."""
     env = await start_env(dut)
     await env.bring_up()
     nports = env.nports
@@ -78,83 +82,83 @@ async def discard_run(dut, faults, framing_per_slot=None):
     restore_slot = fail_slot + FAULT_SLOTS
     last = restore_slot + AFTER_SLOTS[nports]
     env.set_load(uniform_rates(nports, LOAD, CLASS1_SHARE), first, last)
-    env.cards[FAULT_PORT].stop_traffic(fail_slot)
-    pcs = env.pcs[FAULT_PORT]
-    if pcs.phase != 0:
-        env.fail(f"port {FAULT_PORT}: card phase {pcs.phase}, expected 0")
+    env.cards[port].stop_traffic(fail_slot)
+    pcs = env.pcs[port]
+    if pcs.phase != phase:
+        env.fail(f"port {port}: card phase {pcs.phase}, expected {phase}")
     if faults:
         for slot in range(fail_slot, restore_slot):
             for kind, word in faults:
                 pcs.schedule(slot, kind, word)
-    env.log.info(f"slot {env.slot}: port {FAULT_PORT} cut from slot {fail_slot} to {restore_slot - 1}" if faults else
-                 f"slot {env.slot}: run without faults, port {FAULT_PORT} arrivals stop at slot {fail_slot}")
+    env.log.info(f"slot {env.slot}: port {port} cut from slot {fail_slot} to {restore_slot - 1}" if faults else
+                 f"slot {env.slot}: run without faults, port {port} arrivals stop at slot {fail_slot}")
 
     # Measure FRAMING_ERRORS over whole slots inside the fault
     if faults:
         rate_first = fail_slot + RATE_FIRST_SLOT
-        before = await read_aligned(env, "FRAMING_ERRORS", FAULT_PORT, rate_first)
-        after = await read_aligned(env, "FRAMING_ERRORS", FAULT_PORT, rate_first + RATE_SLOTS)
-        env.log.info(f"port {FAULT_PORT}: FRAMING_ERRORS rose by {after - before} in {RATE_SLOTS} slots")
+        before = await read_aligned(env, "FRAMING_ERRORS", port, rate_first)
+        after = await read_aligned(env, "FRAMING_ERRORS", port, rate_first + RATE_SLOTS)
+        env.log.info(f"port {port}: FRAMING_ERRORS rose by {after - before} in {RATE_SLOTS} slots")
         if after - before != framing_per_slot * RATE_SLOTS:
-            env.fail(f"port {FAULT_PORT}: FRAMING_ERRORS rose by {after - before} from slot {rate_first} to "
+            env.fail(f"port {port}: FRAMING_ERRORS rose by {after - before} from slot {rate_first} to "
                      f"{rate_first + RATE_SLOTS}, expected {framing_per_slot} a slot")
 
     # Read EMPTY_SLOTS as soon as the port shows UP with whole cells back
     await env.wait_slot(restore_slot)
-    card = env.cards[FAULT_PORT]
+    card = env.cards[port]
     while card.fence_state != crc.FENCE_UP:
         if env.slot > restore_slot + RESYNC_AFTER_SLOTS + report_round(nports) + READMIT_SLACK_SLOTS:
-            env.fail(f"slot {env.slot}: port {FAULT_PORT} not UP since whole cells returned in slot {restore_slot}, "
+            env.fail(f"slot {env.slot}: port {port} not UP since whole cells returned in slot {restore_slot}, "
                      f"fence history {card.fence_history}")
         await env.wait_slots(1)
-    readmitted = (env.slot, await env.apb.read_reg("EMPTY_SLOTS", port=FAULT_PORT))
+    readmitted = (env.slot, await env.apb.read_reg("EMPTY_SLOTS", port=port))
     await env.wait_slot(last)
     return env, fail_slot, restore_slot, readmitted
 
 
-async def discarded_port(dut, faults, framing_per_slot):
-    """Run without faults, then with `faults` on every cell of port 4 for FAULT_SLOTS slots, and check the
-    fence, the isolation, the other ports, readmission and every cell."""
-    clean, fail_slot, restore_slot, _ = await discard_run(dut, None)
-    clean_carried = carried_between_others(clean, FAULT_PORT, fail_slot, restore_slot)
+async def discarded_port(dut, faults, framing_per_slot, port=FAULT_PORT, phase=0, method="headers"):
+    """Run without faults, then with `faults` on every cell of `port` for FAULT_SLOTS slots, and check the
+    fence, the isolation with the detection bound of `method`, the other ports, readmission and every cell."""
+    clean, fail_slot, restore_slot, _ = await discard_run(dut, None, port=port, phase=phase)
+    clean_carried = carried_between_others(clean, port, fail_slot, restore_slot)
     clean.stop()
-    env, fail_slot, restore_slot, readmitted = await discard_run(dut, faults, framing_per_slot)
+    env, fail_slot, restore_slot, readmitted = await discard_run(dut, faults, framing_per_slot, port, phase)
     nports = env.nports
-    card = env.cards[FAULT_PORT]
+    card = env.cards[port]
     history = card.fence_history
     problems = []
-    env.log.info(f"port {FAULT_PORT}: fence history {[(slot, crc.FENCE_NAMES[state]) for slot, state in history]}")
+    env.log.info(f"port {port}: fence history {[(slot, crc.FENCE_NAMES[state]) for slot, state in history]}")
 
     # Check DOWN from the third cut cell to the first two whole ones
     down_slot = first_entry(history, fail_slot, crc.FENCE_DOWN)
     if down_slot != fail_slot + DOWN_AFTER_SLOTS:
-        problems.append(f"port {FAULT_PORT}: cells cut from slot {fail_slot}, DOWN from tx slot {down_slot}, "
+        problems.append(f"port {port}: cells cut from slot {fail_slot}, DOWN from tx slot {down_slot}, "
                         f"expected {fail_slot + DOWN_AFTER_SLOTS}")
     left_down = [(slot, crc.FENCE_NAMES[state]) for slot, state in history
                  if down_slot is not None and down_slot < slot <= restore_slot]
     if left_down:
-        problems.append(f"port {FAULT_PORT}: left DOWN while its cells were cut: {left_down}")
+        problems.append(f"port {port}: left DOWN while its cells were cut: {left_down}")
     resync_slot = first_entry(history, restore_slot, crc.FENCE_RESYNC)
     up_slot = first_entry(history, restore_slot, crc.FENCE_UP)
     if resync_slot != restore_slot + RESYNC_AFTER_SLOTS:
-        problems.append(f"port {FAULT_PORT}: whole cells from slot {restore_slot}, RESYNC from tx slot {resync_slot}, "
+        problems.append(f"port {port}: whole cells from slot {restore_slot}, RESYNC from tx slot {resync_slot}, "
                         f"expected {restore_slot + RESYNC_AFTER_SLOTS}")
     if up_slot is None or resync_slot is None or up_slot > resync_slot + report_round(nports) + REPORT_B_SLOTS:
-        problems.append(f"port {FAULT_PORT}: RESYNC at tx slot {resync_slot}, UP at {up_slot}, expected within one "
+        problems.append(f"port {port}: RESYNC at tx slot {resync_slot}, UP at {up_slot}, expected within one "
                         f"report round of {report_round(nports)} slots and the slot of its last report B")
 
     # Check isolation, the other ports and readmission
-    collect(problems, check_port_isolated, env, FAULT_PORT, fail_slot, "headers", restore_slot)
-    carried = carried_between_others(env, FAULT_PORT, fail_slot, restore_slot)
-    env.log.info(f"other ports carried {carried} cells while port {FAULT_PORT} was cut, {clean_carried} without")
+    collect(problems, check_port_isolated, env, port, fail_slot, method, restore_slot)
+    carried = carried_between_others(env, port, fail_slot, restore_slot)
+    env.log.info(f"other ports carried {carried} cells while port {port} was cut, {clean_carried} without")
     if carried < (1.0 - OTHER_PORTS_LOSS) * clean_carried:
-        problems.append(f"other ports carried {carried} cells while port {FAULT_PORT} was cut, {clean_carried} "
+        problems.append(f"other ports carried {carried} cells while port {port} was cut, {clean_carried} "
                         f"without: above {OTHER_PORTS_LOSS:.0%} loss")
-    collect(problems, check_readmission, env, FAULT_PORT, restore_slot)
+    collect(problems, check_readmission, env, port, restore_slot)
     read_slot, empty_at_up = readmitted
     moved = sum(1 for cell in card.received.values() if cell.tx_slot > read_slot)
     if not moved:
-        problems.append(f"port {FAULT_PORT}: no cell reached it after readmission at slot {read_slot}")
+        problems.append(f"port {port}: no cell reached it after readmission at slot {read_slot}")
 
     # Check every cell and the port's counters
     await env.drain()
@@ -163,16 +167,16 @@ async def discarded_port(dut, faults, framing_per_slot):
         await env.check_accounting(counters, allow_fabric_drops=True)
     except AssertionError as error:
         problems.append(str(error))
-    seen = counters[FAULT_PORT]
-    _, cut = env.pcs[FAULT_PORT].framing_outcome()
+    seen = counters[port]
+    _, cut = env.pcs[port].framing_outcome()
     expected = {"FRAMING_ERRORS": len(cut), "HEADER_ERRORS": 0, "EMPTY_SLOTS": empty_at_up}
     if len(cut) != framing_per_slot * FAULT_SLOTS:
-        problems.append(f"port {FAULT_PORT}: the PCS model cut {len(cut)} frames, expected {framing_per_slot} a slot")
+        problems.append(f"port {port}: the PCS model cut {len(cut)} frames, expected {framing_per_slot} a slot")
     wrong = {name: (seen[name], value) for name, value in expected.items() if seen[name] != value}
     if wrong:
-        problems.append(f"port {FAULT_PORT}: counters (seen, expected) {wrong}; EMPTY_SLOTS read at slot {read_slot}, "
+        problems.append(f"port {port}: counters (seen, expected) {wrong}; EMPTY_SLOTS read at slot {read_slot}, "
                         f"UP from tx slot {up_slot}")
-    env.log.info(f"port {FAULT_PORT}: DOWN {down_slot}, RESYNC {resync_slot}, UP {up_slot}, {moved} cells to it "
+    env.log.info(f"port {port}: DOWN {down_slot}, RESYNC {resync_slot}, UP {up_slot}, {moved} cells to it "
                  f"after UP, counters {{{', '.join(f'{name} {seen[name]}' for name in expected)}}}")
     if problems:
         env.fail(f"{len(problems)} checks failed: " + "; ".join(problems))
@@ -195,6 +199,34 @@ async def every_cell_cut_by_stray_sop(dut):
     slot. The fragment that the stray start-of-cell opens is cut by the next cell before its own slot, so
     FRAMING_ERRORS counts two a slot."""
     await discarded_port(dut, ((FRAMING_SOP, 1),), 2)
+
+
+async def link_cut_port(dut, phase):
+    """Every cell of the port at card `phase` is cut by pcs_rx_link_up low on word 1 (cycle 4s - 1 - phase),
+    with valid low for words 2 and 3 and link_up high in every other cycle, for 90 slots from slot f, and its
+    arrivals stop at f. No cut is a framing error, and each slot counts as a lost header, so the checks are
+    those of every_cell_cut_after_word0, with FRAMING_ERRORS unmoved and the isolation bound of a link loss."""
+    port = LINK_CUT_PORTS[phase]
+    dut._log.info(f"port {port} at card phase {phase}: link_up low in the cycle of word 1 of every cell")
+    await discarded_port(dut, ((LINK_CUT, 1),), 0, port, phase, "link")
+
+
+@cocotb.test()
+async def every_cell_cut_by_link_phase1(dut):
+    """Link cuts on word 1 of port 5 at card phase 1, in cycle 4s - 2 of every slot s."""
+    await link_cut_port(dut, 1)
+
+
+@cocotb.test()
+async def every_cell_cut_by_link_phase2(dut):
+    """Link cuts on word 1 of port 6 at card phase 2, in cycle 4s - 3 of every slot s."""
+    await link_cut_port(dut, 2)
+
+
+@cocotb.test()
+async def every_cell_cut_by_link_phase3(dut):
+    """Link cuts on word 1 of port 7 at card phase 3, in cycle 4s - 4 of every slot s."""
+    await link_cut_port(dut, 3)
 
 
 def place_plan(env, port, plan, first_slot):
@@ -312,7 +344,8 @@ async def pcs_flag_before_late_cut(dut):
         env.fail("; ".join(wrong))
 
 
-TESTCASES = ["every_cell_cut_after_word0", "every_cell_cut_by_stray_sop", "mixed_lost_headers", "pcs_flag_before_late_cut"]
+TESTCASES = ["every_cell_cut_after_word0", "every_cell_cut_by_stray_sop", "mixed_lost_headers", "pcs_flag_before_late_cut",
+             "every_cell_cut_by_link_phase1", "every_cell_cut_by_link_phase2", "every_cell_cut_by_link_phase3"]
 
 
 @pytest.mark.parametrize(
