@@ -344,8 +344,15 @@ async def pcs_flag_before_late_cut(dut):
         env.fail("; ".join(wrong))
 
 
-TESTCASES = ["every_cell_cut_after_word0", "every_cell_cut_by_stray_sop", "mixed_lost_headers", "pcs_flag_before_late_cut",
-             "every_cell_cut_by_link_phase1", "every_cell_cut_by_link_phase2", "every_cell_cut_by_link_phase3"]
+TESTCASES = [
+    "every_cell_cut_after_word0",
+    "every_cell_cut_by_stray_sop",
+    "mixed_lost_headers",
+    "pcs_flag_before_late_cut",
+    "every_cell_cut_by_link_phase1",
+    "every_cell_cut_by_link_phase2",
+    "every_cell_cut_by_link_phase3",
+]
 
 
 @pytest.mark.parametrize(
