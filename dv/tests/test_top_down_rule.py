@@ -1,14 +1,17 @@
 """Top-level tests of the run of lost headers."""
 
+import itertools
 import os
 
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
 
+from model.link_rx_model import LINK_FRAMING_LOST, LINK_GOOD_HEADER, LINK_HEADER_LOST, LINK_UP, LinkRxModel, PinStream
 from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_SILENT
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, LINK_DOWN, LINK_SILENT
 from tb.top_run import cases, run_top
 from test_top_fence import check_port_isolated, check_readmission
 
@@ -79,6 +82,52 @@ WINDOW_DEGRADES_AT_THREE = 3
 WINDOW_PLACES = 1024
 LOST_KINDS = (HEADER_BIT, FRAMING_GAP, FRAMING_SOP)
 
+# Link-drop patterns, one symbol a slot: L link drop on word 1, 2 and 3 a link drop on that word, B pcs_rx_link_up
+# low in cycle 4s - 1, C framing cut on word 1, H header error, S no cell, G a whole cell
+LINK_BOUNDARY = "link_boundary"
+SYMBOLS = {
+    "L": (LINK_CUT, 1),
+    "2": (LINK_CUT, 2),
+    "3": (LINK_CUT, 3),
+    "B": (LINK_BOUNDARY, None),
+    "C": CUT,
+    "H": HEADER,
+    "S": SILENT,
+}
+LINK_LOAD_LOW_FRACTION = 0.5
+# A drop on word 1 cuts the cell before its slot only at phases 1 to 3, where word 1 is before cycle 4s - 1
+EARLY_LINK_PHASES = (1, 2, 3)
+# Runs of two, or broken by a whole cell, a late link cut with a good header or a slot with no cell
+LINK_PAIRS = ("LL", "LC", "CL", "LH", "HL", "LLGLL", "LCGHL", "LSL", "HSL", "LSC")
+LATE_LINK_PAIRS = {0: ("CH2CH", "HC3CC", "C2C3H"), 1: ("LL3LL", "CH3LC")}
+LINK_PAIR_SPACING_SLOTS = 24
+LINK_PAIR_ROUNDS = {8: 20, 32: 10}
+# Every order of link drops, framing cuts and header errors, as (symbols, slot offset of DOWN)
+LINK_TRIPLES = tuple(("".join(order), 2) for order in itertools.product("LCH", repeat=3) if "L" in order)
+LINK_RUNS_WITH_GAPS = (("LSLL", 3), ("LLSC", 3), ("HSLSL", 4))
+LINK_RUNS_CLEARED_LATE = ((0, "CH3CCH", 5), (0, "HC2HCC", 5), (1, "LL3LLC", 5), (1, "HL3CLL", 5))
+# A drop in cycle 4s - 1 takes the port DOWN in slot s by the link rule, whatever the run
+LINK_BOUNDARY_PATTERNS = (
+    *((phase, "B", 0) for phase in range(4)),
+    *((phase, "CB", 1) for phase in range(4)),
+    *((phase, "HB", 1) for phase in range(4)),
+    (1, "LB", 1),
+    (2, "LB", 1),
+    (3, "LB", 1),
+    (1, "LLB", 2),
+    (2, "LCB", 2),
+    (3, "HLB", 2),
+    (0, "CHB", 2),
+)
+LINK_PATTERN_SPACING_SLOTS = 48
+# Readmission of the last pattern's port takes about 20 slots
+LINK_TAIL_SLOTS = 60
+# Every cell of one port cut by a link drop on word 1 for a while, one port of each phase in turn
+EVERY_CELL_PORTS = (4, 5, 6, 7)
+EVERY_CELL_SLOTS = (60, 120)
+EVERY_CELL_GAP_SLOTS = 80
+MODEL_SETTLE_SLOTS = 4
+
 
 async def start_env(dut, watchdog_slots):
     env = Env(dut, seed=int(os.environ.get("CHX_TEST_SEED", "1")))
@@ -103,8 +152,49 @@ def silence_cell(env, port, slot):
     env.slot_hooks.append(hook)
 
 
+async def drop_link_in_cycle(env, port, cycle):
+    """Hold pcs_rx_link_up of `port` low in `cycle` alone."""
+    pcs = env.pcs[port]
+    clock = env.dut.clk
+    await env.wait_slot(cycle // crc.CELL_WORDS - 1)
+    await ReadOnly()
+    while env.cycle < cycle - 1:
+        await FallingEdge(clock)
+        await ReadOnly()
+    if env.cycle != cycle - 1:
+        env.fail(f"cycle {env.cycle}: link drop of port {port} planned for cycle {cycle} started too late")
+
+    # Change the level only after the driver has set the pins of the cycle before and of the cycle itself
+    pcs.link_up = 0
+    await FallingEdge(clock)
+    await ReadOnly()
+    pcs.link_up = 1
+
+
+def drop_link_at_boundary(env, port, slot, planned):
+    """Drive pcs_rx_link_up of `port` low in cycle 4 * slot - 1. At phases 0 to 2 a word of the cell of `slot` is
+    in that cycle and a link cut on it ends the cell. At phase 3 it holds word 0 of the next cell, which the PCS
+    then never sends."""
+    pcs = env.pcs[port]
+    word = crc.CELL_WORDS * slot - 1 - pcs.word_cycle(slot, 0)
+    if word < crc.CELL_WORDS:
+        pcs.schedule(slot, LINK_CUT, word)
+        planned.add((port, slot, LINK_CUT))
+    else:
+        cocotb.start_soon(drop_link_in_cycle(env, port, crc.CELL_WORDS * slot - 1))
+        planned.add((port, slot + 1, LINK_DOWN))
+
+
+def pattern_from(symbols):
+    """Faults (slot offset, kind, word) of a pattern written as one symbol a slot."""
+    return tuple((offset, *SYMBOLS[symbol]) for offset, symbol in enumerate(symbols) if symbol != "G")
+
+
 def schedule_pattern(env, port, slot, pattern, planned):
     for offset, kind, word in pattern:
+        if kind == LINK_BOUNDARY:
+            drop_link_at_boundary(env, port, slot + offset, planned)
+            continue
         if kind == LINK_SILENT:
             silence_cell(env, port, slot + offset)
         else:
@@ -400,6 +490,257 @@ async def three_lost_in_resync_and_degraded(dut):
     await env.check_accounting(allow_fabric_drops=True)
 
 
+class PinRecord:
+    """Receive pins of every port in slots first .. last-1, as read at the top's ports."""
+
+    def __init__(self, env, first_slot, last_slot):
+        self.env = env
+        self.first_slot = first_slot
+        self.last_slot = last_slot
+        self.samples = []
+        self.task = cocotb.start_soon(self._record())
+
+    @property
+    def slots(self):
+        return self.last_slot - self.first_slot
+
+    async def _record(self):
+        env = self.env
+        dut = env.dut
+        await env.wait_slot(self.first_slot - 1)
+        await ReadOnly()
+        while env.cycle < crc.CELL_WORDS * self.last_slot:
+            if env.cycle >= crc.CELL_WORDS * self.first_slot:
+                self.samples.append((
+                    env.cycle,
+                    int(dut.pcs_rx_valid.value),
+                    int(dut.pcs_rx_sop.value),
+                    int(dut.pcs_rx_error.value),
+                    int(dut.pcs_rx_link_up.value),
+                    int(dut.pcs_rx_data.value),
+                ))
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+
+    def stream(self, port):
+        """PinStream of `port`, whose cycle 0 is cycle 4 * first_slot."""
+        first_cycle = crc.CELL_WORDS * self.first_slot
+        cycles = [sample[0] for sample in self.samples]
+        if cycles != list(range(first_cycle, first_cycle + crc.CELL_WORDS * self.slots)):
+            self.env.fail(f"pin record of slots {self.first_slot} to {self.last_slot - 1} holds cycles "
+                          f"{cycles[:2]} .. {cycles[-2:]}, {len(cycles)} in all")
+        stream = PinStream(len(cycles))
+        shift = 8 * crc.WORD_BYTES * port
+        mask = (1 << 8 * crc.WORD_BYTES) - 1
+        for index, (_, valid, sop, error, link_up, data) in enumerate(self.samples):
+            stream.valid[index] = valid >> port & 1
+            stream.sop[index] = sop >> port & 1
+            stream.error[index] = error >> port & 1
+            stream.link_up[index] = link_up >> port & 1
+            stream.data[index] = data >> shift & mask
+        return stream
+
+
+def model_fence_events(record, port):
+    """DOWN and RESYNC transitions of `port` as [(slot, state name)], from the fence table applied to the link
+    status that the receive reference model gives for the recorded pins. The port is scheduled when the record
+    begins, and its admin enable stays set."""
+    model = LinkRxModel(record.stream(port))
+    events = []
+    down = False
+    good_before = False
+    for index in range(MODEL_SETTLE_SLOTS, record.slots):
+        link = model.expect[index].link
+        lost = not link >> LINK_UP & 1 or link >> LINK_FRAMING_LOST & 1 or link >> LINK_HEADER_LOST & 1
+        good = bool(link >> LINK_GOOD_HEADER & 1)
+        slot = record.first_slot + index
+        if not down and lost:
+            events.append((slot, "DOWN"))
+            down = True
+        elif down and not lost and good and good_before:
+            events.append((slot, "RESYNC"))
+            down = False
+        good_before = good
+    return events
+
+
+def seen_fence_events(card, first_slot, last_slot):
+    """DOWN and RESYNC transitions that the downlink headers of `card` showed in tx slots first .. last-1."""
+    return [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history
+            if first_slot <= slot < last_slot and state in (crc.FENCE_DOWN, crc.FENCE_RESYNC)]
+
+
+def describe(symbols):
+    """Pattern symbols, with a long run of one symbol shortened."""
+    if len(symbols) > 8 and len(set(symbols)) == 1:
+        return f"{symbols[0]} x {len(symbols)}"
+    return symbols
+
+
+def ports_of_phase(env, phase):
+    return [pcs.port for pcs in env.pcs if pcs.phase == phase]
+
+
+def check_link_patterns(env, record, plan):
+    """Check every port against the receive model and the patterns of `plan`, [(port, slot, symbols, DOWN slot
+    offset or None)]: the model's DOWN slots are those the patterns give, the downlink headers show the model's
+    DOWN and RESYNC transitions and nothing else, and every DOWN leads to readmission with the port out of
+    every matching in between."""
+    first_slot = record.first_slot + MODEL_SETTLE_SLOTS
+    wrong = []
+    for port in range(env.nports):
+        card = env.cards[port]
+        patterns = [(slot, describe(symbols)) for planned_port, slot, symbols, _ in plan if planned_port == port]
+        planned_down = sorted(slot + down for planned_port, slot, _, down in plan if planned_port == port and down is not None)
+        expected = model_fence_events(record, port)
+        model_down = [slot for slot, name in expected if name == "DOWN"]
+        if model_down != planned_down:
+            wrong.append(f"port {port} phase {env.pcs[port].phase}: the receive model gives DOWN in slots {model_down}, "
+                         f"the patterns {planned_down} (patterns {patterns})")
+            continue
+        seen = seen_fence_events(card, first_slot, record.last_slot)
+        degraded = [slot for slot, state in card.fence_history if slot >= first_slot and state == crc.FENCE_DEGRADED]
+        if seen != expected or degraded:
+            near = [(slot, symbols) for slot, symbols in patterns
+                    if any(abs(slot - event_slot) < LINK_PATTERN_SPACING_SLOTS for event_slot, _ in seen + expected)]
+            wrong.append(f"port {port} phase {env.pcs[port].phase}: downlink headers show {seen}"
+                         f"{f' and DEGRADED in {degraded}' if degraded else ''}, expected {expected}; patterns "
+                         f"(first slot, symbols) {near[:4]}")
+            continue
+        for slot, name in expected:
+            if name == "DOWN":
+                resync_slot, up_slot = check_readmission(env, port, slot)
+                check_port_isolated(env, port, slot - RUN_TO_DOWN_SLOTS, "headers", up_slot)
+                env.log.info(f"port {port} phase {env.pcs[port].phase}: DOWN at tx slot {slot}, RESYNC at "
+                             f"{resync_slot}, UP at {up_slot}")
+    if wrong:
+        env.fail(f"slot {env.slot}: " + "; ".join(wrong))
+
+
+def check_framing_counts(env, counters):
+    """FRAMING_ERRORS counts the framing cuts alone, as a cut by the link is no framing error."""
+    for pcs in env.pcs:
+        expected = len(pcs.injected(FRAMING_GAP)) + 2 * len(pcs.injected(FRAMING_SOP))
+        seen = counters[pcs.port]["FRAMING_ERRORS"]
+        if seen != expected:
+            env.fail(f"port {pcs.port}: FRAMING_ERRORS {seen}, expected {expected} for the framing cuts, with "
+                     f"{len(pcs.injected(LINK_CUT))} link cuts that count none")
+
+
+async def run_link_patterns(dut, plan_patterns, spacing_slots, watchdog_slots, stop_arrivals=False):
+    """Bring every port UP, run load 0.8 uniform over both classes, place the patterns that `plan_patterns`
+    chooses from the first slot on, and check the fence transitions, readmission, counters and cells. With
+    `stop_arrivals`, a port's arrivals stop at the first slot of its pattern."""
+    env = await start_env(dut, watchdog_slots)
+    await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
+    first = env.slot + FAULT_LEAD_SLOTS
+    plan, last_pattern_slot = plan_patterns(env, first + TRIPLE_WARMUP_SLOTS)
+    stop = last_pattern_slot + spacing_slots + LINK_TAIL_SLOTS
+    record = PinRecord(env, first, stop)
+    env.set_load(uniform_rates(env.nports, LOAD, LINK_LOAD_LOW_FRACTION), first, stop)
+    if stop_arrivals:
+        for port, slot, _, _ in plan:
+            env.cards[port].stop_traffic(slot)
+    planned = set()
+    for port, slot, symbols, _ in plan:
+        schedule_pattern(env, port, slot, pattern_from(symbols), planned)
+    env.log.info(f"slot {env.slot}: {len(plan)} patterns on ports {sorted({port for port, *_ in plan})} from slot "
+                 f"{first + TRIPLE_WARMUP_SLOTS} to {last_pattern_slot}, pins recorded to slot {stop}")
+    await env.wait_slot(stop)
+    await record.task
+    check_planned(env, planned)
+    check_link_patterns(env, record, plan)
+    await env.drain()
+    counters = await env.check_accounting(allow_fabric_drops=True)
+    check_framing_counts(env, counters)
+    downs = sum(1 for *_, down in plan if down is not None)
+    env.log.info(f"slot {env.slot}: {len(plan)} patterns, {downs} of them taking their port DOWN, as expected")
+    return env
+
+
+@cocotb.test()
+async def link_cuts_in_pairs_stay_up(dut):
+    """Load 0.8 uniform over both classes and, every 24 slots on every port, a run of two lost headers made with
+    link drops that cut a cell before its slot (word 1 at phases 1 to 3), framing cuts and header errors, or such
+    runs broken by a whole cell, by a slot with no cell or by a cell that a link drop cut after its slot began
+    (word 2 or 3 at phase 0, word 3 at phase 1). The receive model sees no DOWN condition, no port leaves UP,
+    FRAMING_ERRORS counts the framing cuts alone and every cell is delivered once or counted."""
+
+    def plan_patterns(env, first):
+        plan = []
+        rounds = LINK_PAIR_ROUNDS[env.nports]
+        for port, pcs in enumerate(env.pcs):
+            choices = LINK_PAIRS if pcs.phase in EARLY_LINK_PHASES else ()
+            choices += LATE_LINK_PAIRS.get(pcs.phase, ())
+            for index in range(rounds):
+                symbols = choices[(index + port) % len(choices)]
+                plan.append((port, first + port % 8 + LINK_PAIR_SPACING_SLOTS * index, symbols, None))
+        return plan, first + LINK_PAIR_SPACING_SLOTS * rounds
+
+    await run_link_patterns(dut, plan_patterns, LINK_PAIR_SPACING_SLOTS, 4000)
+
+
+def serial_plan(env, first, entries):
+    """One pattern at a time, each on the next port of its phase: [(port, slot, symbols, DOWN offset)]."""
+    plan = []
+    turn = {}
+    for index, (phase, symbols, down) in enumerate(entries):
+        ports = ports_of_phase(env, phase)
+        port = ports[turn.get(phase, 0) % len(ports)]
+        turn[phase] = turn.get(phase, 0) + 1
+        plan.append((port, first + LINK_PATTERN_SPACING_SLOTS * index, symbols, down))
+    return plan, plan[-1][1]
+
+
+@cocotb.test()
+async def link_cuts_in_three_take_port_down(dut):
+    """Load 0.8 uniform over both classes, and one port at a time loses three headers in a row to link drops
+    that cut a cell before its slot, framing cuts and header errors, in every order with at least one link
+    drop, at phases 1 to 3. Slots with no cell inside the run leave it as it is, and a cell cut late by a link
+    drop (phases 0 and 1) clears it with its good header. The port goes DOWN in the slot of the third lost
+    header and the downlink headers show the DOWN and RESYNC transitions that the receive model gives, then the
+    port leaves every matching within 8 slots and is readmitted after its VOQs were reported, with no grant
+    answered idle. No other port changes state."""
+    entries = [(EARLY_LINK_PHASES[index % 3], symbols, down)
+               for index, (symbols, down) in enumerate(LINK_TRIPLES + LINK_RUNS_WITH_GAPS)]
+    entries += LINK_RUNS_CLEARED_LATE
+    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, entries), LINK_PATTERN_SPACING_SLOTS,
+                            8000)
+
+
+@cocotb.test()
+async def link_drop_at_boundary_takes_port_down(dut):
+    """Load 0.8 uniform over both classes, and one port at a time has pcs_rx_link_up low in cycle 4s - 1 of slot
+    s alone, at every phase: alone, after one lost header and after two. At phases 0 to 2 the drop cuts a word
+    of the cell of slot s, and at phase 3 it falls on word 0 of the next cell, which is lost. The port goes DOWN
+    in slot s by the link rule and the downlink headers show the DOWN and RESYNC transitions that the receive
+    model gives, with readmission as after three lost headers."""
+    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, LINK_BOUNDARY_PATTERNS),
+                            LINK_PATTERN_SPACING_SLOTS, 6000)
+
+
+@cocotb.test()
+async def link_drop_on_every_cell_takes_port_down(dut):
+    """Load 0.8 uniform over both classes. From slot f one port's arrivals stop and a link drop on word 1 cuts
+    every cell it sends for 60 to 120 slots, then its cells are whole again, on one port of each phase in turn.
+    At phases 1 to 3 every cell is cut before its slot and the port goes DOWN at f + 2. At phase 0 word 1 is
+    in cycle 4s - 1, so the port goes DOWN at f by the link rule. The port leaves every matching within 8 slots
+    and is readmitted one report round after RESYNC with no grant answered idle."""
+    rng = np.random.default_rng(int(os.environ.get("CHX_TEST_SEED", "1")) * 31 + 9)
+
+    def plan_patterns(env, first):
+        plan = []
+        slot = first
+        for port in EVERY_CELL_PORTS:
+            length = int(rng.integers(EVERY_CELL_SLOTS[0], EVERY_CELL_SLOTS[1] + 1))
+            down = 2 if env.pcs[port].phase in EARLY_LINK_PHASES else 0
+            plan.append((port, slot, "L" * length, down))
+            slot += length + EVERY_CELL_GAP_SLOTS
+        return plan, slot - EVERY_CELL_GAP_SLOTS
+
+    await run_link_patterns(dut, plan_patterns, EVERY_CELL_GAP_SLOTS, 8000, stop_arrivals=True)
+
+
 @pytest.mark.parametrize(
     ("nports", "testcase"),
     cases(
@@ -408,12 +749,20 @@ async def three_lost_in_resync_and_degraded(dut):
             "two_lost_in_a_row_stay_up",
             "three_lost_in_a_row_take_port_down",
             "three_lost_in_resync_and_degraded",
+            "link_cuts_in_pairs_stay_up",
+            "link_cuts_in_three_take_port_down",
+            "link_drop_at_boundary_takes_port_down",
+            "link_drop_on_every_cell_takes_port_down",
         ],
         long_cases={
             (32, "rates_of_bad_links_stay_up"),
             (32, "two_lost_in_a_row_stay_up"),
             (32, "three_lost_in_a_row_take_port_down"),
             (32, "three_lost_in_resync_and_degraded"),
+            (32, "link_cuts_in_pairs_stay_up"),
+            (32, "link_cuts_in_three_take_port_down"),
+            (32, "link_drop_at_boundary_takes_port_down"),
+            (32, "link_drop_on_every_cell_takes_port_down"),
         },
     ),
 )
