@@ -83,7 +83,7 @@ WINDOW_PLACES = 1024
 LOST_KINDS = (HEADER_BIT, FRAMING_GAP, FRAMING_SOP)
 
 # Link-drop patterns, one symbol a slot: L link drop on word 1, 2 and 3 a link drop on that word, B pcs_rx_link_up
-# low in cycle 4s - 1, C framing cut on word 1, H header error, S no cell, G a whole cell
+# low in cycle 4s - 1, C framing cut on word 1, F framing cut on word 2, H header error, S no cell, G a whole cell
 LINK_BOUNDARY = "link_boundary"
 SYMBOLS = {
     "L": (LINK_CUT, 1),
@@ -91,6 +91,7 @@ SYMBOLS = {
     "3": (LINK_CUT, 3),
     "B": (LINK_BOUNDARY, None),
     "C": CUT,
+    "F": LATE_CUT,
     "H": HEADER,
     "S": SILENT,
 }
@@ -119,6 +120,9 @@ LINK_BOUNDARY_PATTERNS = (
     (3, "HLB", 2),
     (0, "CHB", 2),
 )
+# A cut after the slot began ends in cycle 4s or 4s + 1, which are cycles 4s' - 4 and 4s' - 3 of the next slot s',
+# so a next slot with no cell adds one to the run
+LATE_CUT_THEN_NO_CELL = ((1, "3SLL", 3), (0, "2SCH", 3), (0, "3SHC", 3), (0, "FSCC", 3))
 LINK_PATTERN_SPACING_SLOTS = 48
 # Readmission of the last pattern's port takes about 20 slots
 LINK_TAIL_SLOTS = 60
@@ -588,10 +592,14 @@ def check_link_patterns(env, record, plan):
     every matching in between."""
     first_slot = record.first_slot + MODEL_SETTLE_SLOTS
     wrong = []
+    downs = []
+
+    # Compare the transitions of every port before any readmission check stops the test
     for port in range(env.nports):
         card = env.cards[port]
         patterns = [(slot, describe(symbols)) for planned_port, slot, symbols, _ in plan if planned_port == port]
-        planned_down = sorted(slot + down for planned_port, slot, _, down in plan if planned_port == port and down is not None)
+        planned_down = sorted(slot + down for planned_port, slot, _, down in plan
+                              if planned_port == port and down is not None)
         expected = model_fence_events(record, port)
         model_down = [slot for slot, name in expected if name == "DOWN"]
         if model_down != planned_down:
@@ -607,14 +615,16 @@ def check_link_patterns(env, record, plan):
                          f"{f' and DEGRADED in {degraded}' if degraded else ''}, expected {expected}; patterns "
                          f"(first slot, symbols) {near[:4]}")
             continue
-        for slot, name in expected:
-            if name == "DOWN":
-                resync_slot, up_slot = check_readmission(env, port, slot)
-                check_port_isolated(env, port, slot - RUN_TO_DOWN_SLOTS, "headers", up_slot)
-                env.log.info(f"port {port} phase {env.pcs[port].phase}: DOWN at tx slot {slot}, RESYNC at "
-                             f"{resync_slot}, UP at {up_slot}")
+        downs += [(port, slot) for slot, name in expected if name == "DOWN"]
     if wrong:
         env.fail(f"slot {env.slot}: " + "; ".join(wrong))
+
+    # Check readmission and isolation after each DOWN
+    for port, slot in downs:
+        resync_slot, up_slot = check_readmission(env, port, slot)
+        check_port_isolated(env, port, slot - RUN_TO_DOWN_SLOTS, "headers", up_slot)
+        env.log.info(f"port {port} phase {env.pcs[port].phase}: DOWN at tx slot {slot}, RESYNC at {resync_slot}, "
+                     f"UP at {up_slot}")
 
 
 def check_framing_counts(env, counters):
@@ -720,12 +730,23 @@ async def link_drop_at_boundary_takes_port_down(dut):
 
 
 @cocotb.test()
+async def late_cut_then_no_cell(dut):
+    """Load 0.8 uniform over both classes, and one port at a time at phases 0 and 1 sends a cell cut after its
+    slot began, by a link drop or a framing error, with a good header, then no cell in the next slot, then two
+    lost headers. The late cut ends in the cycles 4s - 4 to 4s - 1 of the slot with no cell, so that slot adds
+    one to the run after the good header cleared it, and the second lost header after it takes the port DOWN.
+    The downlink headers show the DOWN and RESYNC transitions that the receive model gives."""
+    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, LATE_CUT_THEN_NO_CELL),
+                            LINK_PATTERN_SPACING_SLOTS, 3000)
+
+
+@cocotb.test()
 async def link_drop_on_every_cell_takes_port_down(dut):
     """Load 0.8 uniform over both classes. From slot f one port's arrivals stop and a link drop on word 1 cuts
     every cell it sends for 60 to 120 slots, then its cells are whole again, on one port of each phase in turn.
     At phases 1 to 3 every cell is cut before its slot and the port goes DOWN at f + 2. At phase 0 word 1 is
     in cycle 4s - 1, so the port goes DOWN at f by the link rule. The port leaves every matching within 8 slots
-    and is readmitted one report round after RESYNC with no grant answered idle."""
+    and is readmitted after every one of its VOQs was reported since RESYNC, with no grant answered idle."""
     rng = np.random.default_rng(int(os.environ.get("CHX_TEST_SEED", "1")) * 31 + 9)
 
     def plan_patterns(env, first):
@@ -753,6 +774,7 @@ async def link_drop_on_every_cell_takes_port_down(dut):
             "link_cuts_in_three_take_port_down",
             "link_drop_at_boundary_takes_port_down",
             "link_drop_on_every_cell_takes_port_down",
+            "late_cut_then_no_cell",
         ],
         long_cases={
             (32, "rates_of_bad_links_stay_up"),
@@ -763,6 +785,11 @@ async def link_drop_on_every_cell_takes_port_down(dut):
             (32, "link_cuts_in_three_take_port_down"),
             (32, "link_drop_at_boundary_takes_port_down"),
             (32, "link_drop_on_every_cell_takes_port_down"),
+            (32, "late_cut_then_no_cell"),
+        },
+        known_issues={
+            "late_cut_then_no_cell": "the receive link leaves the run as it is in a slot with no cell whose cycles "
+            "4s - 4 to 4s - 1 hold the cut of a cell cut late, where the interface specification (Fence) adds one",
         },
     ),
 )
