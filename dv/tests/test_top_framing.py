@@ -10,8 +10,9 @@ import pytest
 from model import csr_model
 from tb import crc
 from tb.env import Env
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
 from tb.top_run import cases, run_top
+from test_top_fence import check_readmission, report_round
 from test_top_window import WINDOW_PLACES, state_at, wait_states, window_register
 
 BACKLOG_CELLS = 40
@@ -50,6 +51,9 @@ FRAGMENT_PHASE = 2
 LAST_WORD = crc.CELL_WORDS - 1
 FENCE_CUT_BEFORE_SLOTS = 3
 FENCE_CUT_AFTER_SLOTS = 3
+LOST_HEADER_RUN = 3
+# A round whose last VOQ comes in report B counts from one boundary later (interface specification, VOQ tracking)
+REPORT_B_SLOTS = 1
 
 
 @dataclass
@@ -66,6 +70,7 @@ class SlotCell:
     late: bool = False
     seq: int = None
     payload_hit: bool = False
+    pcs_flag: bool = False
 
     @property
     def payload_error(self):
@@ -155,12 +160,35 @@ def whole_cell(pcs, injected_header, sent_by_slot, slot):
     )
 
 
+def check_pcs_flags(env, port):
+    """PCS flags of `port` hit only cut cells, the only ones whose PCS_ERRORS and marks these checks model."""
+    pcs = env.pcs[port]
+    flagged = {injection.slot for injection in pcs.injections if injection.kind in (PCS_HEADER, PCS_PAYLOAD)}
+    whole = sorted(flagged - set(pcs.framed))
+    if whole:
+        env.fail(f"port {port}: PCS flags on whole cells of slots {whole[:6]}, which the framing checks do not model")
+
+
+def pcs_flagged_words(env, port, slot, frame):
+    """Words of `frame` (taken in `slot`) that carried a PCS flag on the pins before its cut. Word 0 may be
+    flagged only on a cell cut before its slot, and a fragment not at all."""
+    pcs = env.pcs[port]
+    source_slot, source_word = frame.source
+    _, flags = pcs.framed[source_slot]
+    words = [word for word in range(frame.cut or crc.CELL_WORDS) if flags[word][2]]
+    if words and (source_word or 0 in words):
+        env.fail(f"port {port} slot {slot}: PCS flags on words {words} of a frame from {frame.source} that takes "
+                 f"its slot, which the framing checks do not model")
+    return words
+
+
 def slot_cells(env, port):
     """{slot: SlotCell} for every slot of `port` that carried a data cell, a grant or a framing fault,
     and the number of framing errors the receive link must count."""
     card = env.cards[port]
     pcs = env.pcs[port]
     taken, cut = pcs.framing_outcome()
+    check_pcs_flags(env, port)
     injected_header = {injection.slot for injection in pcs.injections if injection.kind in (HEADER_BIT, PCS_HEADER)}
     sent_by_slot = {sent.slot: sent for sent in card.sent.values()}
     slots = set(sent_by_slot) | {grant.answer_slot for grant in card.grant_log} | set(pcs.framed) | injected_header
@@ -179,9 +207,98 @@ def slot_cells(env, port):
         sent = sent_by_slot.get(frame.source[0]) if frame.source[1] == 0 else None
         cells[slot] = SlotCell(
             True, header_ok, header.cell_type, header.dest, header.cls, header.stamp, frame.cut, frame.late,
-            sent.seq if sent is not None else None,
+            sent.seq if sent is not None else None, pcs_flag=bool(pcs_flagged_words(env, port, slot, frame)),
         )
     return cells, len(cut)
+
+
+def link_low_cycles(env, port):
+    """Cycles in which a link cut drove pcs_rx_link_up of `port` low."""
+    pcs = env.pcs[port]
+    return {pcs.word_cycle(injection.slot, injection.detail) for injection in pcs.injected(LINK_CUT)}
+
+
+def cut_cycles(env, port):
+    """Cycles in which a framing error or link_up low cut an open cell of `port`, as (cuts of cells that had not
+    yet entered their slot, cuts after the slot began). Every link cut of these cases hits an open cell."""
+    pcs = env.pcs[port]
+    _, cut = pcs.framing_outcome()
+    early = {pcs.word_cycle(*frame.source) + frame.cut for frame in cut if not frame.late}
+    late = {pcs.word_cycle(*frame.source) + frame.cut for frame in cut if frame.late}
+    for injection in pcs.injected(LINK_CUT):
+        cycle = pcs.word_cycle(injection.slot, injection.detail)
+        (late if cycle >= crc.CELL_WORDS * injection.slot else early).add(cycle)
+    return early, late
+
+
+def expected_fence(env, port, first_slot, last_slot, wrong):
+    """The DOWN and RESYNC entries of `port` from slot `first_slot` to `last_slot` as (tx slot, state), by the
+    fence rules of the interface specification, for a port that is UP at `first_slot` with its admin enable
+    set. A port is DOWN at the start of slot s when pcs_rx_link_up is low in cycle 4s - 1 or its run of lost
+    headers reaches three, and goes from DOWN to RESYNC when the cells of slots s - 1 and s have good headers.
+    The run follows the cells in slot order: a cell that enters adds one if its header is bad and clears it
+    otherwise, a slot without a cell adds one when a cell was cut in cycles 4s - 4 to 4s - 1, and link_up low
+    in cycle 4s - 1 clears it.
+
+    The cell of slot s - 1 cut after its slot began is cut in cycle 4s - 4 or 4s - 3. These cases never leave
+    slot s without a cell when that is its only cut, and the check reports such a slot rather than decide
+    whether it adds one."""
+    cells, _ = slot_cells(env, port)
+    low = link_low_cycles(env, port)
+    early, late = cut_cycles(env, port)
+    whole = SlotCell(True)
+    entries = []
+    state = crc.FENCE_UP
+    run = 0
+    for slot in range(first_slot, last_slot + 1):
+        cell = cells.get(slot, whole)
+        boundary = 4 * slot - 1
+        window = range(boundary - 3, boundary + 1)
+        if boundary in low:
+            run = 0
+        elif cell.present:
+            run = 0 if cell.header_ok else run + 1
+        elif any(cycle in early for cycle in window):
+            run += 1
+        elif any(cycle in late for cycle in window):
+            wrong.append(f"port {port} slot {slot}: no cell entered and only a cell cut after its own slot began was "
+                         f"cut in cycles {boundary - 3} to {boundary}, which the run of lost headers does not decide")
+        down = boundary in low or run >= LOST_HEADER_RUN
+        previous = cells.get(slot - 1, whole)
+        good = previous.present and previous.header_ok and cell.present and cell.header_ok
+        if down and state != crc.FENCE_DOWN:
+            state = crc.FENCE_DOWN
+            entries.append((slot, state))
+        elif not down and state == crc.FENCE_DOWN and good:
+            state = crc.FENCE_RESYNC
+            entries.append((slot, state))
+    return entries
+
+
+def check_fence(env, ports, first_slot, wrong):
+    """Every DOWN and RESYNC entry of `ports` since `first_slot` is the one the fence rules give, and each RESYNC
+    is followed by UP within a report round with no grant answered empty after it."""
+    last_slot = env.slot - 2
+    for port in ports:
+        history = [(slot, state) for slot, state in env.cards[port].fence_history if first_slot <= slot <= last_slot]
+        seen = [(slot, crc.FENCE_NAMES[state]) for slot, state in history if state != crc.FENCE_UP]
+        entries = expected_fence(env, port, first_slot, last_slot, wrong)
+        expected = [(slot, crc.FENCE_NAMES[state]) for slot, state in entries]
+        if seen != expected:
+            wrong.append(f"port {port} {phase_name(env, port)}: fence entries {seen}, expected {expected}")
+            continue
+        for slot, state in history:
+            if state != crc.FENCE_RESYNC:
+                continue
+            up = next((later for later, entered in history if later > slot and entered == crc.FENCE_UP), None)
+            if up is None or up > slot + report_round(env.nports) + REPORT_B_SLOTS:
+                wrong.append(f"port {port}: RESYNC at tx slot {slot}, UP at {up}, expected within a report round")
+            try:
+                check_readmission(env, port, slot - 1)
+            except AssertionError as error:
+                wrong.append(str(error))
+        if expected:
+            env.log.info(f"port {port} {phase_name(env, port)}: fence entries {seen} as the rules give")
 
 
 def scheduled(env, port, slot):
@@ -223,6 +340,8 @@ def expected_port(env, port, last_slot):
             counts["HEADER_ERRORS"] += 1
         if cell.present and cell.payload_error:
             counts["PAYLOAD_ERRORS"] += 1
+        if cell.present and cell.pcs_flag:
+            counts["PCS_ERRORS"] += 1
         slot_fate = fate(env, port, slot, cell, grants.get(slot))
         if slot_fate is None:
             continue
@@ -325,8 +444,9 @@ async def read_header_losses(env, counters, wrong):
             wrong.append(f"port {port}: read of HEADER_LOSSES at 0x{addr:04X} ends with PSLVERR")
 
 
-async def finish(env, first_rx, faulted_ports):
-    """Check every counter, every granted slot's fate, the forwarded words and marks and every cell.
+async def finish(env, first_rx, faulted_ports, fence=True):
+    """Check every counter, every granted slot's fate, the forwarded words and marks and every cell, and with
+    `fence` every port's fence entries since the first read of CELLS_RX.
 
     Every grant that a card read in its downlink headers must count in exactly one of FORWARDED, EMPTY_SLOTS,
     MISMATCHES, HEADER_LOSSES and FENCED. FENCED also counts a data cell sent without a grant while its input
@@ -334,9 +454,6 @@ async def finish(env, first_rx, faulted_ports):
     the cards send data only on grants, the unsolicited and late cells come from ports that stay UP, and the
     ports that late_cut_at_fence_change fences send only the answers to grants issued before. A port on which
     the receive model finds such a cell fails, as the sum could not be checked there."""
-    for pcs in env.pcs:
-        if pcs.injected(PCS_PAYLOAD) or pcs.injected(PCS_HEADER):
-            env.fail(f"port {pcs.port}: the framing cases inject no PCS flag")
     await quiet(env)
     last_rx = await read_cells_rx(env)
     counters = await env.read_counters(names=COUNTERS_READ)
@@ -372,6 +489,8 @@ async def finish(env, first_rx, faulted_ports):
             wrong.append(f"port {port}: CELLS_RX rose by {last_count - first_count} from slot {first_slot} to {last_slot}, expected {expected_rx}")
     check_outputs(env, fates_by_port, wrong)
     check_cells(env, fates_by_port, wrong)
+    if fence:
+        check_fence(env, range(env.nports), min(slot for slot, _ in first_rx.values()), wrong)
     for port in faulted_ports:
         hits = [(injection.slot, injection.kind, injection.detail) for injection in env.pcs[port].injections]
         counts = {name: value for name, value in counters[port].items() if value and name != "FORWARDED"}
@@ -631,7 +750,7 @@ async def late_cut_at_fence_change(dut):
         env.fail(f"slot {env.slot}: DOWN a window length after DEGRADED expected, seen {late} slots later")
     await wait_states(env, down, crc.FENCE_UP)
     env.stop_load(env.slot)
-    fates_by_port = await finish(env, first_rx, ports)
+    fates_by_port = await finish(env, first_rx, ports, fence=False)
 
     # Check that cut cells fell on both sides of the change
     for port in ports:
