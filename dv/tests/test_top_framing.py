@@ -54,6 +54,14 @@ FENCE_CUT_AFTER_SLOTS = 3
 LOST_HEADER_RUN = 3
 # A round whose last VOQ comes in report B counts from one boundary later (interface specification, VOQ tracking)
 REPORT_B_SLOTS = 1
+# (card phase, flagged word, cut word) of cells cut by link_up low, word 0 flagged by a PCS header error
+LINK_PCS_PLANS = (
+    (0, 1, 2), (0, 1, 3), (0, 2, 3), (0, 2, 2), (0, 3, 3),
+    (1, 1, 3), (1, 2, 3), (1, 3, 3), (1, 0, 1),
+    (2, 0, 1), (2, 1, 2), (2, 0, 2),
+    (3, 0, 1), (3, 1, 2), (3, 2, 3), (3, 3, 3),
+)
+LINK_PCS_REPEATS = 2
 
 
 @dataclass
@@ -760,6 +768,139 @@ async def late_cut_at_fence_change(dut):
             env.fail(f"port {port}: late cut cells around slot {down[port]} had fates {sides}, expected forwarded and fenced")
 
 
+def check_link_cuts(env, ports):
+    """Each link cut of `ports` was cut before or after its slot began as its word's cycle says: a cut in cycle
+    4s or later is late and takes slot s, an earlier one discards the cell."""
+    for port in ports:
+        pcs = env.pcs[port]
+        taken, _ = pcs.framing_outcome()
+        for injection in pcs.injected(LINK_CUT):
+            late = pcs.word_cycle(injection.slot, injection.detail) >= crc.CELL_WORDS * injection.slot
+            frame = taken.get(injection.slot)
+            modelled = frame is not None and frame.by_link and frame.late
+            if modelled != late:
+                env.fail(f"port {port} slot {injection.slot}: link cut on word {injection.detail} is "
+                         f"{'late' if late else 'early'} by its cycle, the PCS model takes {frame}")
+
+
+async def link_cut_run(dut, word, run=1):
+    """Backlog on every port and pcs_rx_link_up low in the cycle of `word` of granted data cells, `run`
+    consecutive cells at a time."""
+    env, fates_by_port = await granted_run(dut, ((LINK_CUT, word),), run=run)
+    check_link_cuts(env, range(env.nports))
+    return env, fates_by_port
+
+
+@cocotb.test()
+async def link_cut_word1(dut):
+    """pcs_rx_link_up low in the cycle of word 1 of granted data cells at every card phase. The cell is
+    discarded with no framing error, its slot is empty and CELLS_RX does not count it. At card phase 0 word 1
+    is in cycle 4s - 1, so the port is also DOWN from tx slot s and RESYNC from s + 2."""
+    await link_cut_run(dut, 1)
+
+
+@cocotb.test()
+async def link_cut_word2(dut):
+    """pcs_rx_link_up low in the cycle of word 2 of granted data cells at every card phase. At card phase 0
+    (cycle 4s) the cut is late: the cell takes its slot and is forwarded with words 2 and 3 zero and the CRC
+    and PCS marks, and counts in CELLS_RX and PAYLOAD_ERRORS but not in FRAMING_ERRORS. At card phase 1 word 2
+    is in cycle 4s - 1, which also takes the port DOWN, and at card phases 2 and 3 the cell is discarded."""
+    await link_cut_run(dut, 2)
+
+
+@cocotb.test()
+async def link_cut_word3(dut):
+    """pcs_rx_link_up low in the cycle of word 3 of granted data cells at every card phase: late and
+    forwarded marked at card phases 0 and 1, in cycle 4s - 1 at card phase 2 (discarded and DOWN), and
+    discarded at card phase 3."""
+    await link_cut_run(dut, 3)
+
+
+@cocotb.test()
+async def link_cuts_consecutive_word1(dut):
+    """pcs_rx_link_up low on word 1 of three consecutive granted cells at every card phase. At card phases 1
+    to 3 each cell is discarded before its slot, so the run of lost headers reaches three and the port is
+    DOWN from the slot of the third cell, then RESYNC two slots later on the next two whole cells. At card
+    phase 0 the drop is in cycle 4s - 1, so the port is DOWN from the slot of the first cell and RESYNC from
+    the fourth slot after it. No cut counts in FRAMING_ERRORS."""
+    await link_cut_run(dut, 1, run=3)
+
+
+@cocotb.test()
+async def link_cuts_consecutive_word3(dut):
+    """pcs_rx_link_up low on word 3 of three consecutive granted cells at every card phase: forwarded marked
+    and UP throughout at card phases 0 and 1, DOWN from the first cell's slot at card phase 2 (cycle
+    4s - 1) and from the third cell's slot at card phase 3 (a run of three discarded cells)."""
+    await link_cut_run(dut, 3, run=3)
+
+
+@cocotb.test()
+async def link_cuts_late_header_errors(dut):
+    """A header bit error and pcs_rx_link_up low on word 3 of three consecutive granted data cells at card
+    phases 0 and 1, where word 3 comes after the slot has begun. Each cell takes its slot as a header error
+    that only HEADER_LOSSES counts (not HEADER_ERRORS, FRAMING_ERRORS or PAYLOAD_ERRORS), and the three make a
+    run of lost headers, so the port is DOWN from the slot of the third and RESYNC two slots later."""
+    env, _ = await granted_run(dut, ((HEADER_BIT, None), (LINK_CUT, LAST_WORD)), run=3, phases=LATE_PHASES)
+    check_link_cuts(env, range(env.nports))
+
+
+@cocotb.test()
+async def link_cut_pcs_flags(dut):
+    """PCS flags on cells cut by pcs_rx_link_up low, on every port. A cell cut late at card phase 0 or 1
+    counts in PCS_ERRORS when a word before the cut is flagged, and not when only the word under the drop is.
+    A cell cut before its slot at card phases 1 to 3, with a flag on word 0 (a PCS header error) or on a
+    later word, counts in no error counter. FRAMING_ERRORS stays zero."""
+    env = await start_env(dut)
+    first_rx = await read_cells_rx(env)
+
+    # Place each plan of its card phase on every port in turn
+    async def place_all(port):
+        placed = []
+        for phase, flag, cut in LINK_PCS_PLANS:
+            if phase != env.pcs[port].phase:
+                continue
+            give_backlog(env, [port], env.slot)
+            flag_fault = (PCS_HEADER, None) if flag == 0 else (PCS_PAYLOAD, flag)
+            slots = await place_on_granted(env, port, (flag_fault, (LINK_CUT, cut)), count=LINK_PCS_REPEATS)
+            placed += [(slot, flag, cut) for slot in slots]
+        return placed
+
+    tasks = {port: cocotb.start_soon(place_all(port)) for port in range(env.nports)}
+    placed = {port: await task for port, task in tasks.items()}
+    await finish(env, first_rx, range(env.nports))
+    check_link_cuts(env, range(env.nports))
+
+    # Compare the error counters with the rule for a cut at each word's cycle
+    counters = await env.read_counters(names=("PCS_ERRORS", "PAYLOAD_ERRORS", "FRAMING_ERRORS", "HEADER_ERRORS"))
+    wrong = []
+    for port, plans in placed.items():
+        pcs = env.pcs[port]
+        late = [(flag, cut) for slot, flag, cut in plans if pcs.word_cycle(slot, cut) >= crc.CELL_WORDS * slot]
+        expected = {
+            "PCS_ERRORS": sum(1 for flag, cut in late if flag < cut),
+            "PAYLOAD_ERRORS": len(late),
+            "FRAMING_ERRORS": 0,
+            "HEADER_ERRORS": 0,
+        }
+        if counters[port] != expected:
+            wrong.append(f"port {port} {phase_name(env, port)}: plans (slot, flag, cut) {plans}, counters "
+                         f"{counters[port]}, expected {expected}")
+        env.log.info(f"port {port} {phase_name(env, port)}: {len(plans)} cut cells, {len(late)} late, counters {counters[port]}")
+    if wrong:
+        env.fail("; ".join(wrong))
+
+
+LINK_CUT_CASES = [
+    "link_cut_word1",
+    "link_cut_word2",
+    "link_cut_word3",
+    "link_cuts_consecutive_word1",
+    "link_cuts_consecutive_word3",
+    "link_cuts_late_header_errors",
+    "link_cut_pcs_flags",
+]
+
+
 @pytest.mark.parametrize(
     ("nports", "testcase"),
     cases(
@@ -779,7 +920,9 @@ async def late_cut_at_fence_change(dut):
             "late_cut_ungranted_data",
             "late_cut_written_off",
             "late_cut_at_fence_change",
-        ],
+        ]
+        + LINK_CUT_CASES,
+        tuple((32, testcase) for testcase in LINK_CUT_CASES),
     ),
 )
 def test_top_framing(nports, testcase):
