@@ -8,7 +8,7 @@ import pytest
 
 from tb import crc
 from tb.env import Env
-from tb.pcs import FRAMING_SOP, HEADER_BIT, PAYLOAD_BIT
+from tb.pcs import FRAMING_SOP, HEADER_BIT, LINK_CUT, PAYLOAD_BIT
 from tb.top_run import run_top
 
 WINDOW_PLACES = 1024
@@ -29,6 +29,10 @@ STRAY_FRAMING_ERRORS = 2
 STRAY_LEAD_SLOTS = 4
 # Every boundary wait allows one window and this margin for the start of the first window
 STATE_SLACK_SLOTS = 40
+LINK_CUTS = 8
+# Word under the link drop per card phase: before the slot at card phases 1 to 3 and after it began at
+# card phase 0, where word 1 is in cycle 4s - 1 and a drop there takes the port DOWN
+LINK_CUT_WORDS = {0: 2, 1: 1, 2: 1, 3: 1}
 
 
 def window_register(degrade, clear):
@@ -225,11 +229,120 @@ async def window_places_with_framing_errors(dut):
         env.fail(f"{len(problems)} problems: " + "; ".join(problems))
 
 
+def link_cut_window(env, since, first_slot):
+    """Put LINK_CUTS link cuts on the idle cells of each port of `since` ({port: tx slot}) inside the window
+    that starts at its slot, from `first_slot` on, spaced so that whole cells lie between them. Returns
+    {port: cut slots}."""
+    placed = {}
+    for port, since_slot in since.items():
+        first = max(since_slot + STRAY_FIRST_SLOTS, first_slot)
+        slots = [first + STRAY_SPACING_SLOTS * index for index in range(LINK_CUTS)]
+        if slots[-1] > since_slot + WINDOW_PLACES - STATE_SLACK_SLOTS:
+            env.fail(f"slot {env.slot} port {port}: window from slot {since_slot} leaves no room for cuts up to slot {slots[-1]}")
+        for slot in slots:
+            env.pcs[port].schedule(slot, LINK_CUT, LINK_CUT_WORDS[env.pcs[port].phase])
+        placed[port] = slots
+    return placed
+
+
+def early_cut_slots(env, port):
+    """Slots of the link cuts of `port` that came before their cell's slot began, which discard the cell."""
+    pcs = env.pcs[port]
+    return [injection.slot for injection in pcs.injected(LINK_CUT)
+            if pcs.word_cycle(injection.slot, injection.detail) < crc.CELL_WORDS * injection.slot]
+
+
+async def read_cells_rx(env, ports):
+    """(slot, CELLS_RX) of every port, each read from the first cycle of its own slot."""
+    values = {}
+    for port in ports:
+        await env.wait_slots(1)
+        values[port] = (env.slot, await env.apb.read_reg("CELLS_RX", port=port, aligned=True))
+    return values
+
+
+@cocotb.test()
+async def window_places_with_link_cuts(dut):
+    """With idle traffic, pcs_rx_link_up low in the cycle of one word cuts a cell with no framing error. At
+    card phases 1 to 3 the drop is on word 1, before the cell's slot, so the cell is discarded and its slot
+    takes no window place. At card phase 0 it is on word 2, after the slot has begun, so the idle cell takes
+    its slot and an error-free place.
+
+    With degrade threshold 1 and clear threshold 0, one header error makes every port DEGRADED. The next
+    window holds eight cuts a port and must end with UP, 1,032 slots later at card phases 1 to 3 and 1,024 at
+    card phase 0. The window after it holds eight more cuts and must leave every port UP. No port goes DOWN,
+    FRAMING_ERRORS, PAYLOAD_ERRORS and PCS_ERRORS stay zero, HEADER_ERRORS counts the one header error, and
+    CELLS_RX misses exactly the discarded cells."""
+    env = await start_env(dut, 5 * WINDOW_PLACES)
+    n = env.nports
+    ports = list(range(n))
+    await env.bring_up(registers={"WINDOW": window_register(1, 0)})
+    up_slot = env.slot
+
+    # Find a window end on every port with one header error
+    for port in ports:
+        env.pcs[port].schedule(env.slot + HEADER_ERROR_DELAY_SLOTS + port, HEADER_BIT)
+    degraded = await wait_states(env, {port: up_slot for port in ports}, crc.FENCE_DEGRADED)
+    env.log.info(f"slot {env.slot}: DEGRADED from tx slots {degraded}")
+    first_rx = await read_cells_rx(env, ports)
+
+    # Cut cells through the window that must end with UP
+    cuts = link_cut_window(env, degraded, env.slot + STRAY_LEAD_SLOTS)
+    env.log.info(f"slot {env.slot}: {LINK_CUTS} link cuts a port, words {LINK_CUT_WORDS} by card phase, in slots {cuts}")
+    restored = await wait_states(env, degraded, crc.FENCE_UP)
+    env.log.info(f"slot {env.slot}: UP from tx slots {restored}")
+
+    # Cut cells through a window that must leave the ports UP
+    more = link_cut_window(env, restored, env.slot + STRAY_LEAD_SLOTS)
+    last_cut = max(slot for slots in more.values() for slot in slots)
+    await env.wait_slot(max(restored.values()) + WINDOW_PLACES + LINK_CUTS + STATE_SLACK_SLOTS)
+    last_rx = await read_cells_rx(env, ports)
+
+    # Check the window lengths and that no port left UP
+    problems = []
+    for port in ports:
+        pcs = env.pcs[port]
+        discarded = len(early_cut_slots(env, port))
+        expected_cuts = 2 * LINK_CUTS if pcs.phase else 0
+        if discarded != expected_cuts:
+            problems.append(f"port {port}: {discarded} cuts before the cell's slot, expected {expected_cuts} at card phase {pcs.phase}")
+        length = restored[port] - degraded[port]
+        expected_length = WINDOW_PLACES + (LINK_CUTS if pcs.phase else 0)
+        if length != expected_length:
+            problems.append(f"port {port} card phase {pcs.phase}: window with {LINK_CUTS} link cuts of {length} slots, "
+                            f"expected {expected_length}")
+        later = [(slot, crc.FENCE_NAMES[state]) for slot, state in transitions(env.cards[port], restored[port])]
+        if later:
+            problems.append(f"port {port} card phase {pcs.phase}: left UP after tx slot {restored[port]} with cuts up to slot "
+                            f"{last_cut}: {later}")
+        path = [state for _, state in transitions(env.cards[port], up_slot)]
+        if path != [crc.FENCE_DEGRADED, crc.FENCE_UP]:
+            problems.append(f"port {port}: states {[crc.FENCE_NAMES[state] for state in path]} after UP, expected DEGRADED, UP")
+        env.log.info(f"port {port} card phase {pcs.phase}: window of {length} slots, {discarded} cells discarded")
+
+        # Compare CELLS_RX with the slots that took a cell
+        (first_slot, first_count), (last_slot, last_count) = first_rx[port], last_rx[port]
+        lost = sum(1 for slot in early_cut_slots(env, port) if first_slot <= slot < last_slot)
+        if last_count - first_count != last_slot - first_slot - lost:
+            problems.append(f"port {port}: CELLS_RX rose by {last_count - first_count} from slot {first_slot} to "
+                            f"{last_slot}, expected {last_slot - first_slot - lost}")
+
+    # Check the error counters
+    counters = await env.read_counters(names=("FRAMING_ERRORS", "HEADER_ERRORS", "PAYLOAD_ERRORS", "PCS_ERRORS"))
+    for port, counts in counters.items():
+        expected = {"FRAMING_ERRORS": 0, "HEADER_ERRORS": 1, "PAYLOAD_ERRORS": 0, "PCS_ERRORS": 0}
+        if counts != expected:
+            problems.append(f"port {port}: counters {counts}, expected {expected}")
+    if problems:
+        env.fail(f"{len(problems)} problems: " + "; ".join(problems))
+
+
 @pytest.mark.parametrize(
     "testcase",
     [
         "degraded_mark_at_boundaries",
         "window_places_with_framing_errors",
+        "window_places_with_link_cuts",
     ],
 )
 def test_top_window(testcase):
