@@ -226,34 +226,30 @@ def link_low_cycles(env, port):
     return {pcs.word_cycle(injection.slot, injection.detail) for injection in pcs.injected(LINK_CUT)}
 
 
-def cut_cycles(env, port):
-    """Cycles in which a framing error or link_up low cut an open cell of `port`, as (cuts of cells that had not
-    yet entered their slot, cuts after the slot began). Every link cut of these cases hits an open cell."""
+def discard_cycles(env, port):
+    """Cycles in which a framing error or link_up low cut a cell of `port` before its slot began, which
+    discards it. Every link cut of these cases hits an open cell."""
     pcs = env.pcs[port]
     _, cut = pcs.framing_outcome()
-    early = {pcs.word_cycle(*frame.source) + frame.cut for frame in cut if not frame.late}
-    late = {pcs.word_cycle(*frame.source) + frame.cut for frame in cut if frame.late}
+    cycles = {pcs.word_cycle(*frame.source) + frame.cut for frame in cut if not frame.late}
     for injection in pcs.injected(LINK_CUT):
         cycle = pcs.word_cycle(injection.slot, injection.detail)
-        (late if cycle >= crc.CELL_WORDS * injection.slot else early).add(cycle)
-    return early, late
+        if cycle < crc.CELL_WORDS * injection.slot:
+            cycles.add(cycle)
+    return cycles
 
 
-def expected_fence(env, port, first_slot, last_slot, wrong):
+def expected_fence(env, port, first_slot, last_slot):
     """The DOWN and RESYNC entries of `port` from slot `first_slot` to `last_slot` as (tx slot, state), by the
     fence rules of the interface specification, for a port that is UP at `first_slot` with its admin enable
     set. A port is DOWN at the start of slot s when pcs_rx_link_up is low in cycle 4s - 1 or its run of lost
     headers reaches three, and goes from DOWN to RESYNC when the cells of slots s - 1 and s have good headers.
     The run follows the cells in slot order: a cell that enters adds one if its header is bad and clears it
-    otherwise, a slot without a cell adds one when a cell was cut in cycles 4s - 4 to 4s - 1, and link_up low
-    in cycle 4s - 1 clears it.
-
-    The cell of slot s - 1 cut after its slot began is cut in cycle 4s - 4 or 4s - 3. These cases never leave
-    slot s without a cell when that is its only cut, and the check reports such a slot rather than decide
-    whether it adds one."""
+    otherwise, a slot without a cell adds one when a cell was discarded in cycles 4s - 4 to 4s - 1, and
+    link_up low in cycle 4s - 1 clears it."""
     cells, _ = slot_cells(env, port)
     low = link_low_cycles(env, port)
-    early, late = cut_cycles(env, port)
+    discards = discard_cycles(env, port)
     whole = SlotCell(True)
     entries = []
     state = crc.FENCE_UP
@@ -261,16 +257,12 @@ def expected_fence(env, port, first_slot, last_slot, wrong):
     for slot in range(first_slot, last_slot + 1):
         cell = cells.get(slot, whole)
         boundary = 4 * slot - 1
-        window = range(boundary - 3, boundary + 1)
         if boundary in low:
             run = 0
         elif cell.present:
             run = 0 if cell.header_ok else run + 1
-        elif any(cycle in early for cycle in window):
+        elif any(cycle in discards for cycle in range(boundary - 3, boundary + 1)):
             run += 1
-        elif any(cycle in late for cycle in window):
-            wrong.append(f"port {port} slot {slot}: no cell entered and only a cell cut after its own slot began was "
-                         f"cut in cycles {boundary - 3} to {boundary}, which the run of lost headers does not decide")
         down = boundary in low or run >= LOST_HEADER_RUN
         previous = cells.get(slot - 1, whole)
         good = previous.present and previous.header_ok and cell.present and cell.header_ok
@@ -290,8 +282,7 @@ def check_fence(env, ports, first_slot, wrong):
     for port in ports:
         history = [(slot, state) for slot, state in env.cards[port].fence_history if first_slot <= slot <= last_slot]
         seen = [(slot, crc.FENCE_NAMES[state]) for slot, state in history if state != crc.FENCE_UP]
-        entries = expected_fence(env, port, first_slot, last_slot, wrong)
-        expected = [(slot, crc.FENCE_NAMES[state]) for slot, state in entries]
+        expected = [(slot, crc.FENCE_NAMES[state]) for slot, state in expected_fence(env, port, first_slot, last_slot)]
         if seen != expected:
             wrong.append(f"port {port} {phase_name(env, port)}: fence entries {seen}, expected {expected}")
             continue
