@@ -10,8 +10,9 @@ import pytest
 from model import csr_model
 from tb import crc
 from tb.env import Env
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
 from tb.top_run import cases, run_top
+from test_top_fence import check_readmission, report_round
 from test_top_window import WINDOW_PLACES, state_at, wait_states, window_register
 
 BACKLOG_CELLS = 40
@@ -50,6 +51,17 @@ FRAGMENT_PHASE = 2
 LAST_WORD = crc.CELL_WORDS - 1
 FENCE_CUT_BEFORE_SLOTS = 3
 FENCE_CUT_AFTER_SLOTS = 3
+LOST_HEADER_RUN = 3
+# A round whose last VOQ comes in report B counts from one boundary later (interface specification, VOQ tracking)
+REPORT_B_SLOTS = 1
+# (card phase, flagged word, cut word) of cells cut by link_up low, word 0 flagged by a PCS header error
+LINK_PCS_PLANS = (
+    (0, 1, 2), (0, 1, 3), (0, 2, 3), (0, 2, 2), (0, 3, 3),
+    (1, 1, 3), (1, 2, 3), (1, 3, 3), (1, 0, 1),
+    (2, 0, 1), (2, 1, 2), (2, 0, 2),
+    (3, 0, 1), (3, 1, 2), (3, 2, 3), (3, 3, 3),
+)
+LINK_PCS_REPEATS = 2
 
 
 @dataclass
@@ -66,6 +78,7 @@ class SlotCell:
     late: bool = False
     seq: int = None
     payload_hit: bool = False
+    pcs_flag: bool = False
 
     @property
     def payload_error(self):
@@ -155,12 +168,35 @@ def whole_cell(pcs, injected_header, sent_by_slot, slot):
     )
 
 
+def check_pcs_flags(env, port):
+    """PCS flags of `port` hit only cut cells, the only ones whose PCS_ERRORS and marks these checks model."""
+    pcs = env.pcs[port]
+    flagged = {injection.slot for injection in pcs.injections if injection.kind in (PCS_HEADER, PCS_PAYLOAD)}
+    whole = sorted(flagged - set(pcs.framed))
+    if whole:
+        env.fail(f"port {port}: PCS flags on whole cells of slots {whole[:6]}, which the framing checks do not model")
+
+
+def pcs_flagged_words(env, port, slot, frame):
+    """Words of `frame` (taken in `slot`) that carried a PCS flag on the pins before its cut. Word 0 may be
+    flagged only on a cell cut before its slot, and a fragment not at all."""
+    pcs = env.pcs[port]
+    source_slot, source_word = frame.source
+    _, flags = pcs.framed[source_slot]
+    words = [word for word in range(frame.cut or crc.CELL_WORDS) if flags[word][2]]
+    if words and (source_word or 0 in words):
+        env.fail(f"port {port} slot {slot}: PCS flags on words {words} of a frame from {frame.source} that takes "
+                 f"its slot, which the framing checks do not model")
+    return words
+
+
 def slot_cells(env, port):
     """{slot: SlotCell} for every slot of `port` that carried a data cell, a grant or a framing fault,
     and the number of framing errors the receive link must count."""
     card = env.cards[port]
     pcs = env.pcs[port]
     taken, cut = pcs.framing_outcome()
+    check_pcs_flags(env, port)
     injected_header = {injection.slot for injection in pcs.injections if injection.kind in (HEADER_BIT, PCS_HEADER)}
     sent_by_slot = {sent.slot: sent for sent in card.sent.values()}
     slots = set(sent_by_slot) | {grant.answer_slot for grant in card.grant_log} | set(pcs.framed) | injected_header
@@ -179,9 +215,89 @@ def slot_cells(env, port):
         sent = sent_by_slot.get(frame.source[0]) if frame.source[1] == 0 else None
         cells[slot] = SlotCell(
             True, header_ok, header.cell_type, header.dest, header.cls, header.stamp, frame.cut, frame.late,
-            sent.seq if sent is not None else None,
+            sent.seq if sent is not None else None, pcs_flag=bool(pcs_flagged_words(env, port, slot, frame)),
         )
     return cells, len(cut)
+
+
+def link_low_cycles(env, port):
+    """Cycles in which a link cut drove pcs_rx_link_up of `port` low."""
+    pcs = env.pcs[port]
+    return {pcs.word_cycle(injection.slot, injection.detail) for injection in pcs.injected(LINK_CUT)}
+
+
+def discard_cycles(env, port):
+    """Cycles in which a framing error or link_up low cut a cell of `port` before its slot began, which
+    discards it. Every link cut of these cases hits an open cell."""
+    pcs = env.pcs[port]
+    _, cut = pcs.framing_outcome()
+    cycles = {pcs.word_cycle(*frame.source) + frame.cut for frame in cut if not frame.late}
+    for injection in pcs.injected(LINK_CUT):
+        cycle = pcs.word_cycle(injection.slot, injection.detail)
+        if cycle < crc.CELL_WORDS * injection.slot:
+            cycles.add(cycle)
+    return cycles
+
+
+def expected_fence(env, port, first_slot, last_slot):
+    """The DOWN and RESYNC entries of `port` from slot `first_slot` to `last_slot` as (tx slot, state), by the
+    fence rules of the interface specification, for a port that is UP at `first_slot` with its admin enable
+    set. A port is DOWN at the start of slot s when pcs_rx_link_up is low in cycle 4s - 1 or its run of lost
+    headers reaches three, and goes from DOWN to RESYNC when the cells of slots s - 1 and s have good headers.
+    The run follows the cells in slot order: a cell that enters adds one if its header is bad and clears it
+    otherwise, a slot without a cell adds one when a cell was discarded in cycles 4s - 4 to 4s - 1, and
+    link_up low in cycle 4s - 1 clears it."""
+    cells, _ = slot_cells(env, port)
+    low = link_low_cycles(env, port)
+    discards = discard_cycles(env, port)
+    whole = SlotCell(True)
+    entries = []
+    state = crc.FENCE_UP
+    run = 0
+    for slot in range(first_slot, last_slot + 1):
+        cell = cells.get(slot, whole)
+        boundary = 4 * slot - 1
+        if boundary in low:
+            run = 0
+        elif cell.present:
+            run = 0 if cell.header_ok else run + 1
+        elif any(cycle in discards for cycle in range(boundary - 3, boundary + 1)):
+            run += 1
+        down = boundary in low or run >= LOST_HEADER_RUN
+        previous = cells.get(slot - 1, whole)
+        good = previous.present and previous.header_ok and cell.present and cell.header_ok
+        if down and state != crc.FENCE_DOWN:
+            state = crc.FENCE_DOWN
+            entries.append((slot, state))
+        elif not down and state == crc.FENCE_DOWN and good:
+            state = crc.FENCE_RESYNC
+            entries.append((slot, state))
+    return entries
+
+
+def check_fence(env, ports, first_slot, wrong):
+    """Every DOWN and RESYNC entry of `ports` since `first_slot` is the one the fence rules give, and each RESYNC
+    is followed by UP within a report round with no grant answered empty after it."""
+    last_slot = env.slot - 2
+    for port in ports:
+        history = [(slot, state) for slot, state in env.cards[port].fence_history if first_slot <= slot <= last_slot]
+        seen = [(slot, crc.FENCE_NAMES[state]) for slot, state in history if state != crc.FENCE_UP]
+        expected = [(slot, crc.FENCE_NAMES[state]) for slot, state in expected_fence(env, port, first_slot, last_slot)]
+        if seen != expected:
+            wrong.append(f"port {port} {phase_name(env, port)}: fence entries {seen}, expected {expected}")
+            continue
+        for slot, state in history:
+            if state != crc.FENCE_RESYNC:
+                continue
+            up = next((later for later, entered in history if later > slot and entered == crc.FENCE_UP), None)
+            if up is None or up > slot + report_round(env.nports) + REPORT_B_SLOTS:
+                wrong.append(f"port {port}: RESYNC at tx slot {slot}, UP at {up}, expected within a report round")
+            try:
+                check_readmission(env, port, slot - 1)
+            except AssertionError as error:
+                wrong.append(str(error))
+        if expected:
+            env.log.info(f"port {port} {phase_name(env, port)}: fence entries {seen} as the rules give")
 
 
 def scheduled(env, port, slot):
@@ -223,6 +339,8 @@ def expected_port(env, port, last_slot):
             counts["HEADER_ERRORS"] += 1
         if cell.present and cell.payload_error:
             counts["PAYLOAD_ERRORS"] += 1
+        if cell.present and cell.pcs_flag:
+            counts["PCS_ERRORS"] += 1
         slot_fate = fate(env, port, slot, cell, grants.get(slot))
         if slot_fate is None:
             continue
@@ -325,8 +443,9 @@ async def read_header_losses(env, counters, wrong):
             wrong.append(f"port {port}: read of HEADER_LOSSES at 0x{addr:04X} ends with PSLVERR")
 
 
-async def finish(env, first_rx, faulted_ports):
-    """Check every counter, every granted slot's fate, the forwarded words and marks and every cell.
+async def finish(env, first_rx, faulted_ports, fence=True):
+    """Check every counter, every granted slot's fate, the forwarded words and marks and every cell, and with
+    `fence` every port's fence entries since the first read of CELLS_RX.
 
     Every grant that a card read in its downlink headers must count in exactly one of FORWARDED, EMPTY_SLOTS,
     MISMATCHES, HEADER_LOSSES and FENCED. FENCED also counts a data cell sent without a grant while its input
@@ -334,9 +453,6 @@ async def finish(env, first_rx, faulted_ports):
     the cards send data only on grants, the unsolicited and late cells come from ports that stay UP, and the
     ports that late_cut_at_fence_change fences send only the answers to grants issued before. A port on which
     the receive model finds such a cell fails, as the sum could not be checked there."""
-    for pcs in env.pcs:
-        if pcs.injected(PCS_PAYLOAD) or pcs.injected(PCS_HEADER):
-            env.fail(f"port {pcs.port}: the framing cases inject no PCS flag")
     await quiet(env)
     last_rx = await read_cells_rx(env)
     counters = await env.read_counters(names=COUNTERS_READ)
@@ -372,6 +488,8 @@ async def finish(env, first_rx, faulted_ports):
             wrong.append(f"port {port}: CELLS_RX rose by {last_count - first_count} from slot {first_slot} to {last_slot}, expected {expected_rx}")
     check_outputs(env, fates_by_port, wrong)
     check_cells(env, fates_by_port, wrong)
+    if fence:
+        check_fence(env, range(env.nports), min(slot for slot, _ in first_rx.values()), wrong)
     for port in faulted_ports:
         hits = [(injection.slot, injection.kind, injection.detail) for injection in env.pcs[port].injections]
         counts = {name: value for name, value in counters[port].items() if value and name != "FORWARDED"}
@@ -631,7 +749,7 @@ async def late_cut_at_fence_change(dut):
         env.fail(f"slot {env.slot}: DOWN a window length after DEGRADED expected, seen {late} slots later")
     await wait_states(env, down, crc.FENCE_UP)
     env.stop_load(env.slot)
-    fates_by_port = await finish(env, first_rx, ports)
+    fates_by_port = await finish(env, first_rx, ports, fence=False)
 
     # Check that cut cells fell on both sides of the change
     for port in ports:
@@ -639,6 +757,139 @@ async def late_cut_at_fence_change(dut):
         sides = {entry[0] for entry in cut if entry is not None and entry[1].late}
         if not {"forwarded", "fenced"} <= sides:
             env.fail(f"port {port}: late cut cells around slot {down[port]} had fates {sides}, expected forwarded and fenced")
+
+
+def check_link_cuts(env, ports):
+    """Each link cut of `ports` was cut before or after its slot began as its word's cycle says: a cut in cycle
+    4s or later is late and takes slot s, an earlier one discards the cell."""
+    for port in ports:
+        pcs = env.pcs[port]
+        taken, _ = pcs.framing_outcome()
+        for injection in pcs.injected(LINK_CUT):
+            late = pcs.word_cycle(injection.slot, injection.detail) >= crc.CELL_WORDS * injection.slot
+            frame = taken.get(injection.slot)
+            modelled = frame is not None and frame.by_link and frame.late
+            if modelled != late:
+                env.fail(f"port {port} slot {injection.slot}: link cut on word {injection.detail} is "
+                         f"{'late' if late else 'early'} by its cycle, the PCS model takes {frame}")
+
+
+async def link_cut_run(dut, word, run=1):
+    """Backlog on every port and pcs_rx_link_up low in the cycle of `word` of granted data cells, `run`
+    consecutive cells at a time."""
+    env, fates_by_port = await granted_run(dut, ((LINK_CUT, word),), run=run)
+    check_link_cuts(env, range(env.nports))
+    return env, fates_by_port
+
+
+@cocotb.test()
+async def link_cut_word1(dut):
+    """pcs_rx_link_up low in the cycle of word 1 of granted data cells at every card phase. The cell is
+    discarded with no framing error, its slot is empty and CELLS_RX does not count it. At card phase 0 word 1
+    is in cycle 4s - 1, so the port is also DOWN from tx slot s and RESYNC from s + 2."""
+    await link_cut_run(dut, 1)
+
+
+@cocotb.test()
+async def link_cut_word2(dut):
+    """pcs_rx_link_up low in the cycle of word 2 of granted data cells at every card phase. At card phase 0
+    (cycle 4s) the cut is late: the cell takes its slot and is forwarded with words 2 and 3 zero and the CRC
+    and PCS marks, and counts in CELLS_RX and PAYLOAD_ERRORS but not in FRAMING_ERRORS. At card phase 1 word 2
+    is in cycle 4s - 1, which also takes the port DOWN, and at card phases 2 and 3 the cell is discarded."""
+    await link_cut_run(dut, 2)
+
+
+@cocotb.test()
+async def link_cut_word3(dut):
+    """pcs_rx_link_up low in the cycle of word 3 of granted data cells at every card phase: late and
+    forwarded marked at card phases 0 and 1, in cycle 4s - 1 at card phase 2 (discarded and DOWN), and
+    discarded at card phase 3."""
+    await link_cut_run(dut, 3)
+
+
+@cocotb.test()
+async def link_cuts_consecutive_word1(dut):
+    """pcs_rx_link_up low on word 1 of three consecutive granted cells at every card phase. At card phases 1
+    to 3 each cell is discarded before its slot, so the run of lost headers reaches three and the port is
+    DOWN from the slot of the third cell, then RESYNC two slots later on the next two whole cells. At card
+    phase 0 the drop is in cycle 4s - 1, so the port is DOWN from the slot of the first cell and RESYNC from
+    the fourth slot after it. No cut counts in FRAMING_ERRORS."""
+    await link_cut_run(dut, 1, run=3)
+
+
+@cocotb.test()
+async def link_cuts_consecutive_word3(dut):
+    """pcs_rx_link_up low on word 3 of three consecutive granted cells at every card phase: forwarded marked
+    and UP throughout at card phases 0 and 1, DOWN from the first cell's slot at card phase 2 (cycle
+    4s - 1) and from the third cell's slot at card phase 3 (a run of three discarded cells)."""
+    await link_cut_run(dut, 3, run=3)
+
+
+@cocotb.test()
+async def link_cuts_late_header_errors(dut):
+    """A header bit error and pcs_rx_link_up low on word 3 of three consecutive granted data cells at card
+    phases 0 and 1, where word 3 comes after the slot has begun. Each cell takes its slot as a header error
+    that only HEADER_LOSSES counts (not HEADER_ERRORS, FRAMING_ERRORS or PAYLOAD_ERRORS), and the three make a
+    run of lost headers, so the port is DOWN from the slot of the third and RESYNC two slots later."""
+    env, _ = await granted_run(dut, ((HEADER_BIT, None), (LINK_CUT, LAST_WORD)), run=3, phases=LATE_PHASES)
+    check_link_cuts(env, range(env.nports))
+
+
+@cocotb.test()
+async def link_cut_pcs_flags(dut):
+    """PCS flags on cells cut by pcs_rx_link_up low, on every port. A cell cut late at card phase 0 or 1
+    counts in PCS_ERRORS when a word before the cut is flagged, and not when only the word under the drop is.
+    A cell cut before its slot at card phases 1 to 3, with a flag on word 0 (a PCS header error) or on a
+    later word, counts in no error counter. FRAMING_ERRORS stays zero."""
+    env = await start_env(dut)
+    first_rx = await read_cells_rx(env)
+
+    # Place each plan of its card phase on every port in turn
+    async def place_all(port):
+        placed = []
+        for phase, flag, cut in LINK_PCS_PLANS:
+            if phase != env.pcs[port].phase:
+                continue
+            give_backlog(env, [port], env.slot)
+            flag_fault = (PCS_HEADER, None) if flag == 0 else (PCS_PAYLOAD, flag)
+            slots = await place_on_granted(env, port, (flag_fault, (LINK_CUT, cut)), count=LINK_PCS_REPEATS)
+            placed += [(slot, flag, cut) for slot in slots]
+        return placed
+
+    tasks = {port: cocotb.start_soon(place_all(port)) for port in range(env.nports)}
+    placed = {port: await task for port, task in tasks.items()}
+    await finish(env, first_rx, range(env.nports))
+    check_link_cuts(env, range(env.nports))
+
+    # Compare the error counters with the rule for a cut at each word's cycle
+    counters = await env.read_counters(names=("PCS_ERRORS", "PAYLOAD_ERRORS", "FRAMING_ERRORS", "HEADER_ERRORS"))
+    wrong = []
+    for port, plans in placed.items():
+        pcs = env.pcs[port]
+        late = [(flag, cut) for slot, flag, cut in plans if pcs.word_cycle(slot, cut) >= crc.CELL_WORDS * slot]
+        expected = {
+            "PCS_ERRORS": sum(1 for flag, cut in late if flag < cut),
+            "PAYLOAD_ERRORS": len(late),
+            "FRAMING_ERRORS": 0,
+            "HEADER_ERRORS": 0,
+        }
+        if counters[port] != expected:
+            wrong.append(f"port {port} {phase_name(env, port)}: plans (slot, flag, cut) {plans}, counters "
+                         f"{counters[port]}, expected {expected}")
+        env.log.info(f"port {port} {phase_name(env, port)}: {len(plans)} cut cells, {len(late)} late, counters {counters[port]}")
+    if wrong:
+        env.fail("; ".join(wrong))
+
+
+LINK_CUT_CASES = [
+    "link_cut_word1",
+    "link_cut_word2",
+    "link_cut_word3",
+    "link_cuts_consecutive_word1",
+    "link_cuts_consecutive_word3",
+    "link_cuts_late_header_errors",
+    "link_cut_pcs_flags",
+]
 
 
 @pytest.mark.parametrize(
@@ -660,7 +911,9 @@ async def late_cut_at_fence_change(dut):
             "late_cut_ungranted_data",
             "late_cut_written_off",
             "late_cut_at_fence_change",
-        ],
+        ]
+        + LINK_CUT_CASES,
+        tuple((32, testcase) for testcase in LINK_CUT_CASES),
     ),
 )
 def test_top_framing(nports, testcase):
