@@ -382,7 +382,7 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. Any write to a counter clears i
 
 ``HEADER_ERRORS`` counts every uplink cell with a header error, whether or not the slot was granted. A header error in a granted slot also writes the grant off, but it is counted once.
 
-``HEADER_LOSSES`` counts the granted slots of input ``p`` whose fate is a header error. This includes a granted slot taken by a fragment that is cut after its slot has begun, which the receive link counts only in ``FRAMING_ERRORS``. A header error in a slot without a grant, or in a fenced slot, is not counted here. Each granted slot is counted once, in exactly one of ``FORWARDED``, ``EMPTY_SLOTS``, ``MISMATCHES``, ``HEADER_LOSSES`` and ``FENCED``, so you can reconcile a port's grants from these five counters. Note that ``FENCED`` also counts data cells that arrive without a grant while the input is not scheduled.
+``HEADER_LOSSES`` counts the granted slots of input ``p`` whose fate is a header error. This includes a granted slot taken by a fragment that is cut after its slot has begun, which the receive link counts only in ``FRAMING_ERRORS`` when a framing error cut it and in none of its error counters when ``pcs_rx_link_up`` low cut it. A header error in a slot without a grant, or in a fenced slot, is not counted here. Each granted slot is counted once, in exactly one of ``FORWARDED``, ``EMPTY_SLOTS``, ``MISMATCHES``, ``HEADER_LOSSES`` and ``FENCED``, so you can reconcile a port's grants from these five counters. Note that ``FENCED`` also counts data cells that arrive without a grant while the input is not scheduled.
 
 Interrupts
 ----------
