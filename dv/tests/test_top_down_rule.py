@@ -13,7 +13,7 @@ from tb import crc
 from tb.env import Env, diagonal_rates, uniform_rates
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, LINK_DOWN, LINK_SILENT
 from tb.top_run import cases, run_top
-from test_top_fence import check_port_isolated, check_readmission
+from test_top_fence import HEADER_DESTROYING, check_port_isolated, check_readmission
 
 LOAD = 0.8
 HEADER_ERROR_RATE = 1e-3
@@ -123,8 +123,9 @@ LINK_BOUNDARY_PATTERNS = (
 # A cut after the slot began ends in cycle 4s or 4s + 1, which are cycles 4s' - 4 and 4s' - 3 of the next slot s',
 # so a next slot with no cell adds one to the run
 LATE_CUT_THEN_NO_CELL = ((1, "3SLL", 3), (0, "2SCH", 3), (0, "3SHC", 3), (0, "FSCC", 3))
-LINK_PATTERN_SPACING_SLOTS = 48
-# Readmission of the last pattern's port takes about 20 slots
+# Readmission takes about 20 slots at 8 ports and 37 at 32, and the slots after it until the next pattern are
+# checked for stale grants
+LINK_PATTERN_SPACING_SLOTS = {8: 48, 32: 80}
 LINK_TAIL_SLOTS = 60
 # Every cell of one port cut by a link drop on word 1 for a while, one port of each phase in turn
 EVERY_CELL_PORTS = (4, 5, 6, 7)
@@ -591,6 +592,8 @@ def check_link_patterns(env, record, plan):
     DOWN and RESYNC transitions and nothing else, and every DOWN leads to readmission with the port out of
     every matching in between."""
     first_slot = record.first_slot + MODEL_SETTLE_SLOTS
+    spacing = LINK_PATTERN_SPACING_SLOTS[env.nports]
+    starts = sorted(slot for _, slot, _, _ in plan)
     wrong = []
     downs = []
 
@@ -610,7 +613,7 @@ def check_link_patterns(env, record, plan):
         degraded = [slot for slot, state in card.fence_history if slot >= first_slot and state == crc.FENCE_DEGRADED]
         if seen != expected or degraded:
             near = [(slot, symbols) for slot, symbols in patterns
-                    if any(abs(slot - event_slot) < LINK_PATTERN_SPACING_SLOTS for event_slot, _ in seen + expected)]
+                    if any(abs(slot - event_slot) < spacing for event_slot, _ in seen + expected)]
             wrong.append(f"port {port} phase {env.pcs[port].phase}: downlink headers show {seen}"
                          f"{f' and DEGRADED in {degraded}' if degraded else ''}, expected {expected}; patterns "
                          f"(first slot, symbols) {near[:4]}")
@@ -621,10 +624,50 @@ def check_link_patterns(env, record, plan):
 
     # Check readmission and isolation after each DOWN
     for port, slot in downs:
-        resync_slot, up_slot = check_readmission(env, port, slot)
+        resync_slot, up_slot = check_readmitted(env, port, slot, starts, record.last_slot)
         check_port_isolated(env, port, slot - RUN_TO_DOWN_SLOTS, "headers", up_slot)
         env.log.info(f"port {port} phase {env.pcs[port].phase}: DOWN at tx slot {slot}, RESYNC at {resync_slot}, "
                      f"UP at {up_slot}")
+
+
+def check_readmitted(env, port, down_slot, starts, last_slot):
+    """After `down_slot` the port shows RESYNC then UP, UP only once every one of its VOQs was reported in a good
+    header since RESYNC, and no grant to or from it is answered idle from UP until the next pattern starts.
+    Later grants are left out, because a data cell lost in a later pattern leaves its VOQ's estimate one high
+    until the next report, and a grant on that excess is answered idle."""
+    history = [(slot, state) for slot, state in env.cards[port].fence_history if slot > down_slot]
+    states = [state for _, state in history]
+    if states[:2] != [crc.FENCE_RESYNC, crc.FENCE_UP]:
+        env.fail(f"port {port}: fence history after DOWN at tx slot {down_slot}: {history[:4]}, expected RESYNC then UP")
+    resync_slot, up_slot = history[0][0], history[1][0]
+    until_slot = min([start for start in starts if start > up_slot] + [last_slot])
+
+    # Check the reports between RESYNC and UP
+    destroying = (*HEADER_DESTROYING, LINK_CUT)
+    destroyed = {injection.slot for injection in env.pcs[port].injections if injection.kind in destroying}
+    reported = {voq for slot, voqs in env.cards[port].report_log
+                if resync_slot <= slot < up_slot and slot not in destroyed for voq in voqs}
+    missing = sorted({(output, cls) for output in range(env.nports) for cls in range(2)} - reported)
+    if missing:
+        env.fail(f"port {port}: RESYNC at tx slot {resync_slot}, UP at {up_slot} before VOQs {missing[:8]} were "
+                 f"reported in a good header since RESYNC")
+
+    # Check the answers to grants issued after UP
+    answered = 0
+    for card in env.cards:
+        for answer in card.answers:
+            grant = answer.grant
+            if grant.tx_slot is None or not up_slot <= grant.tx_slot < until_slot:
+                continue
+            if card.port != port and grant.port != port:
+                continue
+            answered += 1
+            if answer.empty:
+                env.fail(f"tx slot {grant.tx_slot}: grant {card.port} -> ({grant.port}, {grant.cls}) after "
+                         f"readmission of port {port} at {up_slot} found the VOQ empty")
+    if not answered:
+        env.fail(f"port {port}: no grant to or from it in tx slots {up_slot} to {until_slot - 1} after readmission")
+    return resync_slot, up_slot
 
 
 def check_framing_counts(env, counters):
@@ -639,10 +682,12 @@ def check_framing_counts(env, counters):
 
 async def run_link_patterns(dut, plan_patterns, spacing_slots, watchdog_slots, stop_arrivals=False):
     """Bring every port UP, run load 0.8 uniform over both classes, place the patterns that `plan_patterns`
-    chooses from the first slot on, and check the fence transitions, readmission, counters and cells. With
-    `stop_arrivals`, a port's arrivals stop at the first slot of its pattern."""
+    chooses from the first slot on, and check the fence transitions, readmission, counters and cells. The last
+    pattern is followed by `spacing_slots` (None for the serial spacing) and the tail. With `stop_arrivals`, a
+    port's arrivals stop at the first slot of its pattern."""
     env = await start_env(dut, watchdog_slots)
     await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
+    spacing_slots = spacing_slots or LINK_PATTERN_SPACING_SLOTS[env.nports]
     first = env.slot + FAULT_LEAD_SLOTS
     plan, last_pattern_slot = plan_patterns(env, first + TRIPLE_WARMUP_SLOTS)
     stop = last_pattern_slot + spacing_slots + LINK_TAIL_SLOTS
@@ -698,7 +743,7 @@ def serial_plan(env, first, entries):
         ports = ports_of_phase(env, phase)
         port = ports[turn.get(phase, 0) % len(ports)]
         turn[phase] = turn.get(phase, 0) + 1
-        plan.append((port, first + LINK_PATTERN_SPACING_SLOTS * index, symbols, down))
+        plan.append((port, first + LINK_PATTERN_SPACING_SLOTS[env.nports] * index, symbols, down))
     return plan, plan[-1][1]
 
 
@@ -714,8 +759,7 @@ async def link_cuts_in_three_take_port_down(dut):
     entries = [(EARLY_LINK_PHASES[index % 3], symbols, down)
                for index, (symbols, down) in enumerate(LINK_TRIPLES + LINK_RUNS_WITH_GAPS)]
     entries += LINK_RUNS_CLEARED_LATE
-    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, entries), LINK_PATTERN_SPACING_SLOTS,
-                            8000)
+    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, entries), None, 8000)
 
 
 @cocotb.test()
@@ -725,8 +769,7 @@ async def link_drop_at_boundary_takes_port_down(dut):
     of the cell of slot s, and at phase 3 it falls on word 0 of the next cell, which is lost. The port goes DOWN
     in slot s by the link rule and the downlink headers show the DOWN and RESYNC transitions that the receive
     model gives, with readmission as after three lost headers."""
-    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, LINK_BOUNDARY_PATTERNS),
-                            LINK_PATTERN_SPACING_SLOTS, 6000)
+    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, LINK_BOUNDARY_PATTERNS), None, 6000)
 
 
 @cocotb.test()
@@ -736,8 +779,7 @@ async def late_cut_then_no_cell(dut):
     lost headers. The late cut ends in the cycles 4s - 4 to 4s - 1 of the slot with no cell, so that slot adds
     one to the run after the good header cleared it, and the second lost header after it takes the port DOWN.
     The downlink headers show the DOWN and RESYNC transitions that the receive model gives."""
-    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, LATE_CUT_THEN_NO_CELL),
-                            LINK_PATTERN_SPACING_SLOTS, 3000)
+    await run_link_patterns(dut, lambda env, first: serial_plan(env, first, LATE_CUT_THEN_NO_CELL), None, 3000)
 
 
 @cocotb.test()
