@@ -5,6 +5,7 @@ payload verdict and the event pulses with the reference model in dv/model/link_r
 the point of the test directly (counts, slots, flags) from the stream it built.
 """
 
+import itertools
 import random
 from pathlib import Path
 
@@ -16,6 +17,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from model.cell_format import (
     CELL_DATA,
     CELL_IDLE,
+    CELL_WORDS,
     PAYLOAD_DATA_BYTES,
     UP_FIELDS,
     build_cell,
@@ -55,6 +57,7 @@ CLOCK_PERIOD_NS = 2
 RESET_CYCLES = 3
 WATCHDOG_MARGIN = 64
 MAX_REPORTED = 8
+LOST_HEADER_RUN = 3
 PORT = 0
 OUTPUTS = [
     "rx_xbar_word",
@@ -89,6 +92,7 @@ def random_data_cell(rng, fields=None):
     if fields is None:
         fields = random_header(rng, CELL_DATA)
     return build_cell(fields, data_payload(rng.randbytes(PAYLOAD_DATA_BYTES)))
+
 
 def slot_of(start):
     """Crossbar slot of a cell whose word 0 is on the pins in cycle `start`: ceil((start + 2) / 4)."""
@@ -662,9 +666,8 @@ async def header_lost_discarded(dut):
     """A slot whose cell was discarded before it began counts in the run of lost headers like a header
     error, at every card phase and cut position: three discards in a row, or discards around a bad header,
     raise header_lost in the slot of the third. A good header clears the run, also on a cell cut late, a
-    slot with neither a cell nor a framing error holds it, and pcs_rx_link_up low at the boundary clears it.
-    A slot without a cell counts as discarded whenever a framing error ended in it, so the late cut of the
-    previous slot's cell counts there too."""
+    slot with neither a cell nor a discarded cell holds it, and pcs_rx_link_up low at the boundary clears it.
+    The late cut of the previous slot's cell ends in the next slot's cycles but discards nothing there."""
     rng = random.Random(25)
     # G good, B CRC-16 error, D cut before its slot, L good header cut late, x nothing, K link down
     patterns = {
@@ -679,6 +682,7 @@ async def header_lost_discarded(dut):
     stream = PinStream(cycles)
     kinds = {}
     framing_cycles = []
+    discard_cycles = []
     slot = 3
     for phase, pattern in patterns.items():
         for symbol in pattern:
@@ -693,6 +697,7 @@ async def header_lost_discarded(dut):
                 words = rng.randrange(1, min(3, phase + 1) + 1)
                 stream.put_cell(start, cell, words=words)
                 framing_cycles.append(start + words)
+                discard_cycles.append(start + words)
             elif symbol == "L":
                 assert phase in (0, 1), "a cut after the slot began needs card phase 0 or 1"
                 words = 3 if phase == 1 else 2 + rng.randrange(2)
@@ -712,12 +717,12 @@ async def header_lost_discarded(dut):
     run = 0
     for slot in range(len(observed) // 4):
         symbol = kinds.get(slot, "x")
-        framing = any(4 * slot - 4 <= cycle <= 4 * slot - 1 for cycle in framing_cycles)
+        discarded = any(4 * slot - 4 <= cycle <= 4 * slot - 1 for cycle in discard_cycles)
         if symbol == "K":
             run = 0
         elif symbol in "GL":
             run = 0
-        elif symbol == "B" or framing:
+        elif symbol == "B" or discarded:
             run = min(3, run + 1)
         if run == 3:
             expected.append(slot)
@@ -729,6 +734,268 @@ async def header_lost_discarded(dut):
     discarded_runs = sum(1 for slot in expected if kinds.get(slot) == "D")
     assert discarded_runs >= 10, f"port {PORT}: {discarded_runs} header_lost slots ended by a discarded cell"
     dut._log.info(f"header_lost_discarded: header_lost in {len(expected)} slots")
+    watch.cancel()
+
+
+def put_link_cut(stream, start, cell, word, rest=False):
+    """Put `cell` from cycle `start` with pcs_rx_link_up low in the cycle of word `word`. The words after it
+    stay on the pins, without a start-of-cell, only with `rest`."""
+    stream.put_cell(start, cell, words=CELL_WORDS if rest else word + 1)
+    stream.set_link(start + word, start + word + 1, 0)
+
+
+def lost_header_slots(slots, entered, discard_cycles, link_low):
+    """Slots whose link status shows header_lost by the rule of the run of lost headers.
+
+    `entered` maps each slot whose cell entered to its header verdict, `discard_cycles` holds every cut, by
+    a framing error or by the link, of a cell before its slot, and `link_low` every cycle with
+    pcs_rx_link_up low."""
+    lost = []
+    run = 0
+    for slot in range(slots):
+        boundary = 4 * slot - 1
+        if boundary in link_low:
+            run = 0
+        elif slot in entered:
+            run = 0 if entered[slot] else min(LOST_HEADER_RUN, run + 1)
+        elif any(boundary - 3 <= cycle <= boundary for cycle in discard_cycles):
+            run = min(LOST_HEADER_RUN, run + 1)
+        if run == LOST_HEADER_RUN:
+            lost.append(slot)
+    return lost
+
+
+def place_patterns(stream, rng, patterns, slot):
+    """Put one symbol a slot on the pins from `slot`, each card phase's pattern in turn with four empty slots
+    after it. Returns the symbol of each slot, the header verdict of each slot whose cell enters, the
+    cycles of the framing cuts, of the link cuts and of the late cuts among them, and the card phase and
+    word of each C cut.
+
+    G good, B CRC-16 error, D framing cut before the slot, C link cut before the slot, W link cut on word 1
+    with no word after it, F stray start-of-cell on word 1 with the fragment cut by the link, K link low at
+    the boundary, L and M good and bad header cut by the link after the slot began, n link low between
+    cells, x nothing."""
+    kinds = {}
+    entered = {}
+    framing_cycles = []
+    link_cycles = []
+    late_cycles = []
+    cut_words = {phase: itertools.cycle(range(1, phase + 1)) for phase in range(1, 4)}
+    words_cut = set()
+    for phase, pattern in patterns.items():
+        for index, symbol in enumerate(pattern):
+            start = 4 * slot - 2 - phase
+            cell = random_data_cell(rng)
+            bad_cell = flip_bit(cell, rng.randrange(16 * 8))
+            rest = bool(rng.randrange(2))
+            if symbol in "GB":
+                stream.put_cell(start, cell if symbol == "G" else bad_cell)
+                entered[slot] = symbol == "G"
+            elif symbol == "D":
+                words = rng.randrange(1, min(3, phase + 1) + 1)
+                stream.put_cell(start, cell, words=words)
+                framing_cycles.append(start + words)
+            elif symbol == "C":
+                word = next(cut_words[phase])
+                put_link_cut(stream, start, cell, word, rest)
+                link_cycles.append(start + word)
+                words_cut.add((phase, word))
+            elif symbol == "W":
+                put_link_cut(stream, start, cell, 1)
+                link_cycles.append(start + 1)
+            elif symbol == "F":
+                stream.put_cell(start, cell, words=CELL_WORDS if rest else 3)
+                stream.sop[start + 1] = 1
+                stream.set_link(start + 2, start + 3, 0)
+                framing_cycles.append(start + 1)
+                link_cycles.append(start + 2)
+            elif symbol == "K":
+                if phase == 3:
+                    assert pattern[index + 1] == "x", "the next cell at phase 3 loses its word 0"
+                    stream.put_cell(start, cell)
+                    stream.set_link(4 * slot - 1, 4 * slot, 0)
+                    entered[slot] = True
+                else:
+                    put_link_cut(stream, start, cell, phase + 1, rest)
+                    link_cycles.append(4 * slot - 1)
+            elif symbol in "LM":
+                assert phase in (0, 1), "a cut after the slot began needs card phase 0 or 1"
+                word = 2 + rng.randrange(2) if phase == 0 else 3
+                put_link_cut(stream, start, cell if symbol == "L" else bad_cell, word, rest)
+                link_cycles.append(start + word)
+                late_cycles.append(start + word)
+                entered[slot] = symbol == "L"
+            elif symbol == "n":
+                cycle = rng.randrange(max(4 * slot - 4, 4 * slot - 2 - phase), 4 * slot - 1)
+                stream.set_link(cycle, cycle + 1, 0)
+            kinds[slot] = symbol
+            slot += 1
+        slot += 4
+    return kinds, entered, framing_cycles, link_cycles, late_cycles, words_cut
+
+
+async def check_lost_header_patterns(dut, name, patterns, seed):
+    """Run the patterns and check framing pulses, present cells and header_lost against the run rule.
+
+    Returns the symbol of each slot, the header_lost slots and the card phase and word of each C cut."""
+    rng = random.Random(seed)
+    cycles = 4 * (sum(len(pattern) + 4 for pattern in patterns.values()) + 8)
+    watch = start_clock(dut, name, cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    kinds, entered, framing_cycles, link_cycles, late_cycles, words_cut = place_patterns(stream, rng, patterns, 3)
+    assert 4 * max(kinds) + 32 <= cycles
+    dut._log.info(f"{name}: {len(kinds)} slots, {len(link_cycles)} link cuts, {len(framing_cycles)} framing cuts")
+    model, observed = await run_stream(dut, stream, name)
+    assert sorted(model.framing_cycles) == sorted(framing_cycles), "model and stimulus disagree on the framing errors"
+
+    # Only framing cuts pulse framing_error
+    framing_slots = events_in(observed, EV_FRAMING)
+    expected_framing = sorted(cycle // 4 for cycle in framing_cycles)
+    assert framing_slots == expected_framing, (
+        f"port {PORT}: framing_error pulses for slots {framing_slots}, expected {expected_framing}")
+    for slot, symbol in kinds.items():
+        present = bit(slot_values(observed, slot, "rx_slot_cell"), RX_CELL_PRESENT)
+        assert present == int(slot in entered), f"slot {slot} port {PORT}: {symbol} slot has present {present}"
+
+    # Apply the run rule slot by slot
+    slots = len(observed) // 4
+    link_low = {cycle for cycle in range(cycles) if not stream.link_up[cycle]}
+    discard_cycles = [cycle for cycle in framing_cycles + link_cycles if cycle not in late_cycles]
+    expected = lost_header_slots(slots, entered, discard_cycles, link_low)
+    lost = [s for s in range(slots) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
+    assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
+    watch.cancel()
+    return kinds, expected, words_cut
+
+
+@cocotb.test()
+async def header_lost_link_cut(dut):
+    """A cell cut by pcs_rx_link_up low before its slot counts in the run of lost headers as a discarded
+    cell, at every card phase and on every word that cuts before the slot, alone and in every order of
+    runs of two and three with framing cuts and header errors. A link cut is no framing error. A slot with
+    neither a cell nor a cut holds the run, also when the link drops between cells, and the link low at
+    the boundary clears it. A cell cut by the link after its slot began is judged by its header."""
+    patterns = {}
+    for phase in range(4):
+        kinds = "CDB" + ("F" if phase >= 2 else "")
+        groups = []
+        if phase:
+            for length in (3, 2):
+                groups += ["".join(run) + "G" for run in itertools.product(kinds, repeat=length)
+                           if set(run) & {"C", "F"}]
+            # At phase 3 the link low at the boundary also drops word 0 of the next cell
+            groups += ["WWWWWWG", "CnCCG", "CxCxCG", "CCnG", "CGCCG", "CCK" + "x" * (phase == 3) + "CCG"]
+        if phase <= 1:
+            groups += ["BBKBBG", "BnBBG", "DDLG", "BBMG", "MBBG"]
+        patterns[phase] = "G" + "".join(groups)
+    kinds, expected, words_cut = await check_lost_header_patterns(dut, "header_lost_link_cut", patterns, 27)
+    assert words_cut == {(phase, word) for phase in range(1, 4) for word in range(1, phase + 1)}
+    link_ended = [slot for slot in expected if kinds.get(slot) in ("C", "W", "F")]
+    assert len(link_ended) >= 40, f"port {PORT}: {len(link_ended)} header_lost slots ended by a link cut"
+    dut._log.info(f"header_lost_link_cut: header_lost in {len(expected)} slots, {len(link_ended)} ended by a link cut")
+
+
+@cocotb.test()
+async def header_lost_late_cut_then_empty(dut):
+    """A cell cut by the link after its slot began, at card phase 0 or 1, followed by a slot without a
+    cell. The cut ends in cycles 4s - 4 to 4s - 1 of the empty slot but discards no cell there, so that
+    slot holds the run of lost headers, and a link drop between cells in it changes nothing. The cell cut
+    late is judged by its own header."""
+    patterns = {phase: "G" + "LxBBG" + "MxDG" + "LnBG" + "MnBG" + "LxxBBG" + "MxBBG" for phase in (0, 1)}
+    kinds, expected, _ = await check_lost_header_patterns(dut, "header_lost_late_cut_then_empty", patterns, 29)
+    # Only MxBB, the bad late cell and two bad headers around the held slot, ends a run of three
+    assert len(expected) == len(patterns), f"port {PORT}: the patterns end runs of three in slots {expected}"
+    for slot in expected:
+        assert [kinds.get(slot - back) for back in range(4)] == ["B", "B", "x", "M"], (
+            f"port {PORT}: header_lost in slot {slot} outside an MxBB group")
+
+
+@cocotb.test()
+async def link_cut_window(dut):
+    """Cells cut by the link before their slot take no place in the error window and are no errors. Two
+    windows of cells with many link cuts among them end where the cells, header errors and framing errors
+    alone fill 1,024 places: the first, with clear_threshold errors, ends good, and the second, with
+    degrade_threshold errors, ends bad and degrades the link."""
+    rng = random.Random(28)
+    degrade_threshold = 4
+    clear_threshold = 3
+    # Card phase and errors of each window
+    plan = ((1, clear_threshold), (3, degrade_threshold))
+    symbols = []
+    for phase, errors in plan:
+        errored = dict(zip(sorted(rng.sample(range(WINDOW_CELLS), errors)), itertools.cycle("DB")))
+        for place in range(WINDOW_CELLS):
+            # A framing cut after a slot without a cell takes a place of its own
+            symbols += [(phase, "C")] * rng.choice((0, 0, 1, 2))
+            if errored.get(place) == "D":
+                symbols += [(phase, "C"), (phase, "D")]
+            elif errored.get(place) == "B":
+                symbols.append((phase, "B"))
+            else:
+                symbols.append((phase, "G"))
+        symbols += [(phase, "x")] * 4
+    cycles = 4 * (len(symbols) + 12)
+    watch = start_clock(dut, "link_cut_window", cycles + RESET_CYCLES)
+    await hold_reset(dut)
+    stream = PinStream(cycles)
+    entered = {}
+    framing_cycles = []
+    link_cuts = 0
+    cut_words = {phase: itertools.cycle(range(1, phase + 1)) for phase, _ in plan}
+    slot = 3
+
+    # Place the cells
+    for phase, symbol in symbols:
+        start = 4 * slot - 2 - phase
+        cell = random_data_cell(rng)
+        if symbol == "G":
+            stream.put_cell(start, cell)
+            entered[slot] = True
+        elif symbol == "B":
+            stream.put_cell(start, flip_bit(cell, rng.randrange(16 * 8)))
+            entered[slot] = False
+        elif symbol == "D":
+            words = rng.randrange(1, min(3, phase + 1) + 1)
+            stream.put_cell(start, cell, words=words)
+            framing_cycles.append(start + words)
+        elif symbol == "C":
+            put_link_cut(stream, start, cell, next(cut_words[phase]), bool(rng.randrange(2)))
+            link_cuts += 1
+        slot += 1
+    assert 4 * slot + 32 <= cycles
+    dut._log.info(f"link_cut_window: {len(entered)} cells, {len(framing_cycles)} framing cuts, {link_cuts} link cuts")
+    model, observed = await run_stream(dut, stream, "link_cut_window", degrade_threshold, clear_threshold)
+    assert sorted(model.framing_cycles) == framing_cycles, "model and stimulus disagree on the framing errors"
+    assert events_in(observed, EV_FRAMING) == [cycle // 4 for cycle in framing_cycles], (
+        f"port {PORT}: framing_error pulses differ from the framing cuts")
+
+    # Count the places: the event pulse of a slot's cell and of the framing errors of its cycles
+    pulses = {}
+    for cell_slot, good in entered.items():
+        pulses[4 * (cell_slot + 1)] = not good
+    for cycle in framing_cycles:
+        pulses[4 * (cycle // 4 + 1)] = True
+    ends = []
+    errors = 0
+    for place, cycle in enumerate(sorted(pulses), start=1):
+        errors += pulses[cycle]
+        if place % WINDOW_CELLS == 0:
+            ends.append((cycle // 4 + 1, errors))
+            errors = 0
+    assert [count for _, count in ends] == [count for _, count in plan], f"windows and their errors {ends}"
+    good_slot, bad_slot = ends[0][0], ends[1][0]
+
+    # Check the window flags and the degraded level
+    slots = range(len(observed) // 4)
+    bad_slots = [s for s in slots if bit(slot_values(observed, s, "rx_fence_link"), LINK_WINDOW_BAD)]
+    good_slots = [s for s in slots if bit(slot_values(observed, s, "rx_fence_link"), LINK_WINDOW_GOOD)]
+    degraded = [s for s in slots if bit(slot_values(observed, s, "rx_fence_link"), LINK_DEGRADED)]
+    assert good_slots == [good_slot], f"port {PORT}: window_good in slots {good_slots}, expected {good_slot}"
+    assert bad_slots == [bad_slot], f"port {PORT}: window_bad in slots {bad_slots}, expected {bad_slot}"
+    assert degraded == list(range(bad_slot, len(slots))), (
+        f"port {PORT}: degraded from slot {degraded[:1]}, expected from slot {bad_slot}")
+    assert link_cuts >= 1000, f"{link_cuts} link cuts"
     watch.cancel()
 
 
