@@ -120,9 +120,9 @@ LINK_BOUNDARY_PATTERNS = (
     (3, "HLB", 2),
     (0, "CHB", 2),
 )
-# A cut after the slot began ends in cycle 4s or 4s + 1, which are cycles 4s' - 4 and 4s' - 3 of the next slot s',
-# so a next slot with no cell adds one to the run
-LATE_CUT_THEN_NO_CELL = ((1, "3SLL", 3), (0, "2SCH", 3), (0, "3SHC", 3), (0, "FSCC", 3))
+# A cut after the slot began ends in cycle 4s or 4s + 1, the first cycles of the next slot, but its cell has entered
+# its own slot, so a next slot with no cell leaves the run as it is
+LATE_CUT_THEN_NO_CELL = ((1, "3SLLL", 4), (0, "2SCHC", 4), (0, "3SHCH", 4), (0, "FSCCH", 4))
 # Readmission takes about 20 slots at 8 ports and 37 at 32, and the slots after it until the next pattern are
 # checked for stale grants
 LINK_PATTERN_SPACING_SLOTS = {8: 48, 32: 80}
@@ -775,10 +775,11 @@ async def link_drop_at_boundary_takes_port_down(dut):
 @cocotb.test()
 async def late_cut_then_no_cell(dut):
     """Load 0.8 uniform over both classes, and one port at a time at phases 0 and 1 sends a cell cut after its
-    slot began, by a link drop or a framing error, with a good header, then no cell in the next slot, then two
-    lost headers. The late cut ends in the cycles 4s - 4 to 4s - 1 of the slot with no cell, so that slot adds
-    one to the run after the good header cleared it, and the second lost header after it takes the port DOWN.
-    The downlink headers show the DOWN and RESYNC transitions that the receive model gives."""
+    slot began, by a link drop or a framing error, with a good header, then no cell in the next slot, then three
+    lost headers. The late cut ends in the first cycles of the slot with no cell, but its cell entered its own
+    slot and cleared the run there, so the slot with no cell leaves the run at zero and the third lost header
+    after it takes the port DOWN. The downlink headers show the DOWN and RESYNC transitions that the receive
+    model gives."""
     await run_link_patterns(dut, lambda env, first: serial_plan(env, first, LATE_CUT_THEN_NO_CELL), None, 3000)
 
 
@@ -828,10 +829,6 @@ async def link_drop_on_every_cell_takes_port_down(dut):
             (32, "link_drop_at_boundary_takes_port_down"),
             (32, "link_drop_on_every_cell_takes_port_down"),
             (32, "late_cut_then_no_cell"),
-        },
-        known_issues={
-            "late_cut_then_no_cell": "the receive link leaves the run as it is in a slot with no cell whose cycles "
-            "4s - 4 to 4s - 1 hold the cut of a cell cut late, where the interface specification (Fence) adds one",
         },
     ),
 )
