@@ -23,7 +23,7 @@ Unit timing
      - +535.2 ps
      - 18,110
      - ``timing-link_rx``
-     -
+     - taken before a slot whose cell the link drop cut counted as a lost header
    * - link_tx
      - per port
      - +1,247.8 ps
@@ -107,31 +107,31 @@ Unit timing
      - +101.6 ps
      - 57,740
      - ``timing-auction8``
-     - see `auction`_, +182.4 ps (57,539 cells) before the stage flags were reset
+     - see `auction`_
    * - auction
      - 32 ports, stage 1
      - +40.9 ps
      - 372,245
      - ``timing-auction-stages``
-     - +70.7 ps (371,723 cells) before the stage flags were reset
+     -
    * - auction
      - 32 ports, stage 2
      - +48.8 ps
      - 120,743
      - ``timing-auction-stages``
-     - see `auction`_, +94.8 ps (121,337 cells) before the stage flags were reset
+     - see `auction`_
    * - auction
      - 32 ports, stage 3
      - +188.1 ps
      - 58,270
      - ``timing-auction-stages``
-     - see `auction`_, +26.0 ps (58,283 cells) before the stage flags were reset
+     - see `auction`_
    * - auction
      - 32 ports, stage 4
      - +212.2 ps
      - 30,857
      - ``timing-auction-stages``
-     - timed again after the stage flags were reset
+     -
    * - auction
      - 32 ports, whole unit
      - not measured
@@ -142,71 +142,72 @@ Unit timing
 req_track
 ~~~~~~~~~
 
-At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 register file. The ASAP7 register-file wrapper (``syn/pnr/asap7/chx_rf_1r1w.sv``) puts every array of 64 words or more on the macros, so the 8-port build (16 words a port) keeps its records in flops. Each tracker event takes its group's VOQ limit and age threshold into its own issue-stage register, so the roughly 1 ns of wire from a group copy to a far port lies on a path with no logic after it. The worst path at 32 ports now runs from the event kind through the count update, the estimate compare and the age-stamp select into the record write register. Before this change the unit missed by 384.7 ps with 469,697 cells, on a path from a group's limit copy through the clamp. The macros are placed by global placement only, without macro legalization, so the 32-port figure is an estimate of the placed design.
+At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 register file. The ASAP7 register-file wrapper (``syn/pnr/asap7/chx_rf_1r1w.sv``) puts every array of 64 words or more on the macros, so the 8-port build (16 words a port) keeps its records in flops. Each tracker event takes its group's VOQ limit and age threshold into its own issue-stage register, so the roughly 1 ns of wire from a group copy to a far port lies on a path with no logic after it. The worst path at 32 ports runs from the event kind through the count update, the estimate compare and the age-stamp select into the record write register. The macros are placed by global placement only, without macro legalization, so the 32-port figure is an estimate of the placed design.
 
 commit
 ~~~~~~
 
-Commit decides a matching in eight cycles with two matchings in flight, so that every round-robin pick has a cycle of its own. The pointers are held as masks, and the grant encode has its own cycle after the second accept. The worst path is the one between the second accept of one matching and the first grant of the next, because that accept chooses the form of the next matching's flags. At 8 ports it meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) the first form, which took the form of each flag in the first-grant cycle, missed by 1,150.9 ps with 139,933 cells. Its worst path ran from ``taken_second_q`` through the form multiplexer of the kept flag, the gather of each input's kept flag across its row and that flag's fanout to every output's pick into ``first_offer_q``, 20 gates and 55 wire buffers, and the 400 worst endpoints were all ``first_offer_q``. The committed form registers every first-grant request in four forms, one for each choice of the second accept of the matching before on the request's output and on the output of its input's edge. That accept is taken to the edge inputs in the second-accept cycle, so both selects come from flops and the first pick has no reduction ahead of it. It misses by 1,068.1 ps with 152,091 cells. The worst path now runs from ``prior_offer_q`` through the second-accept pick, the reduction of each output's accept and its gather into the edge input into ``input_taken_q``, 20 gates and 41 wire buffers. The next endpoints are the four registered request forms of the form cycle (``request_ab_q`` -780.0 ps), ``first_accept_q`` (-433.6 ps) and ``accept_from_q`` (-420.1 ps), and ``first_offer_q`` is no longer among the 400 worst. Both forms of the pipeline miss by more than release 1.0's design, because the choice of form for the next matching's first grant still costs a column reduction and a row gather on the loop of one slot, and the pair flags in two forms add about 70% to the cells.
+Commit decides a matching in eight cycles with two matchings in flight, so every round-robin pick has a cycle of its own. The pointers are held as masks, and the grant encode has its own cycle after the second accept. Every first-grant request is registered in four forms, one for each choice of the second accept of the matching before on the request's output and on the output of its input's edge. That accept is taken to the edge inputs in the second-accept cycle, so both selects come from flops and the first pick has no reduction ahead of it.
 
-The forms below are release 1.0's, in which commit decided a matching within one slot. That design missed by 554.8 ps at 32 ports. The capture cycle registered the open flags with both scheduled bits and the matching's valid bit folded in, and for each output the open and boost flags of its matching edge. In the edge cycle each output formed its kept flag from its own credit, and each input took its kept flag through one multiplexer selected by its registered output number, so the edge cycle read no fence and reduced no row or column before the first-iteration pick. The first-iteration output mask was applied at the second accept instead of the second grant, the round-robin pointers were held as port numbers, and one flag per pair held what a boost does to the class pick. The worst path ran from ``accept_pointer_q`` through the pointer decode, the second-iteration accept pick and the grant encode into ``issued_grant_q``, 17 gates and 34 wire buffers (1.3 ns). The next endpoints were ``first_offer_q`` (-551.3 ps), ``second_grant_q`` (-405.7 ps) and, in the capture cycle, ``edge_open_by_output_q`` (-199.5 ps).
+At 8 ports commit meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports it misses by 1,068.1 ps with 152,091 cells (``timing-commit32``, ``CHX_KEEP_NAMES=1``). The worst path runs from ``prior_offer_q`` through the second-accept pick, the reduction of each output's accept and its gather into the edge input into ``input_taken_q``, 20 gates and 41 wire buffers. The next endpoints are the four registered request forms of the form cycle (``request_ab_q`` -780.0 ps), ``first_accept_q`` (-433.6 ps) and ``accept_from_q`` (-420.1 ps). The four picks and the choice of form are still on a loop of one slot, because the second accept of one matching decides the requests of the next matching's first grant. The pair flags in two forms add about 70% to the cells.
 
-The forms before it are kept here because they show where the wire goes. With the matching's valid bit folded into the captured pair flags, the unit missed by 612.7 ps (87,664 cells) on a path from ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``, and the next endpoints were ``second_grant_q`` (-239.9 ps) and ``fill_request_q`` (-147.0 ps). Two further attempts moved the fence and credit masks out of the first pick, per pair and then per output, and gave -949.6 and -1,320.2 ps, because they turned input-pin fanout into long internal nets. At 16 ports the second attempt looked better than the fold, so a smaller size does not predict the 32-port result.
-
-Two more restructures of the edge check and fill were timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) and left out of the RTL, because both placed worse than the -612.7 ps design. Neither changes a grant. Both read the scheduled mask in the capture cycle, where it equals the mask of the edge-check cycle because the fence changes state only from the second cycle of a slot. Both passed the 8-port commit unit tests, the commit proof with its planted faults, and the 8-port top-level tests that exercise commit.
+The table gives the other forms of commit that were timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``). The one-slot forms decide a matching within one slot, as release 1.0 did, and the last of them is release 1.0's commit. In those forms the edge check, both fill iterations and the grant encode lie on a loop of one slot from the credit read to the strobe, because the credit unit counts the grants at the end of the strobe cycle, so a pipeline cycle in the fill does not relax the edge cycle. The two forms of the flags and the second credit flag of the present design open that loop.
 
 .. list-table::
    :header-rows: 1
+   :widths: 40 12 10 38
 
    * - Form
      - Slack
      - Cells
      - Worst path
-   * - Kept flag formed at each output from its edge's open classes and the output's credit, scheduled mask folded into the captured flags, estimate compared with the scoreboard count below the count width only, a copy of the edge select for every eight outputs and a copy of the scoreboard live flags for every input
+   * - Two matchings in flight, the form of each flag chosen in the first-grant cycle
+     - -1,150.9 ps
+     - 139,933
+     - ``taken_second_q`` through the form multiplexer of the kept flag, the gather of each input's kept flag across its row and that flag's fanout to every output's pick into ``first_offer_q``, 20 gates and 55 wire buffers. The 400 worst endpoints are all ``first_offer_q``
+   * - One slot, the matching's valid bit folded into the captured pair flags
+     - -612.7 ps
+     - 87,664
+     - ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``. ``second_grant_q`` -239.9 ps, ``fill_request_q`` -147.0 ps
+   * - One slot, the fence and credit masks moved out of the first pick per pair
+     - -949.6 ps
+     -
+     - input-pin fanout turned into long internal nets
+   * - One slot, the same masks moved out per output
+     - -1,320.2 ps
+     -
+     - as above
+   * - One slot, kept flag formed at each output from its edge's open classes and the output's credit, scheduled mask folded into the captured flags, estimate compared with the scoreboard count below the count width only, a copy of the edge select for every eight outputs and a copy of the scoreboard live flags for every input
      - -1,096.1 ps
      - 96,422
      - ``first_offer_q`` through the offer reduction and the second-iteration pick into ``second_grant_q``, 24 gates and 46 wire buffers (1.5 ns). ``first_offer_q`` -769.3 ps
-   * - The same without the copies of the edge select, with the kept and offer reductions held in kept partial ORs of eight ports
+   * - One slot, the same without the copies of the edge select, with the kept and offer reductions held in kept partial ORs of eight ports
      - -867.9 ps
      - 88,134
      - ``credit_available`` through the kept flag and the first-iteration pick into ``first_offer_q``, 15 gates and 50 wire buffers (1.9 ns). ``second_grant_q`` -391.5 ps
-
-The second-iteration logic was the same in the first form as in the committed design, yet its endpoint moved from -239.9 to -1,096.1 ps, so the 8,800 cells that the first form added cost more in wire than they saved. At 16 ports the first form met with +580.5 ps against +408.9 ps for the -612.7 ps design (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target), which again did not carry to 32 ports. In both forms about two thirds of the worst path is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. The two steps left were a pick whose request bits are registered next to it, and a pipeline cycle in the fill.
-
-The registered-request pick was then built in the three forms below and timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``). All three share the capture and edge cycles described at the top of this section, and the third is the committed design. No form changes a grant or a cycle. Each passed the commit unit tests at 8 and 32 ports and the commit proof with its planted faults, with the fault of the taken-output mask planted on the output idle flag.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Form
-     - Slack
-     - Cells
-     - Worst path
-   * - One set of pair flags read by the fill requests and the class picks
+   * - One slot, registered-request pick with one set of pair flags read by the fill requests and the class picks
      - -1,034.2 ps
      - 83,754
      - ``match_output_q`` through the kept-flag multiplexer, the idle flag's fanout across the row and the first-iteration pick into ``first_offer_q``, 19 gates and 45 wire buffers (1.7 ns). ``second_grant_q`` -524.9 ps
-   * - The same with a second copy of the open flags that only the fill requests read
+   * - One slot, the same with a second copy of the open flags that only the fill requests read
      - -962.7 ps
      - 86,630
      - ``first_offer_q`` through the offer reduction, which synthesis shares with the first accept's group flags, and the second-iteration pick into ``second_grant_q``, 25 gates and 30 wire buffers (1.1 ns). ``first_offer_q`` -849.0 ps
-   * - The first form with the pointers held as port numbers and one boost flag per pair in place of the two boost bits, which removes 2,752 flops
+   * - One slot, registered-request pick with the pointers held as port numbers and one boost flag per pair (release 1.0)
      - -554.8 ps
      - 82,756
-     - see above
+     - ``accept_pointer_q`` through the pointer decode, the second-iteration accept pick and the grant encode into ``issued_grant_q``, 17 gates and 34 wire buffers (1.3 ns). ``first_offer_q`` -551.3 ps, ``second_grant_q`` -405.7 ps, ``edge_open_by_output_q`` -199.5 ps
 
-The third form differs from the first only in the pointers and the boost flags, which take 9% of the cell area away. Its ``first_offer_q`` path moved from -1,034.2 to -551.3 ps with the same logic on it, which again shows how much of the slack is placement. In the first form the multiplexer and the idle fanout took 1.5 ns of the worst path before the pick began. Each pick still reads one request bit from every row and drives one offer to every row, so any form of the edge cycle crosses the pair array at least twice inside the pick, once more for the idle flags and once more for the credit of each edge.
-
-In release 1.0 a pipeline cycle in the fill did not relax the edge cycle. Commit read the credit in the edge-check cycle, and the credit unit counts the grants at the end of the strobe cycle, so the next matching's credit read had to come after that count. The edge check, both fill iterations and the grant encode therefore lay on a loop of one slot from the credit read to the strobe, and the scoreboard had a loop of the same kind from the issue to the next capture. The present design opens both loops with the two forms and the second credit flag. What is left on the loop of one slot is the four picks and the choice of form, because the second accept of one matching decides the requests of the next matching's first grant.
+About two thirds of the worst path of every form is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. Each pick reads one request bit from every row and drives one offer to every row, so any form of the edge cycle crosses the pair array at least twice inside the pick. Placement alone moves a path by several hundred ps: ``first_offer_q`` has the same logic in the first and last registered-request forms and gives -1,034.2 and -551.3 ps. A result at 16 ports does not predict the one at 32 ports. The kept-flag form met at 16 ports with +580.5 ps against +408.9 ps for the folded form (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target).
 
 auction
 ~~~~~~~
 
 Stage 2 (``chx_auction_reduce``) forms the increment v - u. Each row compares the groups' best keys pair by pair and decodes the winner, which loses no compare, and the runner-up, which loses exactly one. The runner-up is decoded from its own compares rather than from the winner's flags, because those flags drive every select of the row and their wire would lie ahead of the runner-up select. Two candidates for the second value u are then selected at once: the winner's own second key and the runner-up's best key (min(v, 0) for a lone candidate). Each is subtracted from the winner's value v by a 19-bit Kogge-Stone prefix, and one compare of the two candidate keys finds the larger in parallel. Stage 2 registers both candidates with their increments and the compare's result, and stage 3 takes the chosen candidate right after its flops. A row thereby has two subtractors and one compare in place of the 56 compares of each group's second key with every other group's best key. Stage 3 ranks two bidders that chose the same output by an unsigned compare of their increments with the priority bit below, so each bidder sends 20 operand bits to its 31 compares where the folded compare took 39.
 
-The levels of each prefix are kept nets (``keep``), and so are the carry terms of each group of five bits in the stage 3 compares. Without them synthesis maps each subtraction and compare as a carry chain, because it sees none of the wire delay around them. Stage 1 still ranks with ``chx_auction_rank``.
+The levels of each prefix are kept nets (``keep``), and so are the carry terms of each group of five bits in the stage 3 compares. Without them synthesis maps each subtraction and compare as a carry chain, because it sees none of the wire delay around them. Stage 1 ranks with ``chx_auction_rank``.
 
-The table below gives the forms that were timed. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target. The 32-port figures are from ``timing-auction-stages``.
+The table below gives the forms that were timed, all before the stage flags were reset. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target. The 32-port figures are from ``timing-auction-stages``.
 
 .. list-table::
    :header-rows: 1
@@ -252,23 +253,25 @@ The table below gives the forms that were timed. The stand-in is 8 rows of 8 gro
      - +191.0 ps (30,303 cells)
      - as above
      - stage 2 +40.2 ps (121,629 cells), stage 3 -98.3 ps (56,047 cells)
-   * - As above, stage 3 compares cut into groups of five bits with kept carry terms (committed)
+   * - As above, stage 3 compares cut into groups of five bits with kept carry terms (the present form)
      - as above
      - +627.8 ps (22,906 cells)
      - stage 2 +94.8 ps (121,337 cells), stage 3 +26.0 ps (58,283 cells)
 
 In the one-subtractor forms the subtraction lies after the runner-up select and adds about 430 ps to the stage 2 path, and the second-key compares put about 0.4 ns of wire between the compares and the selects. With the candidate chosen in stage 2, the compare of the candidate keys drives 38 select loads through a chain of 10 buffers (0.4 ns). With the runner-up taken from the winner's flags, the path crosses the winner decode, about 0.3 ns of wire, the runner-up decode and another 0.2 ns of wire before the select. The same logic with the prefix written as a loop in one procedure gave +231.0 ps on the stand-in, so placement alone moves that figure by about 40 ps.
 
-At 32 ports stage 2 meets with +94.8 ps. In the run that gave +40.2 ps its worst path ran from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 meets with +26.0 ps. Its worst path runs from a candidate flop (99 loads) through the candidate select, the grouped pair compare, the OR of the loss terms and about 0.65 ns of wire buffers into a winner register. With the pair compare left to synthesis, stage 3 missed by 98.3 ps, because the compare was mapped as a chain of eight OAI221 gates. Stage 4 gives +212.2 ps as before, and stage 1 was not timed again, since its source is unchanged. Note that a rewrite of ``key_less`` through a shared unsigned compare, which gives the same function, moved the 8-port auction (``timing-auction8``) from +182.4 to -128.9 ps on a stage 1 path, so that function is kept in its original form.
+The stage flags take the active-low asynchronous reset: the bidder flags of stages 2 and 3, the stage 3 candidate select and assignment copy, the stage 4 winner, bid, saturation, keep and weight-select flags and scheduled mask, and the context, converged and assigned flags of the held matching. Their data registers are not reset, because a flag qualifies each of them. ASAP7 has one reset flop (DFFASRHQNx1), in a single drive strength. Its setup time is 34.5 ps at the stage 3 endpoint below, where the plain flops at the other endpoints show 14 to 26 ps.
 
-The stage flags take the active-low asynchronous reset: the bidder flags of stages 2 and 3, the stage 3 candidate select and assignment copy, the stage 4 winner, bid, saturation, keep and weight-select flags and scheduled mask, and the context, converged and assigned flags of the held matching. Their data registers are not reset, because a flag qualifies each of them. ASAP7 has one reset flop (DFFASRHQNx1), in a single drive strength. Its setup time is 34.5 ps at the stage 3 endpoint below, where the plain flops at the other endpoints show 14 to 26 ps. Stage 1 meets with +40.9 ps, on a path from a partial minimum of the side tree through its last levels into the renormalization price register, logic that the reset does not touch. Stage 2 meets with +48.8 ps. Its worst path runs from a group's key flop through the group compare, the candidate select and the prefix into an increment register, none of it reset, with 0.64 ns of wire buffers, so the loss against +94.8 ps comes from placement. Stage 3 still meets, with +188.1 ps. Its worst path now runs from a take-own select flop through the candidate select and the pair compare into a weight-select flag, which is a reset flop, so the gain over +26.0 ps comes from placement. Note that the wrapper's operand flops have no reset, so a stage 3 path that starts at a take-own or bidder flag is timed from a plain flop. In the unit those flags are reset flops, which only the whole-unit run (``timing-auction32``) times. Stage 4 has no stage flop of its own in the wrapper and gives +212.2 ps as before. The 8-port auction (``timing-auction8``) moved from +182.4 to +101.6 ps. Its worst path runs from a stage 1 price copy through the value compare into a stage 2 group register, logic that the reset does not touch, with about 0.6 ns of wire buffers, so that loss also comes from placement.
+At 32 ports every stage meets (``timing-auction-stages``). Stage 1 gives +40.9 ps, on a path from a partial minimum of the side tree through its last levels into the renormalization price register. Stage 2 gives +48.8 ps, on a path from a group's key flop through the group compare, the candidate select and the prefix into an increment register, with 0.64 ns of wire buffers. Stage 3 gives +188.1 ps, on a path from a take-own select flop through the candidate select and the pair compare into a weight-select flag, which is a reset flop. Stage 4 has no stage flop of its own in the wrapper and gives +212.2 ps. The paths of stages 1 and 2 touch no reset flop, so their change from the committed form's figures in the table comes from placement. Note that the wrapper's operand flops have no reset, so a stage 3 path that starts at a take-own or bidder flag is timed from a plain flop. In the unit those flags are reset flops, which only the whole-unit run (``timing-auction32``) times. The 8-port auction meets with +101.6 ps (``timing-auction8``), on a path from a stage 1 price copy through the value compare into a stage 2 group register, with about 0.6 ns of wire buffers.
+
+Stage 3 cuts its pair compare into groups of five bits with kept carry terms, because synthesis maps the whole compare as a chain of eight OAI221 gates, and that form misses by 98.3 ps. ``key_less`` is kept in its written form, because a rewrite through a shared unsigned compare, which gives the same function, takes the 8-port auction to -128.9 ps on a stage 1 path (``timing-auction8``).
 
 The whole 32-port auction has not been timed. A ``timing-auction32`` run on the RTL before the stage flags were reset was ended by the kernel for lack of memory after 93 minutes, in ABC's mapping of 1,178,645 cells at 3.8 GB, while other large runs shared the machine.
 
 weight
 ~~~~~~
 
-weight at 32 ports meets with +448.7 ps after its row copies of the shift and boost were reset asynchronously and made to load on ``cfg_apply``. Each copy's enable also compares the copy with the staged value, which keeps synthesis from merging the copies.
+weight at 32 ports meets with +448.7 ps. Its row copies of the shift and boost are reset asynchronously and load on ``cfg_apply``. Each copy's enable also compares the copy with the staged value, which keeps synthesis from merging the copies.
 
 Full-build synthesis
 --------------------
@@ -734,14 +737,14 @@ A unit past 40,000 cells at 8 ports is laid out at 4 ports, as the requirements 
      - synthesis
      - 8 ports
 
-At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 um a side. At 10% utilization that core was 76,000 um2, far more than the router can hold in memory. At 4 ports its 4,184 pins fit in the 7,352 pin slots of a 40% core when they are placed one track apart, so xbar's row in the unit table was changed from 10% utilization and two tracks to 40% and one track. The router connected them with no DRC violation.
+At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 um a side. At 10% utilization that core was 76,000 um2, far more than the router can hold in memory. At 4 ports its 4,184 pins fit in the 7,352 pin slots of a 40% core when they are placed one track apart, so xbar's row in the unit table gives 40% utilization and one track, and the router connects them with no DRC violation.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
 A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 9.6 GB for link_rx (10,268 um2), 11.9 GB for csr (11,351 um2) and 14.4 GB for slot_ctl (14,533 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than two to four threads on the same unit. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
 
-weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB, so weight is laid out at 4 ports.
+At 8 ports weight has 42,549 cells after clock tree synthesis on 11,746 um2 of core, and its global routing took 6 minutes and 1.3 GB. Its detailed routing would need about 11 GB, so weight is laid out at 4 ports.
 
 csr is laid out at 8 ports, because its 32,450 cells after synthesis are below the 40,000-cell limit, and its detailed routing took 21 minutes with six cores. The auction at 4 ports (7,662 um2 of core) routed in 17 minutes with six cores and 8.2 GB.
 
