@@ -50,7 +50,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On a clean clone of this RTL with an empty HOME, `bash .ci/run` on the 8-core machine passed in 40 minutes: `make lint` 233 s, `make elab` 121 s, `make test` 749 s (327 passed, 1 known failure: `occupancy[0.95]`), `make formal` 60 s, `make mutants` 408 s (57 of 57 rows pass, one waived on an equivalence proof) and `make coverage` 835 s (99.8% of source lines, 99.9% of line points and 99.3% of branch points, every unit at 92.5% or more). This misses the half-hour aim. The 32-port simulator build took 161 s in Verilator and 400 s of C++ with four jobs. `dv/tb/runner.py` caps GCC's alias queries per load, which keeps the 32-port top's largest C++ file from binding that build, and commit's unit test builds at 8 and 32 ports in each of its planted-fault runs.
+On a clean clone of the RTL before the link-drop change (Measured results) with an empty HOME, `bash .ci/run` on the 8-core machine passed in 40 minutes: `make lint` 233 s, `make elab` 121 s, `make test` 749 s (327 passed, 1 known failure: `occupancy[0.95]`), `make formal` 60 s, `make mutants` 408 s (57 of 57 rows pass, one waived on an equivalence proof) and `make coverage` 835 s (99.8% of source lines, 99.9% of line points and 99.3% of branch points, every unit at 92.5% or more). This misses the half-hour aim. The 32-port simulator build took 161 s in Verilator and 400 s of C++ with four jobs. `dv/tb/runner.py` caps GCC's alias queries per load, which keeps the 32-port top's largest C++ file from binding that build, and commit's unit test builds at 8 and 32 ports in each of its planted-fault runs.
 
 The simulators make public only the top module and the signals listed in `dv/tb/public.vlt`, so a test that reaches a signal below the top must add it there. `make test` ends by printing each build's Verilator and C++ times. `dv/formal/run.sh` runs the proofs and the planted faults of the proofs at the same time, up to half the core count, each with its own time limit.
 
@@ -76,12 +76,14 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 ## Measured results
 
-Sustained figures are from the 8-port top on the diagonal pattern, in which each input i receives a cell in a slot with probability equal to the load, two thirds of them for output i and one third for output i + 1 (mod NPORTS), all in the high class. They were taken with loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, and `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value. The `make test-sched-long` rows were taken on release 1.0's RTL, with its one-slot commit. The long cases of `make test-full` other than the MC tracker's were last run there too, so the 8-port row for credit counters wrapping with lost returns and the 32-port figures other than the MC tracker's stand as measured on release 1.0's RTL. On this RTL `test_top_errors[8-bad_links]` was run again and its row gives the new figures, and the 8-port long cases of `test_top_fence` passed again without their figures being kept, so the port failure row gives release 1.0's figures. On this RTL load 0.95 was taken again by `test_top_sched_sustained[0.95]`, which `make test` runs: 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model). The rows that name `make test` were run on this RTL in `bash .ci/run` on a clean clone.
+Sustained figures are from the 8-port top on the diagonal pattern, in which each input i receives a cell in a slot with probability equal to the load, two thirds of them for output i and one third for output i + 1 (mod NPORTS), all in the high class. They were taken with loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, and `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value.
+
+Not every figure is of the present RTL. The present RTL differs from the one before it only in link_rx, which now counts a slot whose cell the link drop cut as a lost header. The rows that name `make test` were taken in `bash .ci/run` on a clean clone of the RTL before that change. The 8-port bad links figures and the 32-port cases of `test_top_discard`, `test_top_down_rule` and `test_top_voq_limit` were taken on that RTL too. The `make test-sched-long` rows, the credit wrap row, the port failure row and the other 32-port figures of `make test-full`, other than the MC tracker's, are of release 1.0's RTL, with its one-slot commit. The 8-port long cases of `test_top_fence` passed again on the RTL before the link-drop change without their figures being kept. `test_top_sched_sustained[0.95]` (`make test`) gave 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model).
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| Report to grant-out at zero load, 8 ports | at most 40 cycles | 21 to 24 cycles over 128 cells (17 to 20 with release 1.0's one-slot commit) | `make test` (`test_top_latency`) |
-| Report to grant-out at zero load, 32 ports | at most 40 cycles | 21 to 24 cycles over 512 cells (17 to 20 with release 1.0's one-slot commit) | `make test` (`test_top_latency`) |
+| Report to grant-out at zero load, 8 ports | at most 40 cycles | 21 to 24 cycles over 128 cells | `make test` (`test_top_latency`) |
+| Report to grant-out at zero load, 32 ports | at most 40 cycles | 21 to 24 cycles over 512 cells | `make test` (`test_top_latency`) |
 | Carried throughput at loads 0.90, 0.95 and 0.98 | at least 99% of offered | 99.99% (143,910 carried against 143,924 offered), 99.97% (151,977 of 152,017) and 99.27% (155,582 of 156,731) | `make test-sched-long` |
 | Mean VOQ occupancy against max-weight every slot, loads 0.90, 0.95 and 0.98 | at most 1.5 times | 3.21, 2.92 and 5.54 times (106.4, 202.1 and 950.7 cells against 33.2, 69.3 and 171.5), missed | `make test-sched-long` |
 | Diagnostic, not the target: occupancy against a max-weight matcher that sees the same loop delays | none | 0.97, 1.32 and 3.76 times (109.3, 152.7 and 252.8 cells) | `make test-sched-long` |
@@ -134,8 +136,8 @@ Sustained figures are from the 8-port top on the diagonal pattern, in which each
 | Consecutive matchings on the last credit of an output class and on the last cell of a VOQ | the second matching's edge dropped, no grant past the credit limit, no second grant, no empty slot | 8 ports: passed, 16 and 14 cases of each kind; a copy of commit whose flags always take the form for no grant of the matching before fails both (its credit and commit checkers fire). 32 ports not run | `make test` (`test_top_commit_overlap[8-*]`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 57 rows, all run on this RTL: 56 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). Three rows were drawn from link_rx's new lines for discarded cells and late-cut PCS flags | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on this RTL: 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; link_rx, commit and the MC tracker 100%); every cover property and functional bin hit; 835 s with 8 jobs | `make coverage` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 57 rows, all run on the RTL before the link-drop change: 56 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). Three rows were drawn from link_rx's new lines for discarded cells and late-cut PCS flags | `make mutants` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the link-drop change: 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; link_rx, commit and the MC tracker 100%); every cover property and functional bin hit; 835 s with 8 jobs | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 16 planted faults of `dv/formal/faults.txt` give a counterexample.
 
@@ -156,7 +158,7 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 
 | unit | 32 ports, `make timing` | layout, `make pnr` |
 |---|---|---|
-| link_rx, link_tx (per port) | +535.2 ps, +1,247.8 ps | both clean at both corners |
+| link_rx, link_tx (per port) | +535.2 ps (on the RTL before the link-drop change), +1,247.8 ps | both clean at both corners |
 | xbar (one output) | +1,087.6 ps | clean at both corners (4 ports, hold repaired to 20 ps) |
 | slot_ctl | +513.0 ps | clean at both corners (8 ports) |
 | req_track | +477.8 ps, records in register-file macros | clean at both corners (4 ports) |
@@ -177,7 +179,7 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 Each line is a feature not yet built, a missed target, a failing test, a check not yet run or a weakness found by review, with its reason.
 
 - Multicast is not in the top, because link_rx, link_tx, weight, commit, slot_ctl, credit, xbar, fence and csr do not carry MC yet; only the MC tracker is built, and the MC registers and headers are specified but not in the RTL.
-- commit misses 2,083 ps at 32 ports by 1,068.1 ps (`make timing-commit32`), because the second accept of one matching selects the forms of the next matching's first-grant requests in the next cycle (doc/results.rst, commit). Release 1.0's commit missed by 554.8 ps.
+- commit misses 2,083 ps at 32 ports by 1,068.1 ps (`make timing-commit32`), because the second accept of one matching selects the forms of the next matching's first-grant requests in the next cycle (doc/results.rst, commit).
 - The MC tracker has no layout, because it is not yet in the top.
 - The MC tracker misses 2,083 ps at 32 ports by 1,643.3 ps (`make timing-mc_track32`, on its RTL before the last change), because the activation choice, the 64-way group select, the class choice and the group-table read select share one cycle.
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because both runs were ended by the kernel for lack of memory beside other builds (a run takes over 95 minutes and 4 GB).
