@@ -114,9 +114,9 @@ Second review
      - boost_add is added only when the boosted class itself has a nonzero estimate and credit at that output.
      - ``dv/unit/weight`` (boost without credit on the boosted class); passes
    * - SR-4
-     - Port 3 keeps link_up and start-of-cell but every header fails CRC-16. It never goes DOWN, its write-offs restore its estimates, and it keeps winning outputs.
+     - Port 3 keeps link_up and start-of-cell but every header fails CRC-16. It never goes DOWN, its write-offs restore its estimates, and it keeps winning outputs. The same holds for a card whose every cell is cut before its slot, by a framing error or by a one-cycle drop of ``pcs_rx_link_up`` outside cycle ``4s - 1``, because no header of the port is ever read.
      - High
-     - Three lost headers in a row send the port to DOWN. A lost header is a cell with a header error or a slot whose cell was discarded for framing, so a card whose every cell is cut before its slot goes DOWN in the same way. Commit applies the fence mask to finished matchings.
+     - Three lost headers in a row send the port to DOWN. A lost header is a cell with a header error or a slot whose cell was discarded, by a framing error or by ``pcs_rx_link_up`` low, so a card whose every cell is cut before its slot goes DOWN in the same way. Commit applies the fence mask to finished matchings.
      - ``dv/unit/link_rx::header_lost``, ``dv/unit/link_rx::header_lost_discarded``, ``dv/unit/fence::every_transition``, ``dv/tests/test_top_fence.py::port_failure_bad_headers``, ``dv/tests/test_top_discard.py`` (every cell cut after word 0, every cell cut by a stray start-of-cell, mixed runs); passes at 8 ports
    * - SR-5
      - At L = 64 the commit of tx slot t+1 writes answer slot t+65 while answer slot t+1 is still unread, so a 64-entry history overwrites a live grant.
