@@ -280,7 +280,7 @@ Full-build synthesis
 
 Make decides what is rebuilt from each unit's RTL files and the synthesis steps (one Tcl file per step under ``syn/``). ``SYNTH_TOPS`` picks the builds and ``SYNTH_UNITS="UNIT..."`` builds and times only the named units, without the assembly. The 32-port build uses the ASAP7 register-file wrapper and its macros. You can run the 8-port build with ``-j2``. Run the 32-port build without ``-j``, because its largest steps take up to 4 GB each.
 
-At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this release. From an empty build folder it took 4.5 minutes and at most 0.5 GB, and after the last commit and auction changes it rebuilt their netlists and the assembly in 1.7 minutes.
+At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on this RTL with +614.9 ps assembled over 591,795 cells. The run that gives the table rebuilt link_rx, the timing of the auction, credit and xbar, and the assembly, and kept the netlists of the other units, whose RTL is unchanged, from the run before it. With ``-j2`` it took 4.8 minutes and about 0.3 GB. From an empty build folder the 8-port build took 4.5 minutes and at most 0.5 GB on release 1.0's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -293,16 +293,16 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - With port buffers
    * - link_rx
      - 8
-     - 19,424
+     - 19,388
      - 1,183
-     - +923.7 ps
-     - +923.7 ps
+     - +919.6 ps
+     - +919.6 ps
    * - link_tx
      - 8
-     - 11,738
+     - 11,742
      - 1,127
-     - +1,520.8 ps
-     - +1,520.8 ps
+     - +1,541.9 ps
+     - +1,541.9 ps
    * - xbar_output
      - 8
      - 3,880
@@ -317,40 +317,40 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - +1,730.7 ps
    * - slot_ctl
      - 1
-     - 34,022
+     - 33,666
      - 505
-     - +1,283.7 ps
-     - +1,251.7 ps
+     - +1,294.4 ps
+     - +1,265.6 ps
    * - fence
      - 1
-     - 396
+     - 390
      - 147
-     - +1,683.6 ps
-     - +1,668.5 ps
+     - +1,678.0 ps
+     - +1,678.0 ps
    * - csr
      - 1
-     - 27,054
-     - 1,644
-     - +1,112.4 ps
-     - +1,112.4 ps
+     - 30,694
+     - 1,653
+     - +1,089.8 ps
+     - +1,089.8 ps
    * - req_track
      - 1
-     - 43,961
+     - 43,913
      - 881
-     - +921.8 ps
-     - +921.8 ps
+     - +931.2 ps
+     - +931.2 ps
    * - weight
      - 1
-     - 30,880
-     - 4,130
-     - +967.4 ps
-     - +967.4 ps
+     - 30,621
+     - 4,151
+     - +956.0 ps
+     - +955.9 ps
    * - auction_value
      - 1
-     - 22,158
-     - 2,400
-     - +1,152.5 ps
-     - +1,150.3 ps
+     - 22,292
+     - 2,422
+     - +1,083.8 ps
+     - +1,083.8 ps
    * - auction_min_tree
      - 1
      - 851
@@ -359,56 +359,56 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - +1,110.3 ps
    * - auction_reduce
      - 1
-     - 7,501
+     - 7,585
      - 1,711
-     - +1,102.9 ps
-     - +1,075.7 ps
+     - +1,055.4 ps
+     - +1,023.4 ps
    * - auction_increment
      - 1
-     - 5,969
-     - 1,763
-     - +889.2 ps
-     - +889.1 ps
+     - 6,069
+     - 1,758
+     - +887.5 ps
+     - +887.5 ps
    * - auction_assign
      - 1
-     - 1,691
-     - 1,000
-     - +1,218.9 ps
-     - +1,159.1 ps
+     - 1,686
+     - 1,002
+     - +1,245.6 ps
+     - +1,189.6 ps
    * - auction, around its stages
      - 1
-     - 26,649
-     - 1,222
-     - +770.0 ps
-     - +770.0 ps
+     - 26,863
+     - 1,233
+     - +764.4 ps
+     - +764.4 ps
    * - commit
      - 1
-     - 6,256
-     - 2,027
-     - +1,283.0 ps
-     - +1,283.0 ps
+     - 11,091
+     - 1,997
+     - +1,379.9 ps
+     - +1,379.9 ps
    * - credit
      - 1
-     - 11,865
-     - 1,643
-     - +1,159.2 ps
-     - +1,118.3 ps
+     - 12,559
+     - 1,671
+     - +715.2 ps
+     - +715.2 ps
    * - paths between units (14 glue cells, 61 buffers)
      -
      -
      -
      -
-     - +845.0 ps
+     - +614.9 ps
    * - chx_top_8p, assembled
      -
-     - 582,966 in all
+     - 591,795 in all
      -
      -
-     - +770.0 ps
+     - +614.9 ps
 
-The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. The worst path between units runs from credit's ``credit_available`` into weight. A second run with nothing changed rebuilds nothing.
+The assembled worst path runs between units, from slot_ctl's ``slot_answer_strobe`` into credit, whose timing model gives that input a setup time of 1,214.9 ps. The worst unit alone is credit. A second run with nothing changed rebuilds nothing.
 
-At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes on the RTL of this release. From an empty build folder it took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. After the last changes of commit and the auction, the rebuild of those units, the glue and the assembly took 51 minutes and 3.1 GB, and the table gives that run.
+At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passed on release 1.0's RTL. From an empty build folder it took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. After the last changes of commit and the auction, the rebuild of those units, the glue and the assembly took 51 minutes and 3.1 GB, and the table gives that run.
 
 .. list-table::
    :header-rows: 1
@@ -534,9 +534,9 @@ At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes on the RTL of this 
      -
      - +510.3 ps
 
-The assembled worst path lies inside the auction's min-tree stage. Before commit's last change the worst path between units ran from fence's ``fence_scheduled`` into commit (+368.4 ps), and commit no longer reads the fence in its edge-check cycle. The 1,024-bit staged credit limit bus from csr to credit (``cfg_staged_credit_limit``) meets with +1,330.0 ps and the active limit bus beside it (``cfg_credit_limit``) with +1,316.4 ps. Both figures come from ``report_checks -through`` the pins of each bus, on the netlist and timing models that ``make synth`` wrote before the last commit and auction changes, which touch neither csr nor credit.
+The assembled worst path lies inside the auction's min-tree stage. The 1,024-bit staged credit limit bus from csr to credit (``cfg_staged_credit_limit``) meets with +1,330.0 ps and the active limit bus beside it (``cfg_credit_limit``) with +1,316.4 ps. Both figures come from ``report_checks -through`` the pins of each bus, on the netlist and timing models of a release 1.0 run before its last commit and auction changes, which touch neither csr nor credit.
 
-Note that commit meets in this build (+709.8 ps) although ``make timing-commit32`` misses. Most of that miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that commit closes.
+Note that release 1.0's commit met in this build (+709.8 ps), where ``make timing-commit32`` gave -554.8 ps for it. Most of that miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that commit closes.
 
 The unit timing models give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer.
 
@@ -765,8 +765,8 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
    * - Check
      - Result
      - Target
-   * - The 8-port netlist of this release, from unknown state in Icarus: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid known in the last 8 of 16 reset cycles and in each of 400 cycles after release
-     - passed, and the run without reset showed unknown outputs first. 3.8 minutes and 6.5 GB
+   * - The 8-port netlist of this RTL, from unknown state in Icarus: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid known in the last 8 of 16 reset cycles and in each of 400 cycles after release
+     - passed, and the run without reset showed unknown outputs first. 13.6 minutes and 6.3 GB, with a load average of 14 to 16.5 on the machine's 8 cores
      - ``make gate-reset``
    * - ``ports_come_up`` on the same netlist in Verilator
      - passed: every port DOWN for 300 slots without the admin enable, then DOWN, RESYNC and UP. 6.1 us simulated in 7 s
