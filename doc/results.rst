@@ -545,7 +545,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-Every row was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time.
+Every row was laid out on the present SDC, whose minimum input delay is 20 ps, with six cores and up to three layouts at a time. link_rx was laid out on the RTL before the link-drop change and every other unit on this RTL.
 
 .. list-table::
    :header-rows: 1
