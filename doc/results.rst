@@ -149,7 +149,7 @@ commit
 
 Commit decides a matching in eight cycles with two matchings in flight, so every round-robin pick has a cycle of its own. The pointers are held as masks, and the grant encode has its own cycle after the second accept. Every first-grant request is registered in four forms, one for each choice of the second accept of the matching before on the request's output and on the output of its input's edge. That accept is taken to the edge inputs in the second-accept cycle, so both selects come from flops and the first pick has no reduction ahead of it.
 
-At 8 ports commit meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports it misses by 1,068.1 ps with 152,091 cells (``timing-commit32``, ``CHX_KEEP_NAMES=1``). The worst path runs from ``prior_offer_q`` through the second-accept pick, the reduction of each output's accept and its gather into the edge input into ``input_taken_q``, 20 gates and 41 wire buffers. The next endpoints are the four registered request forms of the form cycle (``request_ab_q`` -780.0 ps), ``first_accept_q`` (-433.6 ps) and ``accept_from_q`` (-420.1 ps). The four picks and the choice of form are still on a loop of one slot, because the second accept of one matching decides the requests of the next matching's first grant. The pair flags in two forms add about 70% to the cells.
+At 8 ports commit meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports it misses by 1,068.1 ps with 152,091 cells (``timing-commit32``, ``CHX_KEEP_NAMES=1``). The worst path runs from ``prior_offer_q`` through the second-accept pick, the reduction of each output's accept and its gather into the edge input into ``input_taken_q``, 20 gates and 41 wire buffers. The next endpoints are the four registered request forms of the form cycle (``request_ab_q`` -780.0 ps), ``first_accept_q`` (-433.6 ps) and ``accept_from_q`` (-420.1 ps). The four picks and the choice of form lie on a loop of one slot, because the second accept of one matching decides the requests of the next matching's first grant. The pair flags in two forms add about 70% to the cells.
 
 The table gives the other forms of commit that were timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``). The one-slot forms decide a matching within one slot, as release 1.0 did, and the last of them is release 1.0's commit. In those forms the edge check, both fill iterations and the grant encode lie on a loop of one slot from the credit read to the strobe, because the credit unit counts the grants at the end of the strobe cycle, so a pipeline cycle in the fill does not relax the edge cycle. The two forms of the flags and the second credit flag of the present design open that loop.
 
