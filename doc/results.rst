@@ -769,28 +769,28 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
      - passed, and the run without reset showed unknown outputs first. 13.6 minutes and 6.3 GB, with a load average of 14 to 16.5 on the machine's 8 cores
      - ``make gate-reset``
    * - ``ports_come_up`` on the same netlist in Verilator
-     - passed: every port DOWN for 300 slots without the admin enable, then DOWN, RESYNC and UP. 6.1 us simulated in 7 s
+     - passed: every port DOWN without the admin enable and UP in slot 323, 19 slots after it. 6.2 us simulated in 26.5 s
      - ``make gate-test``
    * - ``no_data_without_admin_enable``
-     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 4 s
+     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 12.7 s
      - ``make gate-test``
    * - ``forwarding_and_accounting``
-     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3 over 2,151 slots, each delivered once to its own output with the accounting held. 18.0 us simulated in 21 s
+     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3, each delivered once to its own output, with the accounting held at slot 2,160. 18.0 us simulated in 69.8 s
      - ``make gate-test``
    * - ``shortest_loop_latency``
-     - passed: at L = 2 with the cards at phases 0 to 2, all 3,872 offered cells delivered with the accounting held. 7.9 us simulated in 10 s
+     - passed: at L = 2 with the cards at phases 0 to 2, all 3,872 offered cells delivered with the accounting held. 7.9 us simulated in 34.6 s
      - ``make gate-test``
    * - ``longest_loop_latency``
-     - passed: at L = 64 with the cards at every phase, all 3,872 offered cells delivered with the accounting held. 8.9 us simulated in 11 s
+     - passed: at L = 64 with the cards at every phase, all 3,872 offered cells delivered with the accounting held. 9.0 us simulated in 30.7 s
      - ``make gate-test``
    * - ``credit_with_egress_held``
-     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.5 us simulated in 4 s
+     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.6 us simulated in 12.8 s
      - ``make gate-test``
    * - link_rx and link_tx unit tests on their own synthesized netlists in Verilator
      - 12 of 12 and 5 of 5 passed. 2.6 minutes and 1.5 GB
      - ``make gate-test-port``
 
-The six ``make gate-test`` cases took 3.6 minutes and 1.7 GB in all from an empty build folder, most of it to build the twelve unit libraries. On the final netlist, with the libraries of the unchanged units kept from the run before, they took 2.4 minutes.
+The six ``make gate-test`` cases took 34.9 minutes from an empty build folder, almost all of it to build the twelve unit libraries two at a time, and at most 1.6 GB in one process. The machine's load average was 12 to 23 on its 8 cores throughout, so the times are longer than on an idle machine. Verilator gives 18 UNOPTFLAT warnings on the glue and link_rx netlists, where combinational paths cross the module boundaries of the split netlist.
 
 Scheduler findings
 ------------------
@@ -802,8 +802,8 @@ Occupancy misses its target of 1.5 times the max-weight reference at every load.
 Figures on this RTL
 -------------------
 
-This RTL differs from the one before it only in link_rx, which counts a slot whose cell the link drop discarded as a lost header (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p`` and ``make gate-reset`` were run on this RTL.
+This RTL differs from the one before it only in link_rx, which counts a slot whose cell the link drop discarded as a lost header (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make gate-reset`` and ``make gate-test`` were run on this RTL.
 
 These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-link_rx``, ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
 
-These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on the RTL before the link-drop change, the whole 32-port ``make synth``, ``make gate-test``, ``make gate-test-port``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
+These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on the RTL before the link-drop change, the whole 32-port ``make synth``, ``make gate-test-port``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
