@@ -790,7 +790,7 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
      - 12 of 12 and 5 of 5 passed. 2.6 minutes and 1.5 GB
      - ``make gate-test-port``
 
-The six ``make gate-test`` cases took 34.9 minutes from an empty build folder, almost all of it to build the twelve unit libraries two at a time, and at most 1.6 GB in one process. The machine's load average was 12 to 23 on its 8 cores throughout, so the times are longer than on an idle machine. Verilator gives 18 UNOPTFLAT warnings on the glue and link_rx netlists, where combinational paths cross the module boundaries of the split netlist.
+The six ``make gate-test`` cases took 34.9 minutes from an empty build folder, almost all of it to build the twelve unit libraries two at a time, and at most 1.6 GB in one process. The machine's load average was 12 to 23 on its 8 cores throughout, so the times are longer than on an idle machine. Verilator gives 18 UNOPTFLAT warnings on the glue and link_rx netlists and no error.
 
 Scheduler findings
 ------------------
