@@ -787,7 +787,7 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
      - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.6 us simulated in 12.8 s
      - ``make gate-test``
    * - link_rx and link_tx unit tests on their own synthesized netlists in Verilator
-     - 12 of 12 and 5 of 5 passed. 2.6 minutes and 1.5 GB
+     - 18 of 18 and 5 of 5 passed. 17.4 minutes with a load average of 12 to 20 on the machine's 8 cores, and 0.1 GB for each synthesis (the memory of the Verilator builds was not measured). With the link_rx test and receive model from before they counted only discarded cells in the run of lost headers, the same target failed ``header_lost_discarded`` on this netlist and stopped before link_tx
      - ``make gate-test-port``
 
 The six ``make gate-test`` cases took 34.9 minutes from an empty build folder, almost all of it to build the twelve unit libraries two at a time, and at most 1.6 GB in one process. The machine's load average was 12 to 23 on its 8 cores throughout, so the times are longer than on an idle machine. Verilator gives 18 UNOPTFLAT warnings on the glue and link_rx netlists and no error.
@@ -802,8 +802,8 @@ Occupancy misses its target of 1.5 times the max-weight reference at every load.
 Figures on this RTL
 -------------------
 
-This RTL differs from the one before it only in link_rx, which counts a slot whose cell the link drop discarded as a lost header (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make gate-reset`` and ``make gate-test`` were run on this RTL.
+This RTL differs from the one before it only in link_rx, which counts a slot whose cell the link drop discarded as a lost header (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make gate-reset``, ``make gate-test`` and ``make gate-test-port`` were run on this RTL.
 
 These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-link_rx``, ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
 
-These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on the RTL before the link-drop change, the whole 32-port ``make synth``, ``make gate-test-port``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
+These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on the RTL before the link-drop change, the whole 32-port ``make synth``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.

@@ -206,7 +206,6 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - PRICE_SATURATIONS is checked against the model at 32 ports only, because the 8-port auction model cannot drive a price past 245,730.
 - At 32 ports a port taken DOWN by three lost headers is in its last matching about 7.75 slots after the first of them, inside use case 3's 8 slots by a quarter slot (`test_top_down_rule[32-three_lost_in_a_row_take_port_down]`), because matchings that the auction started before the DOWN decision still name the port when they are delivered (commit grants the port nothing after it leaves the scheduled set).
 - The loop model of the occupancy study (`dv/model/loop_model.py`) hands commit the boost flags that the grant of the slot before has already cleared, where commit reads them a cycle earlier, so its diagnostic figures can differ from the block wherever a VOQ is boosted (found by reading, not measured).
-- The link_rx unit cases `header_lost_discarded` and `header_lost_late_cut_then_empty` are known failures, because they and the receive model (`dv/model/link_rx_model.py`) add a slot without a cell to the run of lost headers after the late cut of the cell before it, where the specification (Fence) and the RTL add only a slot whose own cell was discarded.
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs.
 - The credit proof assumes that no card moves its freed count back, so a lower count is checked in simulation only (`test_top_precedence[8-freed_count_moves_back]`).
 - The slot_ctl in-flight counter proof covers L = 2 to 8 only, because an L-independent invariant left the induction undecided.
