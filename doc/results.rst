@@ -802,7 +802,7 @@ Occupancy misses its target of 1.5 times the max-weight reference at every load.
 Figures on this RTL
 -------------------
 
-This RTL differs from the one before it only in link_rx, which counts a slot whose cell the link drop discarded as a lost header (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make gate-reset``, ``make gate-test`` and ``make gate-test-port`` were run on this RTL.
+This RTL differs from the one before it only in link_rx, which counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make gate-reset``, ``make gate-test`` and ``make gate-test-port`` were run on this RTL.
 
 These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-link_rx``, ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
 

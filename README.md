@@ -78,7 +78,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 Sustained figures are from the 8-port top on the diagonal pattern, in which each input i receives a cell in a slot with probability equal to the load, two thirds of them for output i and one third for output i + 1 (mod NPORTS), all in the high class. They were taken with loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, and `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value.
 
-Not every figure is of the present RTL. The present RTL differs from the one before it only in link_rx, which now counts a slot whose cell the link drop cut as a lost header. The rows that name `make test` were taken in `bash .ci/run` on a clean clone of the RTL before that change. The 8-port bad links figures and the 32-port cases of `test_top_discard`, `test_top_down_rule` and `test_top_voq_limit` were taken on that RTL too. The `make test-sched-long` rows, the credit wrap row, the port failure row and the other 32-port figures of `make test-full`, other than the MC tracker's, are of release 1.0's RTL, with its one-slot commit. The 8-port long cases of `test_top_fence` passed again on the RTL before the link-drop change without their figures being kept. `test_top_sched_sustained[0.95]` (`make test`) gave 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model).
+Not every figure is of the present RTL. The present RTL differs from the one before it only in link_rx, which now counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it. The rows that name `make test` were taken in `bash .ci/run` on a clean clone of the RTL before that change. The 8-port bad links figures and the 32-port cases of `test_top_discard`, `test_top_down_rule` and `test_top_voq_limit` were taken on that RTL too. The `make test-sched-long` rows, the credit wrap row, the port failure row and the other 32-port figures of `make test-full`, other than the MC tracker's, are of release 1.0's RTL, with its one-slot commit. The 8-port long cases of `test_top_fence` passed again on the RTL before the link-drop change without their figures being kept. `test_top_sched_sustained[0.95]` (`make test`) gave 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model).
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
