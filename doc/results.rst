@@ -23,7 +23,7 @@ Unit timing
      - +535.2 ps
      - 18,110
      - ``timing-link_rx``
-     - taken before a slot whose cell the link drop cut counted as a lost header
+     - taken before the link-drop change (`Figures on this RTL`_)
    * - link_tx
      - per port
      - +1,247.8 ps
