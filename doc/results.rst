@@ -545,7 +545,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-Every row was laid out on the present SDC, whose minimum input delay is 20 ps, with six cores and up to three layouts at a time. link_rx was laid out on the RTL before the link-drop change and every other unit on this RTL.
+Every row was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL. The other units were laid out with six cores and up to three layouts at a time. link_rx was laid out with four cores beside a synthesis run and other simulations, with a load average of 8 to 23 on the machine's 8 cores, so its run time is not comparable with the others.
 
 .. list-table::
    :header-rows: 1
@@ -564,16 +564,16 @@ Every row was laid out on the present SDC, whose minimum input delay is 20 ps, w
      - Peak memory (GB)
    * - link_rx
      - per port
-     - 22,422
-     - 3,231.7
-     - +564.7
-     - +2.7
-     - +1,004.8
-     - +6.4
+     - 22,564
+     - 3,246.0
+     - +563.6
+     - +25.7
+     - +1,031.9
+     - +12.8
      - 0
      - 0
-     - 26
-     - 9.6
+     - 129
+     - 9.0
    * - link_tx
      - per port
      - 12,450
@@ -702,7 +702,7 @@ Hold repair
 
 The flow repairs hold after clock tree synthesis and again after global routing, on estimated parasitics, until every path has at least the unit's hold repair margin. Detailed routing then takes a few ps from some paths at BC, mostly through a slower clock leaf at the capture flop. This matters in xbar, whose output register takes the previous stage's Q with no logic between them (``group_word_s1_q`` to ``xbar_tx_word``), so its hold slack is set by clock skew alone.
 
-xbar repairs to 20 ps. With a margin of 0 ps, and again with 5 ps, no hold buffer was inserted and one of these paths missed BC hold by 0.016 ps after detailed routing. With 5 ps the worst of them had +5.1 ps after global routing, just above the margin. With 20 ps the repair inserts 159 hold buffers (106 after clock tree synthesis and 53 after global routing), and the worst BC hold slack after routing is +14.4 ps on the same kind of path. csr and the auction repair to 5 ps, and the other units to 0 ps. On the present SDC the repair inserted hold buffers in commit (14) and link_rx (1) and none in the other units laid out on it but xbar.
+xbar repairs to 20 ps. With a margin of 0 ps, and again with 5 ps, no hold buffer was inserted and one of these paths missed BC hold by 0.016 ps after detailed routing. With 5 ps the worst of them had +5.1 ps after global routing, just above the margin. With 20 ps the repair inserts 159 hold buffers (106 after clock tree synthesis and 53 after global routing), and the worst BC hold slack after routing is +14.4 ps on the same kind of path. csr and the auction repair to 5 ps, and the other units to 0 ps. On the present SDC the repair inserted hold buffers in link_rx (57, all after clock tree synthesis) and commit (14) and none in the other units but xbar.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -742,13 +742,13 @@ At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 9.6 GB for link_rx (10,268 um2), 11.9 GB for csr (11,351 um2) and 14.4 GB for slot_ctl (14,533 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than two to four threads on the same unit. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
+A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 11.9 GB for csr (11,351 um2) and 14.4 GB for slot_ctl (14,533 um2), and with four threads 9.0 GB for link_rx (10,284 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than two to four threads on the same unit. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
 
 At 8 ports weight has 42,549 cells after clock tree synthesis on 11,746 um2 of core, and its global routing took 6 minutes and 1.3 GB. Its detailed routing would need about 11 GB, so weight is laid out at 4 ports.
 
 csr is laid out at 8 ports, because its 32,450 cells after synthesis are below the 40,000-cell limit, and its detailed routing took 21 minutes with six cores. The auction at 4 ports (7,662 um2 of core) routed in 17 minutes with six cores and 8.2 GB.
 
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,114 on 22,422 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 10,278 on 36,332 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,160 on 22,564 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 10,278 on 36,332 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 20 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. With 10 ps of hold uncertainty, the -10 ps output minimum lets a unit change an output 20 ps after its clock, which is the input minimum of the unit that receives it, so the hold budgets of two units meet. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 
@@ -802,8 +802,8 @@ Occupancy misses its target of 1.5 times the max-weight reference at every load.
 Figures on this RTL
 -------------------
 
-This RTL differs from the one before it only in link_rx, which counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make gate-reset``, ``make gate-test`` and ``make gate-test-port`` were run on this RTL.
+This RTL differs from the one before it only in link_rx, which counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make pnr PNR_UNITS=link_rx``, ``make gate-reset``, ``make gate-test`` and ``make gate-test-port`` were run on this RTL.
 
-These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-link_rx``, ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
+These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-link_rx``, ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every other unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
 
 These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on the RTL before the link-drop change, the whole 32-port ``make synth``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
