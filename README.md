@@ -182,6 +182,7 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - commit misses 2,083 ps at 32 ports by 1,068.1 ps (`make timing-commit32`), because the second accept of one matching selects the forms of the next matching's first-grant requests in the next cycle (doc/results.rst, commit).
 - The MC tracker has no layout, because it is not yet in the top.
 - The MC tracker misses 2,083 ps at 32 ports by 1,643.3 ps (`make timing-mc_track32`, on its RTL before the last change), because the activation choice, the 64-way group select, the class choice and the group-table read select share one cycle.
+- The whole 32-port build was last synthesized (`make synth SYNTH_TOPS=chx_top_32p`) on release 1.0's RTL, because its run on this RTL, which had taken over two hours beside other runs, had not finished when these figures were written.
 - The whole 32-port auction (`make timing-auction32`) has not been timed, because both runs were ended by the kernel for lack of memory beside other builds (a run takes over 95 minutes and 4 GB).
 - The auction stage figures time the take-own and bidder flags as plain flops in the stage wrapper, where the unit now has reset flops, so only the whole-unit run would show their cost.
 - Occupancy misses 1.5 times the max-weight reference at loads 0.90 and 0.95 (`make test-sched-long`), because the loop's delay alone costs more than that. `test_top_sched_occupancy` is a known failure.
