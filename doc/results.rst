@@ -23,7 +23,7 @@ Unit timing
      - +535.2 ps
      - 18,110
      - ``timing-link_rx``
-     -
+     - taken before the link-drop change (`Figures on this RTL`_)
    * - link_tx
      - per port
      - +1,247.8 ps
@@ -107,31 +107,31 @@ Unit timing
      - +101.6 ps
      - 57,740
      - ``timing-auction8``
-     - see `auction`_, +182.4 ps (57,539 cells) before the stage flags were reset
+     - see `auction`_
    * - auction
      - 32 ports, stage 1
      - +40.9 ps
      - 372,245
      - ``timing-auction-stages``
-     - +70.7 ps (371,723 cells) before the stage flags were reset
+     -
    * - auction
      - 32 ports, stage 2
      - +48.8 ps
      - 120,743
      - ``timing-auction-stages``
-     - see `auction`_, +94.8 ps (121,337 cells) before the stage flags were reset
+     - see `auction`_
    * - auction
      - 32 ports, stage 3
      - +188.1 ps
      - 58,270
      - ``timing-auction-stages``
-     - see `auction`_, +26.0 ps (58,283 cells) before the stage flags were reset
+     - see `auction`_
    * - auction
      - 32 ports, stage 4
      - +212.2 ps
      - 30,857
      - ``timing-auction-stages``
-     - timed again after the stage flags were reset
+     -
    * - auction
      - 32 ports, whole unit
      - not measured
@@ -142,71 +142,72 @@ Unit timing
 req_track
 ~~~~~~~~~
 
-At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 register file. The ASAP7 register-file wrapper (``syn/pnr/asap7/chx_rf_1r1w.sv``) puts every array of 64 words or more on the macros, so the 8-port build (16 words a port) keeps its records in flops. Each tracker event takes its group's VOQ limit and age threshold into its own issue-stage register, so the roughly 1 ns of wire from a group copy to a far port lies on a path with no logic after it. The worst path at 32 ports now runs from the event kind through the count update, the estimate compare and the age-stamp select into the record write register. Before this change the unit missed by 384.7 ps with 469,697 cells, on a path from a group's limit copy through the clamp. The macros are placed by global placement only, without macro legalization, so the 32-port figure is an estimate of the placed design.
+At 32 ports each port's 64 VOQ records (56 bits each) sit in one ASAP7 64x64 register file. The ASAP7 register-file wrapper (``syn/pnr/asap7/chx_rf_1r1w.sv``) puts every array of 64 words or more on the macros, so the 8-port build (16 words a port) keeps its records in flops. Each tracker event takes its group's VOQ limit and age threshold into its own issue-stage register, so the roughly 1 ns of wire from a group copy to a far port lies on a path with no logic after it. The worst path at 32 ports runs from the event kind through the count update, the estimate compare and the age-stamp select into the record write register. The macros are placed by global placement only, without macro legalization, so the 32-port figure is an estimate of the placed design.
 
 commit
 ~~~~~~
 
-Commit decides a matching in eight cycles with two matchings in flight, so that every round-robin pick has a cycle of its own. The pointers are held as masks, and the grant encode has its own cycle after the second accept. The worst path is the one between the second accept of one matching and the first grant of the next, because that accept chooses the form of the next matching's flags. At 8 ports it meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) the first form, which took the form of each flag in the first-grant cycle, missed by 1,150.9 ps with 139,933 cells. Its worst path ran from ``taken_second_q`` through the form multiplexer of the kept flag, the gather of each input's kept flag across its row and that flag's fanout to every output's pick into ``first_offer_q``, 20 gates and 55 wire buffers, and the 400 worst endpoints were all ``first_offer_q``. The committed form registers every first-grant request in four forms, one for each choice of the second accept of the matching before on the request's output and on the output of its input's edge. That accept is taken to the edge inputs in the second-accept cycle, so both selects come from flops and the first pick has no reduction ahead of it. It misses by 1,068.1 ps with 152,091 cells. The worst path now runs from ``prior_offer_q`` through the second-accept pick, the reduction of each output's accept and its gather into the edge input into ``input_taken_q``, 20 gates and 41 wire buffers. The next endpoints are the four registered request forms of the form cycle (``request_ab_q`` -780.0 ps), ``first_accept_q`` (-433.6 ps) and ``accept_from_q`` (-420.1 ps), and ``first_offer_q`` is no longer among the 400 worst. Both forms of the pipeline miss by more than release 1.0's design, because the choice of form for the next matching's first grant still costs a column reduction and a row gather on the loop of one slot, and the pair flags in two forms add about 70% to the cells.
+Commit decides a matching in eight cycles with two matchings in flight, so every round-robin pick has a cycle of its own. The pointers are held as masks, and the grant encode has its own cycle after the second accept. Every first-grant request is registered in four forms, one for each choice of the second accept of the matching before on the request's output and on the output of its input's edge. That accept is taken to the edge inputs in the second-accept cycle, so both selects come from flops and the first pick has no reduction ahead of it.
 
-The forms below are release 1.0's, in which commit decided a matching within one slot. That design missed by 554.8 ps at 32 ports. The capture cycle registered the open flags with both scheduled bits and the matching's valid bit folded in, and for each output the open and boost flags of its matching edge. In the edge cycle each output formed its kept flag from its own credit, and each input took its kept flag through one multiplexer selected by its registered output number, so the edge cycle read no fence and reduced no row or column before the first-iteration pick. The first-iteration output mask was applied at the second accept instead of the second grant, the round-robin pointers were held as port numbers, and one flag per pair held what a boost does to the class pick. The worst path ran from ``accept_pointer_q`` through the pointer decode, the second-iteration accept pick and the grant encode into ``issued_grant_q``, 17 gates and 34 wire buffers (1.3 ns). The next endpoints were ``first_offer_q`` (-551.3 ps), ``second_grant_q`` (-405.7 ps) and, in the capture cycle, ``edge_open_by_output_q`` (-199.5 ps).
+At 8 ports commit meets with +925.7 ps (10,600 cells, ``timing-commit8``). At 32 ports it misses by 1,068.1 ps with 152,091 cells (``timing-commit32``, ``CHX_KEEP_NAMES=1``). The worst path runs from ``prior_offer_q`` through the second-accept pick, the reduction of each output's accept and its gather into the edge input into ``input_taken_q``, 20 gates and 41 wire buffers. The next endpoints are the four registered request forms of the form cycle (``request_ab_q`` -780.0 ps), ``first_accept_q`` (-433.6 ps) and ``accept_from_q`` (-420.1 ps). The four picks and the choice of form lie on a loop of one slot, because the second accept of one matching decides the requests of the next matching's first grant. The pair flags in two forms add about 70% to the cells.
 
-The forms before it are kept here because they show where the wire goes. With the matching's valid bit folded into the captured pair flags, the unit missed by 612.7 ps (87,664 cells) on a path from ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``, and the next endpoints were ``second_grant_q`` (-239.9 ps) and ``fill_request_q`` (-147.0 ps). Two further attempts moved the fence and credit masks out of the first pick, per pair and then per output, and gave -949.6 and -1,320.2 ps, because they turned input-pin fanout into long internal nets. At 16 ports the second attempt looked better than the fold, so a smaller size does not predict the 32-port result.
-
-Two more restructures of the edge check and fill were timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``) and left out of the RTL, because both placed worse than the -612.7 ps design. Neither changes a grant. Both read the scheduled mask in the capture cycle, where it equals the mask of the edge-check cycle because the fence changes state only from the second cycle of a slot. Both passed the 8-port commit unit tests, the commit proof with its planted faults, and the 8-port top-level tests that exercise commit.
+The table gives the other forms of commit that were timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``). The one-slot forms decide a matching within one slot, as release 1.0 did, and the last of them is release 1.0's commit. In those forms the edge check, both fill iterations and the grant encode lie on a loop of one slot from the credit read to the strobe, because the credit unit counts the grants at the end of the strobe cycle, so a pipeline cycle in the fill does not relax the edge cycle. The two forms of the flags and the second credit flag of the present design open that loop.
 
 .. list-table::
    :header-rows: 1
+   :widths: 40 12 10 38
 
    * - Form
      - Slack
      - Cells
      - Worst path
-   * - Kept flag formed at each output from its edge's open classes and the output's credit, scheduled mask folded into the captured flags, estimate compared with the scoreboard count below the count width only, a copy of the edge select for every eight outputs and a copy of the scoreboard live flags for every input
+   * - Two matchings in flight, the form of each flag chosen in the first-grant cycle
+     - -1,150.9 ps
+     - 139,933
+     - ``taken_second_q`` through the form multiplexer of the kept flag, the gather of each input's kept flag across its row and that flag's fanout to every output's pick into ``first_offer_q``, 20 gates and 55 wire buffers. The 400 worst endpoints are all ``first_offer_q``
+   * - One slot, the matching's valid bit folded into the captured pair flags
+     - -612.7 ps
+     - 87,664
+     - ``edge_onehot_q`` through 18 gates and 40 wire buffers into ``first_offer_q``. ``second_grant_q`` -239.9 ps, ``fill_request_q`` -147.0 ps
+   * - One slot, the fence and credit masks moved out of the first pick per pair
+     - -949.6 ps
+     -
+     - input-pin fanout turned into long internal nets
+   * - One slot, the same masks moved out per output
+     - -1,320.2 ps
+     -
+     - as above
+   * - One slot, kept flag formed at each output from its edge's open classes and the output's credit, scheduled mask folded into the captured flags, estimate compared with the scoreboard count below the count width only, a copy of the edge select for every eight outputs and a copy of the scoreboard live flags for every input
      - -1,096.1 ps
      - 96,422
      - ``first_offer_q`` through the offer reduction and the second-iteration pick into ``second_grant_q``, 24 gates and 46 wire buffers (1.5 ns). ``first_offer_q`` -769.3 ps
-   * - The same without the copies of the edge select, with the kept and offer reductions held in kept partial ORs of eight ports
+   * - One slot, the same without the copies of the edge select, with the kept and offer reductions held in kept partial ORs of eight ports
      - -867.9 ps
      - 88,134
      - ``credit_available`` through the kept flag and the first-iteration pick into ``first_offer_q``, 15 gates and 50 wire buffers (1.9 ns). ``second_grant_q`` -391.5 ps
-
-The second-iteration logic was the same in the first form as in the committed design, yet its endpoint moved from -239.9 to -1,096.1 ps, so the 8,800 cells that the first form added cost more in wire than they saved. At 16 ports the first form met with +580.5 ps against +408.9 ps for the -612.7 ps design (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target), which again did not carry to 32 ports. In both forms about two thirds of the worst path is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. The two steps left were a pick whose request bits are registered next to it, and a pipeline cycle in the fill.
-
-The registered-request pick was then built in the three forms below and timed at 32 ports (``timing-commit32``, ``CHX_KEEP_NAMES=1``). All three share the capture and edge cycles described at the top of this section, and the third is the committed design. No form changes a grant or a cycle. Each passed the commit unit tests at 8 and 32 ports and the commit proof with its planted faults, with the fault of the taken-output mask planted on the output idle flag.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Form
-     - Slack
-     - Cells
-     - Worst path
-   * - One set of pair flags read by the fill requests and the class picks
+   * - One slot, registered-request pick with one set of pair flags read by the fill requests and the class picks
      - -1,034.2 ps
      - 83,754
      - ``match_output_q`` through the kept-flag multiplexer, the idle flag's fanout across the row and the first-iteration pick into ``first_offer_q``, 19 gates and 45 wire buffers (1.7 ns). ``second_grant_q`` -524.9 ps
-   * - The same with a second copy of the open flags that only the fill requests read
+   * - One slot, the same with a second copy of the open flags that only the fill requests read
      - -962.7 ps
      - 86,630
      - ``first_offer_q`` through the offer reduction, which synthesis shares with the first accept's group flags, and the second-iteration pick into ``second_grant_q``, 25 gates and 30 wire buffers (1.1 ns). ``first_offer_q`` -849.0 ps
-   * - The first form with the pointers held as port numbers and one boost flag per pair in place of the two boost bits, which removes 2,752 flops
+   * - One slot, registered-request pick with the pointers held as port numbers and one boost flag per pair (release 1.0)
      - -554.8 ps
      - 82,756
-     - see above
+     - ``accept_pointer_q`` through the pointer decode, the second-iteration accept pick and the grant encode into ``issued_grant_q``, 17 gates and 34 wire buffers (1.3 ns). ``first_offer_q`` -551.3 ps, ``second_grant_q`` -405.7 ps, ``edge_open_by_output_q`` -199.5 ps
 
-The third form differs from the first only in the pointers and the boost flags, which take 9% of the cell area away. Its ``first_offer_q`` path moved from -1,034.2 to -551.3 ps with the same logic on it, which again shows how much of the slack is placement. In the first form the multiplexer and the idle fanout took 1.5 ns of the worst path before the pick began. Each pick still reads one request bit from every row and drives one offer to every row, so any form of the edge cycle crosses the pair array at least twice inside the pick, once more for the idle flags and once more for the credit of each edge.
-
-In release 1.0 a pipeline cycle in the fill did not relax the edge cycle. Commit read the credit in the edge-check cycle, and the credit unit counts the grants at the end of the strobe cycle, so the next matching's credit read had to come after that count. The edge check, both fill iterations and the grant encode therefore lay on a loop of one slot from the credit read to the strobe, and the scoreboard had a loop of the same kind from the issue to the next capture. The present design opens both loops with the two forms and the second credit flag. What is left on the loop of one slot is the four picks and the choice of form, because the second accept of one matching decides the requests of the next matching's first grant.
+About two thirds of the worst path of every form is wire buffers, in chains of up to 20 between the group flags, the prefix and the outputs of one output's pick. Global placement puts the group flags next to the rows that feed them, so the path crosses the pair array two or three times inside one pick. Each pick reads one request bit from every row and drives one offer to every row, so any form of the edge cycle crosses the pair array at least twice inside the pick. Placement alone moves a path by several hundred ps: ``first_offer_q`` has the same logic in the first and last registered-request forms and gives -1,034.2 and -551.3 ps. A result at 16 ports does not predict the one at 32 ports. The kept-flag form met at 16 ports with +580.5 ps against +408.9 ps for the folded form (``syn/unit_timing.sh`` with ``-G NPORTS=16``, no make target).
 
 auction
 ~~~~~~~
 
 Stage 2 (``chx_auction_reduce``) forms the increment v - u. Each row compares the groups' best keys pair by pair and decodes the winner, which loses no compare, and the runner-up, which loses exactly one. The runner-up is decoded from its own compares rather than from the winner's flags, because those flags drive every select of the row and their wire would lie ahead of the runner-up select. Two candidates for the second value u are then selected at once: the winner's own second key and the runner-up's best key (min(v, 0) for a lone candidate). Each is subtracted from the winner's value v by a 19-bit Kogge-Stone prefix, and one compare of the two candidate keys finds the larger in parallel. Stage 2 registers both candidates with their increments and the compare's result, and stage 3 takes the chosen candidate right after its flops. A row thereby has two subtractors and one compare in place of the 56 compares of each group's second key with every other group's best key. Stage 3 ranks two bidders that chose the same output by an unsigned compare of their increments with the priority bit below, so each bidder sends 20 operand bits to its 31 compares where the folded compare took 39.
 
-The levels of each prefix are kept nets (``keep``), and so are the carry terms of each group of five bits in the stage 3 compares. Without them synthesis maps each subtraction and compare as a carry chain, because it sees none of the wire delay around them. Stage 1 still ranks with ``chx_auction_rank``.
+The levels of each prefix are kept nets (``keep``), and so are the carry terms of each group of five bits in the stage 3 compares. Without them synthesis maps each subtraction and compare as a carry chain, because it sees none of the wire delay around them. Stage 1 ranks with ``chx_auction_rank``.
 
-The table below gives the forms that were timed. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target. The 32-port figures are from ``timing-auction-stages``.
+The table below gives the forms that were timed, all before the stage flags were reset. The stand-in is 8 rows of 8 groups (``syn/unit_timing.sh chx_auction_iter_wrap`` with ``-G NPORTS=8 -G GROUP_LEVELS=0 -G STAGE=2``), and the 16-port stage 3 uses ``-G NPORTS=16 -G STAGE=3``. Neither has a make target. The 32-port figures are from ``timing-auction-stages``.
 
 .. list-table::
    :header-rows: 1
@@ -252,23 +253,25 @@ The table below gives the forms that were timed. The stand-in is 8 rows of 8 gro
      - +191.0 ps (30,303 cells)
      - as above
      - stage 2 +40.2 ps (121,629 cells), stage 3 -98.3 ps (56,047 cells)
-   * - As above, stage 3 compares cut into groups of five bits with kept carry terms (committed)
+   * - As above, stage 3 compares cut into groups of five bits with kept carry terms (the present form)
      - as above
      - +627.8 ps (22,906 cells)
      - stage 2 +94.8 ps (121,337 cells), stage 3 +26.0 ps (58,283 cells)
 
 In the one-subtractor forms the subtraction lies after the runner-up select and adds about 430 ps to the stage 2 path, and the second-key compares put about 0.4 ns of wire between the compares and the selects. With the candidate chosen in stage 2, the compare of the candidate keys drives 38 select loads through a chain of 10 buffers (0.4 ns). With the runner-up taken from the winner's flags, the path crosses the winner decode, about 0.3 ns of wire, the runner-up decode and another 0.2 ns of wire before the select. The same logic with the prefix written as a loop in one procedure gave +231.0 ps on the stand-in, so placement alone moves that figure by about 40 ps.
 
-At 32 ports stage 2 meets with +94.8 ps. In the run that gave +40.2 ps its worst path ran from a group's key flop through the pair compare and the runner-up decode, about 0.4 ns of wire buffers in two runs, the runner-up select and the prefix into an increment register. Stage 3 meets with +26.0 ps. Its worst path runs from a candidate flop (99 loads) through the candidate select, the grouped pair compare, the OR of the loss terms and about 0.65 ns of wire buffers into a winner register. With the pair compare left to synthesis, stage 3 missed by 98.3 ps, because the compare was mapped as a chain of eight OAI221 gates. Stage 4 gives +212.2 ps as before, and stage 1 was not timed again, since its source is unchanged. Note that a rewrite of ``key_less`` through a shared unsigned compare, which gives the same function, moved the 8-port auction (``timing-auction8``) from +182.4 to -128.9 ps on a stage 1 path, so that function is kept in its original form.
+The stage flags take the active-low asynchronous reset: the bidder flags of stages 2 and 3, the stage 3 candidate select and assignment copy, the stage 4 winner, bid, saturation, keep and weight-select flags and scheduled mask, and the context, converged and assigned flags of the held matching. Their data registers are not reset, because a flag qualifies each of them. ASAP7 has one reset flop (DFFASRHQNx1), in a single drive strength. Its setup time is 34.5 ps at the stage 3 endpoint below, where the plain flops at the other endpoints show 14 to 26 ps.
 
-The stage flags take the active-low asynchronous reset: the bidder flags of stages 2 and 3, the stage 3 candidate select and assignment copy, the stage 4 winner, bid, saturation, keep and weight-select flags and scheduled mask, and the context, converged and assigned flags of the held matching. Their data registers are not reset, because a flag qualifies each of them. ASAP7 has one reset flop (DFFASRHQNx1), in a single drive strength. Its setup time is 34.5 ps at the stage 3 endpoint below, where the plain flops at the other endpoints show 14 to 26 ps. Stage 1 meets with +40.9 ps, on a path from a partial minimum of the side tree through its last levels into the renormalization price register, logic that the reset does not touch. Stage 2 meets with +48.8 ps. Its worst path runs from a group's key flop through the group compare, the candidate select and the prefix into an increment register, none of it reset, with 0.64 ns of wire buffers, so the loss against +94.8 ps comes from placement. Stage 3 still meets, with +188.1 ps. Its worst path now runs from a take-own select flop through the candidate select and the pair compare into a weight-select flag, which is a reset flop, so the gain over +26.0 ps comes from placement. Note that the wrapper's operand flops have no reset, so a stage 3 path that starts at a take-own or bidder flag is timed from a plain flop. In the unit those flags are reset flops, which only the whole-unit run (``timing-auction32``) times. Stage 4 has no stage flop of its own in the wrapper and gives +212.2 ps as before. The 8-port auction (``timing-auction8``) moved from +182.4 to +101.6 ps. Its worst path runs from a stage 1 price copy through the value compare into a stage 2 group register, logic that the reset does not touch, with about 0.6 ns of wire buffers, so that loss also comes from placement.
+At 32 ports every stage meets (``timing-auction-stages``). Stage 1 gives +40.9 ps, on a path from a partial minimum of the side tree through its last levels into the renormalization price register. Stage 2 gives +48.8 ps, on a path from a group's key flop through the group compare, the candidate select and the prefix into an increment register, with 0.64 ns of wire buffers. Stage 3 gives +188.1 ps, on a path from a take-own select flop through the candidate select and the pair compare into a weight-select flag, which is a reset flop. Stage 4 has no stage flop of its own in the wrapper and gives +212.2 ps. The paths of stages 1 and 2 touch no reset flop, so their change from the committed form's figures in the table comes from placement. Note that the wrapper's operand flops have no reset, so a stage 3 path that starts at a take-own or bidder flag is timed from a plain flop. In the unit those flags are reset flops, which only the whole-unit run (``timing-auction32``) times. The 8-port auction meets with +101.6 ps (``timing-auction8``), on a path from a stage 1 price copy through the value compare into a stage 2 group register, with about 0.6 ns of wire buffers.
+
+Stage 3 cuts its pair compare into groups of five bits with kept carry terms, because synthesis maps the whole compare as a chain of eight OAI221 gates, and that form misses by 98.3 ps. ``key_less`` is kept in its written form, because a rewrite through a shared unsigned compare, which gives the same function, takes the 8-port auction to -128.9 ps on a stage 1 path (``timing-auction8``).
 
 The whole 32-port auction has not been timed. A ``timing-auction32`` run on the RTL before the stage flags were reset was ended by the kernel for lack of memory after 93 minutes, in ABC's mapping of 1,178,645 cells at 3.8 GB, while other large runs shared the machine.
 
 weight
 ~~~~~~
 
-weight at 32 ports meets with +448.7 ps after its row copies of the shift and boost were reset asynchronously and made to load on ``cfg_apply``. Each copy's enable also compares the copy with the staged value, which keeps synthesis from merging the copies.
+weight at 32 ports meets with +448.7 ps. Its row copies of the shift and boost are reset asynchronously and load on ``cfg_apply``. Each copy's enable also compares the copy with the staged value, which keeps synthesis from merging the copies.
 
 Full-build synthesis
 --------------------
@@ -277,7 +280,7 @@ Full-build synthesis
 
 Make decides what is rebuilt from each unit's RTL files and the synthesis steps (one Tcl file per step under ``syn/``). ``SYNTH_TOPS`` picks the builds and ``SYNTH_UNITS="UNIT..."`` builds and times only the named units, without the assembly. The 32-port build uses the ASAP7 register-file wrapper and its macros. You can run the 8-port build with ``-j2``. Run the 32-port build without ``-j``, because its largest steps take up to 4 GB each.
 
-At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this release. From an empty build folder it took 4.5 minutes and at most 0.5 GB, and after the last commit and auction changes it rebuilt their netlists and the assembly in 1.7 minutes.
+At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on this RTL with +614.9 ps assembled over 591,795 cells. The run that gives the table rebuilt link_rx, the timing of the auction, credit and xbar, and the assembly, and kept the netlists of the other units, whose RTL is unchanged, from the run before it. With ``-j2`` it took 4.8 minutes and about 0.3 GB. From an empty build folder the 8-port build took 4.5 minutes and at most 0.5 GB on release 1.0's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -290,16 +293,16 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - With port buffers
    * - link_rx
      - 8
-     - 19,424
+     - 19,388
      - 1,183
-     - +923.7 ps
-     - +923.7 ps
+     - +919.6 ps
+     - +919.6 ps
    * - link_tx
      - 8
-     - 11,738
+     - 11,742
      - 1,127
-     - +1,520.8 ps
-     - +1,520.8 ps
+     - +1,541.9 ps
+     - +1,541.9 ps
    * - xbar_output
      - 8
      - 3,880
@@ -314,40 +317,40 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - +1,730.7 ps
    * - slot_ctl
      - 1
-     - 34,022
+     - 33,666
      - 505
-     - +1,283.7 ps
-     - +1,251.7 ps
+     - +1,294.4 ps
+     - +1,265.6 ps
    * - fence
      - 1
-     - 396
+     - 390
      - 147
-     - +1,683.6 ps
-     - +1,668.5 ps
+     - +1,678.0 ps
+     - +1,678.0 ps
    * - csr
      - 1
-     - 27,054
-     - 1,644
-     - +1,112.4 ps
-     - +1,112.4 ps
+     - 30,694
+     - 1,653
+     - +1,089.8 ps
+     - +1,089.8 ps
    * - req_track
      - 1
-     - 43,961
+     - 43,913
      - 881
-     - +921.8 ps
-     - +921.8 ps
+     - +931.2 ps
+     - +931.2 ps
    * - weight
      - 1
-     - 30,880
-     - 4,130
-     - +967.4 ps
-     - +967.4 ps
+     - 30,621
+     - 4,151
+     - +956.0 ps
+     - +955.9 ps
    * - auction_value
      - 1
-     - 22,158
-     - 2,400
-     - +1,152.5 ps
-     - +1,150.3 ps
+     - 22,292
+     - 2,422
+     - +1,083.8 ps
+     - +1,083.8 ps
    * - auction_min_tree
      - 1
      - 851
@@ -356,56 +359,56 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on the RTL of this relea
      - +1,110.3 ps
    * - auction_reduce
      - 1
-     - 7,501
+     - 7,585
      - 1,711
-     - +1,102.9 ps
-     - +1,075.7 ps
+     - +1,055.4 ps
+     - +1,023.4 ps
    * - auction_increment
      - 1
-     - 5,969
-     - 1,763
-     - +889.2 ps
-     - +889.1 ps
+     - 6,069
+     - 1,758
+     - +887.5 ps
+     - +887.5 ps
    * - auction_assign
      - 1
-     - 1,691
-     - 1,000
-     - +1,218.9 ps
-     - +1,159.1 ps
+     - 1,686
+     - 1,002
+     - +1,245.6 ps
+     - +1,189.6 ps
    * - auction, around its stages
      - 1
-     - 26,649
-     - 1,222
-     - +770.0 ps
-     - +770.0 ps
+     - 26,863
+     - 1,233
+     - +764.4 ps
+     - +764.4 ps
    * - commit
      - 1
-     - 6,256
-     - 2,027
-     - +1,283.0 ps
-     - +1,283.0 ps
+     - 11,091
+     - 1,997
+     - +1,379.9 ps
+     - +1,379.9 ps
    * - credit
      - 1
-     - 11,865
-     - 1,643
-     - +1,159.2 ps
-     - +1,118.3 ps
+     - 12,559
+     - 1,671
+     - +715.2 ps
+     - +715.2 ps
    * - paths between units (14 glue cells, 61 buffers)
      -
      -
      -
      -
-     - +845.0 ps
+     - +614.9 ps
    * - chx_top_8p, assembled
      -
-     - 582,966 in all
+     - 591,795 in all
      -
      -
-     - +770.0 ps
+     - +614.9 ps
 
-The assembled worst path lies inside the auction, from the min-tree stage netlist to the increment stage netlist. The worst path between units runs from credit's ``credit_available`` into weight. A second run with nothing changed rebuilds nothing.
+The assembled worst path runs between units, from slot_ctl's ``slot_answer_strobe`` into credit, whose timing model gives that input a setup time of 1,214.9 ps. The worst unit alone is credit. A second run with nothing changed rebuilds nothing.
 
-At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes on the RTL of this release. From an empty build folder it took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. After the last changes of commit and the auction, the rebuild of those units, the glue and the assembly took 51 minutes and 3.1 GB, and the table gives that run.
+At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passed on release 1.0's RTL. From an empty build folder it took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. After the last changes of commit and the auction, the rebuild of those units, the glue and the assembly took 51 minutes and 3.1 GB, and the table gives that run.
 
 .. list-table::
    :header-rows: 1
@@ -531,9 +534,9 @@ At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passes on the RTL of this 
      -
      - +510.3 ps
 
-The assembled worst path lies inside the auction's min-tree stage. Before commit's last change the worst path between units ran from fence's ``fence_scheduled`` into commit (+368.4 ps), and commit no longer reads the fence in its edge-check cycle. The 1,024-bit staged credit limit bus from csr to credit (``cfg_staged_credit_limit``) meets with +1,330.0 ps and the active limit bus beside it (``cfg_credit_limit``) with +1,316.4 ps. Both figures come from ``report_checks -through`` the pins of each bus, on the netlist and timing models that ``make synth`` wrote before the last commit and auction changes, which touch neither csr nor credit.
+The assembled worst path lies inside the auction's min-tree stage. The 1,024-bit staged credit limit bus from csr to credit (``cfg_staged_credit_limit``) meets with +1,330.0 ps and the active limit bus beside it (``cfg_credit_limit``) with +1,316.4 ps. Both figures come from ``report_checks -through`` the pins of each bus, on the netlist and timing models of a release 1.0 run before its last commit and auction changes, which touch neither csr nor credit.
 
-Note that commit meets in this build (+709.8 ps) although ``make timing-commit32`` misses. Most of that miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that commit closes.
+Note that release 1.0's commit met in this build (+709.8 ps), where ``make timing-commit32`` gave -554.8 ps for it. Most of that miss is wire buffers after global placement, and ``make synth`` places nothing, so its 32-port slack does not show that commit closes.
 
 The unit timing models give each input pin a setup time that does not depend on the slew at that pin, so a path between units that arrives on a slow slew can be timed optimistically by the slew effect on the first port buffer.
 
@@ -542,7 +545,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-Every row was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL, with six cores and up to three layouts at a time.
+Every row was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL. The other units were laid out with six cores and up to three layouts at a time. link_rx was laid out with four cores beside a synthesis run and other simulations, with a load average of 8 to 23 on the machine's 8 cores, so its run time is not comparable with the others.
 
 .. list-table::
    :header-rows: 1
@@ -561,16 +564,16 @@ Every row was laid out on the present SDC, whose minimum input delay is 20 ps, a
      - Peak memory (GB)
    * - link_rx
      - per port
-     - 22,422
-     - 3,231.7
-     - +564.7
-     - +2.7
-     - +1,004.8
-     - +6.4
+     - 22,564
+     - 3,246.0
+     - +563.6
+     - +25.7
+     - +1,031.9
+     - +12.8
      - 0
      - 0
-     - 26
-     - 9.6
+     - 129
+     - 9.0
    * - link_tx
      - per port
      - 12,450
@@ -699,7 +702,7 @@ Hold repair
 
 The flow repairs hold after clock tree synthesis and again after global routing, on estimated parasitics, until every path has at least the unit's hold repair margin. Detailed routing then takes a few ps from some paths at BC, mostly through a slower clock leaf at the capture flop. This matters in xbar, whose output register takes the previous stage's Q with no logic between them (``group_word_s1_q`` to ``xbar_tx_word``), so its hold slack is set by clock skew alone.
 
-xbar repairs to 20 ps. With a margin of 0 ps, and again with 5 ps, no hold buffer was inserted and one of these paths missed BC hold by 0.016 ps after detailed routing. With 5 ps the worst of them had +5.1 ps after global routing, just above the margin. With 20 ps the repair inserts 159 hold buffers (106 after clock tree synthesis and 53 after global routing), and the worst BC hold slack after routing is +14.4 ps on the same kind of path. csr and the auction repair to 5 ps, and the other units to 0 ps. On the present SDC the repair inserted hold buffers in commit (14) and link_rx (1) and none in the other units laid out on it but xbar.
+xbar repairs to 20 ps. With a margin of 0 ps, and again with 5 ps, no hold buffer was inserted and one of these paths missed BC hold by 0.016 ps after detailed routing. With 5 ps the worst of them had +5.1 ps after global routing, just above the margin. With 20 ps the repair inserts 159 hold buffers (106 after clock tree synthesis and 53 after global routing), and the worst BC hold slack after routing is +14.4 ps on the same kind of path. csr and the auction repair to 5 ps, and the other units to 0 ps. On the present SDC the repair inserted hold buffers in link_rx (57, all after clock tree synthesis) and commit (14) and none in the other units but xbar.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -734,18 +737,18 @@ A unit past 40,000 cells at 8 ports is laid out at 4 ports, as the requirements 
      - synthesis
      - 8 ports
 
-At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 um a side. At 10% utilization that core was 76,000 um2, far more than the router can hold in memory. At 4 ports its 4,184 pins fit in the 7,352 pin slots of a 40% core when they are placed one track apart, so xbar's row in the unit table was changed from 10% utilization and two tracks to 40% and one track. The router connected them with no DRC violation.
+At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 um a side. At 10% utilization that core was 76,000 um2, far more than the router can hold in memory. At 4 ports its 4,184 pins fit in the 7,352 pin slots of a 40% core when they are placed one track apart, so xbar's row in the unit table gives 40% utilization and one track, and the router connects them with no DRC violation.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 9.6 GB for link_rx (10,268 um2), 11.9 GB for csr (11,351 um2) and 14.4 GB for slot_ctl (14,533 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than two to four threads on the same unit. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
+A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 11.9 GB for csr (11,351 um2) and 14.4 GB for slot_ctl (14,533 um2), and with four threads 9.0 GB for link_rx (10,284 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than two to four threads on the same unit. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
 
-weight was first started at 8 ports and went as far as global routing (42,549 cells after clock tree synthesis, 11,746 um2 of core, 6 minutes and 1.3 GB for global routing). Its router would have needed about 11 GB, so weight is laid out at 4 ports.
+At 8 ports weight has 42,549 cells after clock tree synthesis on 11,746 um2 of core, and its global routing took 6 minutes and 1.3 GB. Its detailed routing would need about 11 GB, so weight is laid out at 4 ports.
 
 csr is laid out at 8 ports, because its 32,450 cells after synthesis are below the 40,000-cell limit, and its detailed routing took 21 minutes with six cores. The auction at 4 ports (7,662 um2 of core) routed in 17 minutes with six cores and 8.2 GB.
 
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,114 on 22,422 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 10,278 on 36,332 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,160 on 22,564 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 10,278 on 36,332 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 20 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. With 10 ps of hold uncertainty, the -10 ps output minimum lets a unit change an output 20 ps after its clock, which is the input minimum of the unit that receives it, so the hold budgets of two units meet. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 
@@ -762,32 +765,32 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
    * - Check
      - Result
      - Target
-   * - The 8-port netlist of this release, from unknown state in Icarus: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid known in the last 8 of 16 reset cycles and in each of 400 cycles after release
-     - passed, and the run without reset showed unknown outputs first. 3.8 minutes and 6.5 GB
+   * - The 8-port netlist of this RTL, from unknown state in Icarus: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid known in the last 8 of 16 reset cycles and in each of 400 cycles after release
+     - passed, and the run without reset showed unknown outputs first. 13.6 minutes and 6.3 GB, with a load average of 14 to 16.5 on the machine's 8 cores
      - ``make gate-reset``
    * - ``ports_come_up`` on the same netlist in Verilator
-     - passed: every port DOWN for 300 slots without the admin enable, then DOWN, RESYNC and UP. 6.1 us simulated in 7 s
+     - passed: every port DOWN without the admin enable and UP in slot 323, 19 slots after it. 6.2 us simulated in 26.5 s
      - ``make gate-test``
    * - ``no_data_without_admin_enable``
-     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 4 s
+     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 12.7 s
      - ``make gate-test``
    * - ``forwarding_and_accounting``
-     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3 over 2,151 slots, each delivered once to its own output with the accounting held. 18.0 us simulated in 21 s
+     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3, each delivered once to its own output, with the accounting held at slot 2,160. 18.0 us simulated in 69.8 s
      - ``make gate-test``
    * - ``shortest_loop_latency``
-     - passed: at L = 2 with the cards at phases 0 to 2, all 3,872 offered cells delivered with the accounting held. 7.9 us simulated in 10 s
+     - passed: at L = 2 with the cards at phases 0 to 2, all 3,872 offered cells delivered with the accounting held. 7.9 us simulated in 34.6 s
      - ``make gate-test``
    * - ``longest_loop_latency``
-     - passed: at L = 64 with the cards at every phase, all 3,872 offered cells delivered with the accounting held. 8.9 us simulated in 11 s
+     - passed: at L = 64 with the cards at every phase, all 3,872 offered cells delivered with the accounting held. 9.0 us simulated in 30.7 s
      - ``make gate-test``
    * - ``credit_with_egress_held``
-     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.5 us simulated in 4 s
+     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.6 us simulated in 12.8 s
      - ``make gate-test``
    * - link_rx and link_tx unit tests on their own synthesized netlists in Verilator
-     - 12 of 12 and 5 of 5 passed. 2.6 minutes and 1.5 GB
+     - 18 of 18 and 5 of 5 passed. 17.4 minutes with a load average of 12 to 20 on the machine's 8 cores, and 0.1 GB for each synthesis (the memory of the Verilator builds was not measured). With the link_rx test and receive model from before they counted only discarded cells in the run of lost headers, the same target failed ``header_lost_discarded`` on this netlist and stopped before link_tx
      - ``make gate-test-port``
 
-The six ``make gate-test`` cases took 3.6 minutes and 1.7 GB in all from an empty build folder, most of it to build the twelve unit libraries. On the final netlist, with the libraries of the unchanged units kept from the run before, they took 2.4 minutes.
+The six ``make gate-test`` cases took 34.9 minutes from an empty build folder, almost all of it to build the twelve unit libraries two at a time, and at most 1.6 GB in one process. The machine's load average was 12 to 23 on its 8 cores throughout, so the times are longer than on an idle machine. Verilator gives 18 UNOPTFLAT warnings on the glue and link_rx netlists and no error.
 
 Scheduler findings
 ------------------
@@ -799,6 +802,8 @@ Occupancy misses its target of 1.5 times the max-weight reference at every load.
 Figures on this RTL
 -------------------
 
-These figures were taken again on the RTL of this document: ``make timing-link_rx`` (link_rx with discarded cells in the run of lost headers and the PCS flags of a cell cut late), ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every unit in the layout flow (``make pnr``), ``make synth SYNTH_TOPS=chx_top_8p`` (on link_rx's RTL before its discarded-cell and late-cut PCS change), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
+This RTL differs from the one before it only in link_rx, which counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make pnr PNR_UNITS=link_rx``, ``make gate-reset``, ``make gate-test`` and ``make gate-test-port`` were run on this RTL.
 
-These were not taken again and stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on this RTL, the whole 32-port ``make synth``, ``make gate-test``, ``make gate-reset`` and ``make gate-test-port``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
+These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-link_rx``, ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every other unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
+
+These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on the RTL before the link-drop change, the whole 32-port ``make synth``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
