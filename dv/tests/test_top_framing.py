@@ -227,16 +227,14 @@ def link_low_cycles(env, port):
 
 
 def discard_cycles(env, port):
-    """Cycles in which a framing error or link_up low cut a cell of `port` before its slot began, which
-    discards it. Every link cut of these cases hits an open cell."""
+    """Cycles in which a framing error or link_up low cut a cell or fragment of `port` before its slot began,
+    which discards it. Every link cut of these cases falls on a word of an open cell or fragment, so each one
+    that did not cut a frame late discarded one."""
     pcs = env.pcs[port]
-    _, cut = pcs.framing_outcome()
+    taken, cut = pcs.framing_outcome()
     cycles = {pcs.word_cycle(*frame.source) + frame.cut for frame in cut if not frame.late}
-    for injection in pcs.injected(LINK_CUT):
-        cycle = pcs.word_cycle(injection.slot, injection.detail)
-        if cycle < crc.CELL_WORDS * injection.slot:
-            cycles.add(cycle)
-    return cycles
+    late_link = {pcs.word_cycle(*frame.source) + frame.cut for frame in taken.values() if frame.by_link and frame.late}
+    return cycles | (link_low_cycles(env, port) - late_link)
 
 
 def expected_fence(env, port, first_slot, last_slot):
@@ -836,6 +834,17 @@ async def link_cuts_late_header_errors(dut):
 
 
 @cocotb.test()
+async def link_cut_fragment(dut):
+    """A start-of-cell on word 1 and pcs_rx_link_up low on word 3 of granted data cells at every card phase,
+    so the link cuts the fragment that the stray start-of-cell opens. The cell counts one framing error and
+    the fragment none. At card phase 1 the drop is in cycle 4s, so the fragment takes the slot with payload
+    bytes for a header: a header error fate that counts in HEADER_LOSSES and in no error counter. At card
+    phases 0 and 3 the fragment is discarded, and at card phase 2 the drop is in cycle 4s - 1 and takes the
+    port DOWN as well."""
+    await granted_run(dut, ((FRAMING_SOP, 1), (LINK_CUT, LAST_WORD)))
+
+
+@cocotb.test()
 async def link_cut_pcs_flags(dut):
     """PCS flags on cells cut by pcs_rx_link_up low, on every port. A cell cut late at card phase 0 or 1
     counts in PCS_ERRORS when a word before the cut is flagged, and not when only the word under the drop is.
@@ -888,6 +897,7 @@ LINK_CUT_CASES = [
     "link_cuts_consecutive_word1",
     "link_cuts_consecutive_word3",
     "link_cuts_late_header_errors",
+    "link_cut_fragment",
     "link_cut_pcs_flags",
 ]
 
