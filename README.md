@@ -160,7 +160,7 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 
 | unit | 32 ports, `make timing` | layout, `make pnr` |
 |---|---|---|
-| link_rx, link_tx (per port) | +535.2 ps (on the RTL before the link-drop change), +1,247.8 ps | both clean at both corners |
+| link_rx, link_tx (per port) | +393.3 ps, +1,247.8 ps | both clean at both corners |
 | xbar (one output) | +1,087.6 ps | clean at both corners (4 ports, hold repaired to 20 ps) |
 | slot_ctl | +513.0 ps | clean at both corners (8 ports) |
 | req_track | +477.8 ps, records in register-file macros | clean at both corners (4 ports) |
