@@ -78,7 +78,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 Sustained figures are from the 8-port top on the diagonal pattern, in which each input i receives a cell in a slot with probability equal to the load, two thirds of them for output i and one third for output i + 1 (mod NPORTS), all in the high class. They were taken with loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, and `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value.
 
-Not every figure is of the present RTL. The present RTL differs from the one before it only in link_rx, which now counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it. The rows that name `make test` were taken in `bash .ci/run` on a clean clone of the RTL before that change. The 8-port bad links figures and the 32-port cases of `test_top_discard`, `test_top_down_rule` and `test_top_voq_limit` were taken on that RTL too. The `make test-sched-long` rows, the credit wrap row, the port failure row and the other 32-port figures of `make test-full`, other than the MC tracker's, are of release 1.0's RTL, with its one-slot commit. The 8-port long cases of `test_top_fence` passed again on the RTL before the link-drop change without their figures being kept. `test_top_sched_sustained[0.95]` (`make test`) gave 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model).
+Not every figure is of the present RTL. The present RTL differs from the one before it only in link_rx, which now counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it. The rows that name `make test` were taken in `bash .ci/run` on a clean clone of this RTL, and the 32-port link-drop cases of `test_top_down_rule` and `test_top_framing` ran on it too. The 32-port cases of `test_top_discard`, the other 32-port cases of `test_top_down_rule` and the bad links figures were taken on the first form of the change, which differs from it only in a slot without a cell after a cell cut late, and the 32-port cases of `test_top_voq_limit` on the RTL before the change. The port failure figures and every case of `test_top_fence` and `test_top_errors` at both sizes were taken on the first form too. The `make test-sched-long` rows, the credit wrap row and the other 32-port figures of `make test-full`, other than the MC tracker's, are of release 1.0's RTL, with its one-slot commit. `test_top_sched_sustained[0.95]` (`make test`) gave 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model).
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
@@ -90,9 +90,9 @@ Not every figure is of the present RTL. The present RTL differs from the one bef
 | Lemma 2 bound on converged slots | W* - n epsilon | held on every converged matching (14,013, 14,238 and 14,537 of 20,000 a run, smallest margin 6) | `make test-sched-long` |
 | Snapshot weights against the tracker and weight models | equal | about 1,280,000 pair weights a sustained run and 640,000 in `all_weights_equal`, no mismatch | `make test-sched-long`, `make test` |
 | All weights equal for 10,000 slots | converged matchings, Lemma 2 on each, even service | 10,000 of 10,000 converged and checked, each pair granted exactly 4 times in every 32-slot window | `make test` (`test_top_sched[all_weights_equal]`) |
-| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,361 against 25,417 cells carried (0.22% less, 68 headers corrupted, 614 reports dropped), every port UP throughout; 32 ports, on release 1.0's RTL: 20,222 against 20,276 (0.27% less, 52 headers corrupted, 478 reports dropped) | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
+| Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,361 against 25,417 cells carried (0.22% less, 68 headers corrupted, 614 reports dropped); 32 ports: 20,218 against 20,287 (0.34% less, 52 headers corrupted, 478 reports dropped); every port UP throughout on both | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
 | Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sent 67,000 cells to its output through the 16-bit wrap with 1 uplink and 1 downlink header in 200 corrupted, all 536,000 cells accounted for, Lemma 2 held on all 68,177 converged of 68,504 matchings, and with the egress held each output then took exactly its limit of 16 | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
-| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,983 against 7,983 cells (no loss); 32 ports: 9,792 against 9,788 (link down) and 9,747 against 9,788 (bad headers, 0.42% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`) |
+| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,980 against 7,973 cells (link down, no loss); 32 ports: 9,796 against 9,789 (link down), 9,738 against 9,789 (bad headers, 0.52% less) and 9,746 against 9,789 (silent link, 0.44% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`, `[32-port_failure_silent_link]`) |
 | Port readmission under load, 32 ports, L = 40 | no stale grants after readmission | passed: no grant to or from the readmitted port finds its VOQ empty, with reclaimed grants whose cells the card served kept charged | `make test-full` (`test_top_fence[32-readmission_waits_for_grants]`) |
 | Port whose every cell is discarded (cut after word 0, by a stray start-of-cell ahead of its slot, or by `pcs_rx_link_up` low on word 1 at card phases 1, 2 and 3), load 0.8, L = 8 | leaves every matching within 8 slots, readmitted after one report round with no stale grants | 8 ports: DOWN from the third cut slot (f + 2), RESYNC one slot after whole cells return and UP one 16-slot report round later, no grant answered idle after readmission, the other ports carried 440 cells against 432 in a run without the fault (framing cuts) and 438, 447 and 438 against 437, 447 and 438 (link cuts at phases 1, 2 and 3, `FRAMING_ERRORS` unchanged); 32 ports passed, UP one report round and one slot after RESYNC where the round ends on report B | `make test` (`test_top_discard[8-*]`), `make test-full` (`[32-*]`) |
 | Three lost headers (header errors and discarded cells in any order, every card phase) against two | three take the port DOWN in the header of the third one's slot and out of every matching, two never do | passed on both builds, 12 patterns of three and six of two; with use case 2's error rates plus a stray start-of-cell and a cut cell at one in 1,000 slots on every port, no port left UP over 10,000 slots at 8 ports (87 header, 82 stray and 83 cut faults, 1,523 reports dropped) and 2,500 at 32 ports | `make test` (`test_top_down_rule[8-*]`), `make test-full` (`[32-*]`) |
