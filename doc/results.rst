@@ -802,8 +802,8 @@ Occupancy misses its target of 1.5 times the max-weight reference at every load.
 Figures on this RTL
 -------------------
 
-This RTL differs from the one before it only in link_rx, which counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make pnr PNR_UNITS=link_rx``, ``make gate-reset``, ``make gate-test``, ``make gate-test-port`` and ``make timing-link_rx`` were run on this RTL.
+This RTL differs from the one before it only in link_rx, which counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make pnr PNR_UNITS=link_rx``, ``make gate-reset``, ``make gate-test``, ``make gate-test-port``, ``make timing-link_rx`` and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage) were run on this RTL.
 
-These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every other unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced), ``make model``, and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage). ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
+These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every other unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced) and ``make model``. ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
 
 These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on the RTL before the link-drop change, the whole 32-port ``make synth``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.

@@ -50,7 +50,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On a clean clone of the RTL before the link-drop change (Measured results) with an empty HOME, `bash .ci/run` on the 8-core machine passed in 40 minutes: `make lint` 233 s, `make elab` 121 s, `make test` 749 s (327 passed, 1 known failure: `occupancy[0.95]`), `make formal` 60 s, `make mutants` 408 s (57 of 57 rows pass, one waived on an equivalence proof) and `make coverage` 835 s (99.8% of source lines, 99.9% of line points and 99.3% of branch points, every unit at 92.5% or more). This misses the half-hour aim. The 32-port simulator build took 161 s in Verilator and 400 s of C++ with four jobs. `dv/tb/runner.py` caps GCC's alias queries per load, which keeps the 32-port top's largest C++ file from binding that build, and commit's unit test builds at 8 and 32 ports in each of its planted-fault runs.
+On a clean clone of this RTL with an empty HOME, on the 8-core machine with a 32-port synthesis and other simulations running beside it, `bash .ci/run` ran `make lint` in 327 s, `make elab` in 195 s, `make test` in 1,649 s (348 passed, 1 known failure: `occupancy[0.95]`), `make formal` in 160 s and `make mutants` in 1,207 s (57 of 57 rows pass, one waived on an equivalence proof). `make coverage` was still running when these figures were written, so its last result is the one below, on the RTL before the link-drop change. This misses the half-hour aim. The 32-port simulator build took 286 s in Verilator and 979 s of C++ with four jobs on that loaded machine (161 s and 400 s on an idle one). `dv/tb/runner.py` caps GCC's alias queries per load, which keeps the 32-port top's largest C++ file from binding that build, and commit's unit test builds at 8 and 32 ports in each of its planted-fault runs.
 
 The simulators make public only the top module and the signals listed in `dv/tb/public.vlt`, so a test that reaches a signal below the top must add it there. `make test` ends by printing each build's Verilator and C++ times. `dv/formal/run.sh` runs the proofs and the planted faults of the proofs at the same time, up to half the core count, each with its own time limit.
 
@@ -138,7 +138,7 @@ Not every figure is of the present RTL. The present RTL differs from the one bef
 | Consecutive matchings on the last credit of an output class and on the last cell of a VOQ | the second matching's edge dropped, no grant past the credit limit, no second grant, no empty slot | 8 ports: passed, 16 and 14 cases of each kind; a copy of commit whose flags always take the form for no grant of the matching before fails both (its credit and commit checkers fire). 32 ports not run | `make test` (`test_top_commit_overlap[8-*]`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 57 rows, all run on the RTL before the link-drop change: 56 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). Three rows were drawn from link_rx's new lines for discarded cells and late-cut PCS flags | `make mutants` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 57 rows on this RTL: 56 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). Row 81 was drawn on link_rx's flag of discarded cells, and the row of the line it replaced left the table | `make mutants` |
 | Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the link-drop change: 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; link_rx, commit and the MC tracker 100%); every cover property and functional bin hit; 835 s with 8 jobs | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 16 planted faults of `dv/formal/faults.txt` give a counterexample.
