@@ -56,7 +56,6 @@ module chx_link_rx
   logic frame_word;
   logic frame_cut;
   logic frame_framing_error;
-  logic frame_discarded;
 
   // Arrival register and one-cell buffer
   word_t arrival_word_q;
@@ -102,7 +101,6 @@ module chx_link_rx
   logic sop_seen_q;
   framing_count_t missing_slots_q;
   framing_count_t missing_slots_next;
-  logic slot_discarded;
   hdr_count_t header_bad_run_q;
   hdr_count_t header_bad_run_next;
   logic window_degraded;
@@ -112,7 +110,6 @@ module chx_link_rx
   logic window_good_seen_q;
 
   // Events
-  logic discard_seen_q;
   framing_events_t framing_seen_q;
   framing_events_t framing_slot_count;
   framing_events_t framing_backlog_q;
@@ -130,7 +127,6 @@ module chx_link_rx
     frame_cut           = frame_active_q && (!pin_word || pcs_rx_sop);
     // Losing link_up ends the cell without a framing error
     frame_framing_error = frame_cut && pcs_rx_link_up;
-    frame_discarded     = frame_cut && frame_pending_q;
     slot_boundary       = slot_phase == PHASE_LAST;
     cell_enters         = slot_boundary && frame_pending_q && !frame_cut;
   end
@@ -371,14 +367,9 @@ module chx_link_rx
     end
   end
 
-  // Consecutive slots with a header error or a discarded cell
+  // Consecutive slots without a good header
   always_comb begin
-    slot_discarded = !cell_enters && (discard_seen_q || frame_discarded);
-    if (!pcs_rx_link_up) begin
-      header_bad_run_next = '0;
-    end else if (!cell_enters && !slot_discarded) begin
-      header_bad_run_next = header_bad_run_q;
-    end else if (cell_enters && header_ok) begin
+    if (!pcs_rx_link_up || header_good) begin
       header_bad_run_next = '0;
     end else if (header_bad_run_q == HDR_LOSS_COUNT) begin
       header_bad_run_next = header_bad_run_q;
@@ -423,17 +414,6 @@ module chx_link_rx
     end else begin
       window_bad_seen_q  <= window_bad_seen_q || window_bad;
       window_good_seen_q <= window_good_seen_q || window_good;
-    end
-  end
-
-  // Cells cut before their slot since the last boundary, by framing or by the link
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      discard_seen_q <= 1'b0;
-    end else if (slot_boundary) begin
-      discard_seen_q <= 1'b0;
-    end else if (frame_discarded) begin
-      discard_seen_q <= 1'b1;
     end
   end
 

@@ -37,10 +37,6 @@ module chx_link_rx_checker
   phase_t       cycles_since_reset_q;
 
   logic         pin_word;
-  logic         pin_discard;
-  logic         discard_in_slot_q;
-  logic         slot_lost;
-  logic         slot_neutral;
   logic         run_cleared;
   logic   [1:0] lost_history_q;
   logic         frame_flag_q;
@@ -58,29 +54,18 @@ module chx_link_rx_checker
     end
   end
 
-  // Discarded cells and lost headers seen from the pins
+  // Slots without a good header seen from the pins
   always_comb begin
     pin_word = pcs_rx_link_up && pcs_rx_valid;
-    pin_discard = frame_active_q && !frame_presented_q && (!pin_word || pcs_rx_sop);
-    slot_lost = pcs_rx_link_up && (cell_enters ? !header_ok : discard_in_slot_q || pin_discard);
-    slot_neutral = pcs_rx_link_up && !cell_enters && !discard_in_slot_q && !pin_discard;
     run_cleared = !pcs_rx_link_up || (cell_enters && header_ok);
   end
 
-  // Keep the lost slots of the run, which a slot without a cell or a discard leaves as it is
+  // Keep the last two slots of the run
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      discard_in_slot_q <= 1'b0;
-      lost_history_q    <= '0;
+      lost_history_q <= '0;
     end else if (slot_boundary) begin
-      discard_in_slot_q <= 1'b0;
-      if (run_cleared) begin
-        lost_history_q <= '0;
-      end else if (slot_lost) begin
-        lost_history_q <= {lost_history_q[0], 1'b1};
-      end
-    end else begin
-      discard_in_slot_q <= discard_in_slot_q || pin_discard;
+      lost_history_q <= run_cleared ? 2'b00 : {lost_history_q[0], 1'b1};
     end
   end
 
@@ -200,24 +185,17 @@ module chx_link_rx_checker
         entry_header
     );
 
-  // Three lost slots in a row take the header down
+  // Three slots without a good header take the header down
   assert_header_lost_after_three :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_boundary && slot_lost && lost_history_q == 2'b11 |=> rx_fence_link.header_lost)
-  else $error("link_rx: three slots lost a header or discarded a cell without header_lost");
+      slot_boundary && !run_cleared && lost_history_q == 2'b11 |=> rx_fence_link.header_lost)
+  else $error("link_rx: three slots without a good header and no header_lost");
 
-  // Fewer than three lost slots leave the header up
+  // Fewer than three leave the header up
   assert_header_lost_not_before_three :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_boundary && slot_lost && lost_history_q != 2'b11 |=> !rx_fence_link.header_lost)
-  else $error("link_rx: header_lost before three slots lost a header or discarded a cell");
-
-  // A slot without a cell or a discard holds the run
-  assert_header_lost_held :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_boundary && slot_neutral |=> $stable(
-      rx_fence_link.header_lost
-  ))
-  else $error("link_rx: header_lost changed in a slot without a cell or a discard");
+      slot_boundary && !run_cleared && lost_history_q != 2'b11 |=> !rx_fence_link.header_lost)
+  else $error("link_rx: header_lost before three slots without a good header");
 
   // A good header or a link loss ends the run
   assert_header_lost_cleared :
