@@ -266,7 +266,7 @@ Receive and alignment
 
 A card may start its cells at any of the four phases, but it keeps its phase while its port is out of DOWN. A cell whose word 0 is on the receive pins in cycle ``c`` enters the crossbar in slot ``s = ceil((c + 2) / 4)``, so word 0 must arrive in one of cycles ``4s-5`` to ``4s-2``. A card at phase ``p`` (0 to 3) puts word 0 of the cell for slot ``s`` in cycle ``4s-2-p``. Words 1 to 3 must follow in the next three cycles with ``pcs_rx_valid`` high. A start-of-cell inside a cell, or a cell whose words are not back to back, is a framing error and the cell is discarded. A discarded cell is not checked for a header error, so it counts only as a framing error. Every cut counts as one framing error, so a stray start-of-cell counts two when the words it opens are cut in turn by the next start-of-cell, and up to four framing errors can end in one slot. A framing error found after the cell's slot has begun (word 2 or 3 of a cell at phase 0, word 3 of a cell at phase 1) cannot stop the cell: its words from the cut on are sent as zero, and the cell is marked with a CRC error and a PCS error. It is counted as a framing error, and as a payload error if its header was good and it is a data cell. It is never counted as a header error. When such a cell is the fragment that a stray start-of-cell opened, its header is not a real one, so its slot usually takes the fate of a header error (the grant is written off). It counts in ``FRAMING_ERRORS`` and, in a granted slot, in ``HEADER_LOSSES``, but never in ``HEADER_ERRORS``. A cell cut late takes its slot, so it counts in ``CELLS_RX``, and a discarded cell does not. It counts in ``PCS_ERRORS`` when the PCS flagged a word of it that arrived before the cut. The marks that the fabric puts on a cell cut late are not PCS flags at the receive pins, so they do not count in ``PCS_ERRORS``.
 
-While ``pcs_rx_link_up`` is low the receive words are ignored. A cell that this cuts is discarded or cut late by the rules above but is not counted in ``FRAMING_ERRORS``. The slot of a cell that this discards can still add one to the run of lost headers (Fence).
+While ``pcs_rx_link_up`` is low the receive words are ignored. A cell that this cuts is discarded or cut late by the rules above but is not counted in ``FRAMING_ERRORS``. The slot of a cell that this discards adds one to the run of lost headers (Fence).
 
 Loop contract
 ~~~~~~~~~~~~~
@@ -678,7 +678,7 @@ Every port has a state: DOWN, RESYNC, UP or DEGRADED. Reset puts every port in D
 
 The fence decides in the first cycle of every slot and shows the new state from the next cycle, so a transition at the start of slot ``s`` is decided in cycle ``4s`` and seen from ``4s + 1``. The two good headers of DOWN to RESYNC are those of the cells of slots ``s - 1`` and ``s``. A port makes at most one transition at a slot boundary, chosen from its state at that boundary. The row "any to DOWN" is tried first, then DEGRADED to DOWN through fence-on-degrade, then the one other row that leaves the state. A port therefore never enters RESYNC, UP or DEGRADED at a boundary at which a DOWN condition holds.
 
-The run of lost headers is counted in slot order up to slot ``s``. A cell that enters its slot adds one if its header has an error and clears the run if its header is good, also when it is cut late. A slot whose cell was discarded adds one too, which is a slot ``s`` in which no cell entered and a cell was discarded, by a framing error or by ``pcs_rx_link_up`` low, in one of cycles ``4s - 4`` to ``4s - 1``. A cell cut late has entered its own slot and is judged there by its header, so its cut adds nothing to the next slot. A slot in which no cell entered and no cell was discarded leaves the run as it is, and ``pcs_rx_link_up`` low in cycle ``4s - 1`` clears it. A card whose every cell is cut before its slot, by framing errors or by short drops of ``pcs_rx_link_up``, therefore takes its port DOWN at the start of the slot of its third such cell, as a card whose every header is bad does, or sooner when a drop falls in cycle ``4s - 1``, which is a DOWN condition of its own.
+The run of lost headers is counted in slot order up to slot ``s``. A cell that enters its slot adds one if its header has an error and clears the run if its header is good, also when it is cut late. A slot in which no cell entered adds one as well, whether its cell was discarded, by a framing error or by ``pcs_rx_link_up`` low, or never started. A cell cut late has entered its own slot and is judged there by its header. ``pcs_rx_link_up`` low in cycle ``4s - 1`` clears the run. A card that delivers no good header, in any mix of header errors, cut cells and slots without a cell, therefore takes its port DOWN at the start of the third slot without a good header, or sooner when a drop falls in cycle ``4s - 1`` or two slots in a row have no start-of-cell, which are DOWN conditions of their own. A single slot without a cell between good headers never takes a port DOWN.
 
 An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. This holds even when the same window also ends with at most ``clear_threshold`` errored cells, which can happen only when ``clear_threshold`` is at least ``degrade_threshold``. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
