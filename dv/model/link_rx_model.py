@@ -102,7 +102,6 @@ class LinkRxModel:
         self.cells = []
         self.framing_cycles = []
         self.link_cut_cycles = []
-        self.discard_cycles = []
         self._delineate()
         self.slots = stream.cycles // 4 + 2
         self.presented = {}
@@ -127,9 +126,6 @@ class LinkRxModel:
                     self.framing_cycles.append(c)
                 else:
                     self.link_cut_cycles.append(c)
-                # A cut up to the boundary 4s - 1 of the cell's slot discards it
-                if c < 4 * ((current.start + 5) // 4):
-                    self.discard_cycles.append(c)
                 current = None
             if sop:
                 current = ModelCell(start=c, words=[s.data[c]], pcs=[s.error[c]])
@@ -244,13 +240,12 @@ class LinkRxModel:
             link_up = self._link_up_at(boundary)
             sop_seen = self._sop_in(boundary - 4, boundary - 1)
             missing = 0 if (not link_up or sop_seen) else min(FRAMING_LOSS_SLOTS, missing + 1)
-            # Count a discarded cell as a lost header: no cell entered and a framing error or link_up low cut a
-            # cell before its slot in cycles 4s - 4 to 4s - 1
+            # Count every slot without an entered cell as a lost header, discarded or never started
             if not link_up:
                 header_run = 0
-            elif s in self.presented:
-                header_run = 0 if e.header_ok else min(HDR_LOSS_SLOTS, header_run + 1)
-            elif self._cut_in(self.discard_cycles, boundary - 3, boundary):
+            elif s in self.presented and e.header_ok:
+                header_run = 0
+            else:
                 header_run = min(HDR_LOSS_SLOTS, header_run + 1)
             # The degraded flag at the boundary follows the window pulses of earlier cycles
             degraded = self._degraded_before(boundary)
@@ -263,11 +258,6 @@ class LinkRxModel:
                 | (self.window_verdicts.get(s, (0, 0))[0] << LINK_WINDOW_BAD)
                 | (self.window_verdicts.get(s, (0, 0))[1] << LINK_WINDOW_GOOD)
             )
-
-    @staticmethod
-    def _cut_in(cycles, first, last):
-        index = bisect.bisect_left(cycles, first)
-        return index < len(cycles) and cycles[index] <= last
 
     def _degraded_before(self, cycle):
         index = bisect.bisect_left(self.degraded_cycles, cycle)
