@@ -9,11 +9,13 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from model.link_rx_model import LINK_FRAMING_LOST, LINK_GOOD_HEADER, LINK_HEADER_LOST, LINK_UP, LinkRxModel, PinStream
+from model.params import SLOT_CYCLES
 from tb import crc
-from tb.env import Env, diagonal_rates, uniform_rates
+from tb.env import TRACE_AFTER_DELIVERY_CYCLES, Env, diagonal_rates, uniform_rates
 from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, LINK_DOWN, LINK_SILENT
 from tb.top_run import cases, run_top
-from test_top_fence import HEADER_DESTROYING, check_port_isolated, check_readmission
+from test_top_fence import (HEADER_DESTROYING, OTHER_PORTS_LOSS, carried_between_others, check_port_isolated,
+                             check_readmission, report_round)
 
 LOAD = 0.8
 HEADER_ERROR_RATE = 1e-3
@@ -43,7 +45,8 @@ PAIR_PATTERNS = (
     ((0, *CUT), (1, *HEADER)),
     ((0, *STRAY), (1, *STRAY)),
     ((0, *CUT), (1, *CUT), (3, *CUT), (4, *CUT)),
-    ((0, *CUT), (1, *SILENT), (2, *CUT)),
+    ((0, *CUT), (1, *SILENT)),
+    ((0, *SILENT), (1, *HEADER), (3, *SILENT), (4, *CUT)),
 )
 # At phase 0 a cell cut late on word 2 enters its slot with a good header and clears the run
 PHASE0_PATTERN = ((0, *CUT), (1, *CUT), (2, *LATE_CUT), (3, *CUT), (4, *CUT))
@@ -59,16 +62,16 @@ TRIPLE_PATTERNS = (
     ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
     ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
     ((0, *STRAY), (1, *STRAY), (2, *STRAY)),
-    ((0, *CUT), (1, *CUT), (2, *SILENT), (3, *CUT)),
-    ((0, *CUT), (1, *CUT), (2, *SILENT), (3, *CUT)),
-    ((0, *CUT), (1, *CUT), (2, *SILENT), (3, *CUT)),
-    ((0, *CUT), (1, *CUT), (2, *SILENT), (3, *CUT)),
+    ((0, *CUT), (1, *SILENT), (2, *CUT)),
+    ((0, *CUT), (1, *CUT), (2, *SILENT)),
+    ((0, *SILENT), (1, *CUT), (2, *HEADER)),
+    ((0, *HEADER), (1, *SILENT), (2, *HEADER)),
 )
 TRIPLE_SPACING_SLOTS = 80
 TRIPLE_WARMUP_SLOTS = 100
 READMIT_WAIT_SLOTS = 150
 RESYNC_DELAY_SLOTS = 2
-# The isolation bound counts from the first of three consecutive lost headers, which a slot without a cell delays
+# The isolation bound counts from the first of the three lost headers, two slots before DOWN
 RUN_TO_DOWN_SLOTS = 2
 THREE_CUTS = ((0, *CUT), (1, *CUT), (2, *CUT))
 RESYNC_PORT = 1
@@ -98,14 +101,15 @@ SYMBOLS = {
 LINK_LOAD_LOW_FRACTION = 0.5
 # A drop on word 1 cuts the cell before its slot only at phases 1 to 3, where word 1 is before cycle 4s - 1
 EARLY_LINK_PHASES = (1, 2, 3)
-# Runs of two, or broken by a whole cell, a late link cut with a good header or a slot with no cell
-LINK_PAIRS = ("LL", "LC", "CL", "LH", "HL", "LLGLL", "LCGHL", "LSL", "HSL", "LSC")
+# Runs of two, some with a slot without a cell as one of them, or broken by a whole cell or a late link cut
+# with a good header
+LINK_PAIRS = ("LL", "LC", "CL", "LH", "HL", "LLGLL", "LCGHL", "LS", "SH", "LSGSL")
 LATE_LINK_PAIRS = {0: ("CH2CH", "HC3CC", "C2C3H"), 1: ("LL3LL", "CH3LC")}
 LINK_PAIR_SPACING_SLOTS = 24
 LINK_PAIR_ROUNDS = {8: 20, 32: 10}
 # Every order of link drops, framing cuts and header errors, as (symbols, slot offset of DOWN)
 LINK_TRIPLES = tuple(("".join(order), 2) for order in itertools.product("LCH", repeat=3) if "L" in order)
-LINK_RUNS_WITH_GAPS = (("LSLL", 3), ("LLSC", 3), ("HSLSL", 4))
+LINK_RUNS_WITH_GAPS = (("LSLL", 2), ("LLSC", 2), ("HSLSL", 2))
 LINK_RUNS_CLEARED_LATE = ((0, "CH3CCH", 5), (0, "HC2HCC", 5), (1, "LL3LLC", 5), (1, "HL3CLL", 5))
 # A drop in cycle 4s - 1 takes the port DOWN in slot s by the link rule, whatever the run
 LINK_BOUNDARY_PATTERNS = (
@@ -121,8 +125,8 @@ LINK_BOUNDARY_PATTERNS = (
     (0, "CHB", 2),
 )
 # A cut after the slot began ends in cycle 4s or 4s + 1, the first cycles of the next slot, but its cell has entered
-# its own slot, so a next slot with no cell leaves the run as it is
-LATE_CUT_THEN_NO_CELL = ((1, "3SLLL", 4), (0, "2SCHC", 4), (0, "3SHCH", 4), (0, "FSCCH", 4))
+# its own slot and cleared the run there, so the slot with no cell after it is the first of three lost headers
+LATE_CUT_THEN_NO_CELL = ((1, "3SLLL", 3), (0, "2SCHC", 3), (0, "3SHCH", 3), (0, "FSCCH", 3))
 # Readmission takes about 20 slots at 8 ports and 37 at 32, and the slots after it until the next pattern are
 # checked for stale grants
 LINK_PATTERN_SPACING_SLOTS = {8: 48, 32: 80}
@@ -132,6 +136,29 @@ EVERY_CELL_PORTS = (4, 5, 6, 7)
 EVERY_CELL_SLOTS = (60, 120)
 EVERY_CELL_GAP_SLOTS = 80
 MODEL_SETTLE_SLOTS = 4
+# Header errors alternating with slots without a cell, on eight ports in turn, one for each card phase and
+# first symbol
+ALTERNATING_FIRST = ("H", "S")
+CARD_PHASES = 4
+ALTERNATING_SLOTS = (60, 120)
+ALTERNATING_GAP_SLOTS = 80
+# Counted from the first slot f of the pattern: the third slot without a good header shows DOWN, the port is
+# granted for the last time in that tx slot, and a cell that entered in the slot of DOWN is the last forwarded
+ALTERNATING_DOWN_SLOTS = 2
+LAST_GRANT_SLOTS = 2
+LAST_CELL_SLOTS = 3
+LAST_MATCHING_SLOTS = {8: 7, 32: 8}
+# The first two whole cells give RESYNC, and UP follows within a report round and the slot of its last report B
+RESYNC_AFTER_SLOTS = 1
+REPORT_B_SLOTS = 1
+# A lone slot without a cell between whole cells on every port, then two lost headers and a slot without a
+# cell on every port in turn
+SINGLE_EMPTY_PATTERNS = ("S", "SGS")
+SINGLE_EMPTY_SPACING_SLOTS = 24
+SINGLE_EMPTY_ROUNDS = {8: 20, 32: 10}
+TWO_LOST_THEN_EMPTY = ("CCS", "HCS", "CHS", "HHS")
+EARLY_TWO_LOST_THEN_EMPTY = ("LLS", "LHS")
+TWO_LOST_THEN_EMPTY_DOWN_SLOTS = 2
 
 
 async def start_env(dut, watchdog_slots):
@@ -338,9 +365,9 @@ async def rates_of_bad_links_stay_up(dut):
 async def two_lost_in_a_row_stay_up(dut):
     """Load 0.8 uniform and, every 24 slots on every port, two lost headers in a row: two cut cells, a header
     error and a cut cell either way round, two stray start-of-cell faults, two pairs with one good cell
-    between them, or two cut cells with a slot without a cell between them. At phase 0, two cut cells, a cell
-    cut late with a good header and two more cut cells.
-    No port leaves UP or DEGRADED and every cell is delivered once or counted."""
+    between them, a cut cell then a slot without a cell, or two pairs of a slot without a cell and a lost
+    header with one good cell between them. At phase 0, two cut cells, a cell cut late with a good header and
+    two more cut cells. No port leaves UP or DEGRADED and every cell is delivered once or counted."""
     env = await start_env(dut, 4000)
     await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
     await env.apb.write_reg("IRQ_STATUS", STATE_CHANGE)
@@ -372,10 +399,11 @@ async def three_lost_in_a_row_take_port_down(dut):
     """Load 0.8 uniform, and one port at a time loses three headers in a row, the last in slot d: three cut
     cells, a header error with two cut cells in each order, three stray start-of-cell faults (on word 1 at
     phase 0, where a cut on word 2 is late and the cell keeps its header, on word 2 at the other phases),
-    or two cut cells, a slot with no cell and a cut cell, at every card phase. The slot with no cell leaves
-    the run as it is. The port shows DOWN in the downlink header of tx slot d and RESYNC in that of d + 2,
-    leaves every matching within 8 slots of slot d - 2, and is readmitted after its VOQs were reported,
-    with no grant answered idle. No other port changes state and every lost cell is counted."""
+    or a slot with no cell first, second or third among cut cells and header errors, one at each card phase.
+    The slot with no cell adds one to the run. The port shows DOWN in the downlink header of tx slot d and
+    RESYNC in that of d + 2, leaves every matching within 8 slots of slot d - 2, and is readmitted after its
+    VOQs were reported, with no grant answered idle. No other port changes state and every lost cell is
+    counted."""
     env = await start_env(dut, 4000)
     await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
     up_slot = env.slot
@@ -576,9 +604,11 @@ def seen_fence_events(card, first_slot, last_slot):
 
 
 def describe(symbols):
-    """Pattern symbols, with a long run of one symbol shortened."""
+    """Pattern symbols, with a long run of one symbol or of one pair shortened."""
     if len(symbols) > 8 and len(set(symbols)) == 1:
         return f"{symbols[0]} x {len(symbols)}"
+    if len(symbols) > 8 and symbols == (symbols[:2] * len(symbols))[:len(symbols)]:
+        return f"{symbols[:4]}... ({len(symbols)} slots)"
     return symbols
 
 
@@ -680,29 +710,52 @@ def check_framing_counts(env, counters):
                      f"{len(pcs.injected(LINK_CUT))} link cuts that count none")
 
 
-async def run_link_patterns(dut, plan_patterns, spacing_slots, watchdog_slots, stop_arrivals=False):
-    """Bring every port UP, run load 0.8 uniform over both classes, place the patterns that `plan_patterns`
-    chooses from the first slot on, and check the fence transitions, readmission, counters and cells. The last
-    pattern is followed by `spacing_slots` (None for the serial spacing) and the tail. With `stop_arrivals`, a
-    port's arrivals stop at the first slot of its pattern."""
+def pause_arrivals(card, first_slot, last_slot):
+    """Offer no cell to `card` in slots first .. last-1 and keep its later arrivals."""
+    low = max(0, first_slot - card.arrival_first_slot)
+    high = max(0, last_slot - card.arrival_first_slot)
+    card.arrival_voq[low:high] = -1
+
+
+async def link_run(dut, plan_patterns, spacing_slots, watchdog_slots, stop_arrivals=False, faults=True,
+                   pause=False):
+    """Bring every port UP, run load 0.8 uniform over both classes and place the patterns that `plan_patterns`
+    chooses from the first slot on, with the pins recorded. The last pattern is followed by `spacing_slots`
+    (None for the serial spacing) and the tail. With `stop_arrivals`, a port's arrivals stop at the first slot
+    of its pattern, and with `pause` they stop for the slots of its pattern alone. Without `faults` the
+    arrivals stop as planned but no pattern is placed and no pin is recorded. Returns the env, the plan, the
+    pin record and the planned faults."""
     env = await start_env(dut, watchdog_slots)
     await env.bring_up(registers={"WINDOW": WINDOW_NEVER_DEGRADES})
     spacing_slots = spacing_slots or LINK_PATTERN_SPACING_SLOTS[env.nports]
     first = env.slot + FAULT_LEAD_SLOTS
     plan, last_pattern_slot = plan_patterns(env, first + TRIPLE_WARMUP_SLOTS)
     stop = last_pattern_slot + spacing_slots + LINK_TAIL_SLOTS
-    record = PinRecord(env, first, stop)
+    record = PinRecord(env, first, stop) if faults else None
     env.set_load(uniform_rates(env.nports, LOAD, LINK_LOAD_LOW_FRACTION), first, stop)
     if stop_arrivals:
         for port, slot, _, _ in plan:
             env.cards[port].stop_traffic(slot)
+    if pause:
+        for port, slot, symbols, _ in plan:
+            pause_arrivals(env.cards[port], slot, slot + len(symbols))
     planned = set()
-    for port, slot, symbols, _ in plan:
-        schedule_pattern(env, port, slot, pattern_from(symbols), planned)
+    if faults:
+        for port, slot, symbols, _ in plan:
+            schedule_pattern(env, port, slot, pattern_from(symbols), planned)
     env.log.info(f"slot {env.slot}: {len(plan)} patterns on ports {sorted({port for port, *_ in plan})} from slot "
-                 f"{first + TRIPLE_WARMUP_SLOTS} to {last_pattern_slot}, pins recorded to slot {stop}")
+                 f"{first + TRIPLE_WARMUP_SLOTS} to {last_pattern_slot}"
+                 + (f", pins recorded to slot {stop}" if faults else ", placed without faults"))
     await env.wait_slot(stop)
-    await record.task
+    if faults:
+        await record.task
+    return env, plan, record, planned
+
+
+async def run_link_patterns(dut, plan_patterns, spacing_slots, watchdog_slots, stop_arrivals=False):
+    """Run the patterns of `plan_patterns` as `link_run` does, and check the fence transitions, readmission,
+    counters and cells."""
+    env, plan, record, planned = await link_run(dut, plan_patterns, spacing_slots, watchdog_slots, stop_arrivals)
     check_planned(env, planned)
     check_link_patterns(env, record, plan)
     await env.drain()
@@ -716,8 +769,8 @@ async def run_link_patterns(dut, plan_patterns, spacing_slots, watchdog_slots, s
 @cocotb.test()
 async def link_cuts_in_pairs_stay_up(dut):
     """Load 0.8 uniform over both classes and, every 24 slots on every port, a run of two lost headers made with
-    link drops that cut a cell before its slot (word 1 at phases 1 to 3), framing cuts and header errors, or such
-    runs broken by a whole cell, by a slot with no cell or by a cell that a link drop cut after its slot began
+    link drops that cut a cell before its slot (word 1 at phases 1 to 3), framing cuts, header errors and slots
+    with no cell, or such runs broken by a whole cell or by a cell that a link drop cut after its slot began
     (word 2 or 3 at phase 0, word 3 at phase 1). The receive model sees no DOWN condition, no port leaves UP,
     FRAMING_ERRORS counts the framing cuts alone and every cell is delivered once or counted."""
 
@@ -751,7 +804,7 @@ def serial_plan(env, first, entries):
 async def link_cuts_in_three_take_port_down(dut):
     """Load 0.8 uniform over both classes, and one port at a time loses three headers in a row to link drops
     that cut a cell before its slot, framing cuts and header errors, in every order with at least one link
-    drop, at phases 1 to 3. Slots with no cell inside the run leave it as it is, and a cell cut late by a link
+    drop, at phases 1 to 3. A slot with no cell inside the run adds one to it, and a cell cut late by a link
     drop (phases 0 and 1) clears it with its good header. The port goes DOWN in the slot of the third lost
     header and the downlink headers show the DOWN and RESYNC transitions that the receive model gives, then the
     port leaves every matching within 8 slots and is readmitted after its VOQs were reported, with no grant
@@ -777,9 +830,9 @@ async def late_cut_then_no_cell(dut):
     """Load 0.8 uniform over both classes, and one port at a time at phases 0 and 1 sends a cell cut after its
     slot began, by a link drop or a framing error, with a good header, then no cell in the next slot, then three
     lost headers. The late cut ends in the first cycles of the slot with no cell, but its cell entered its own
-    slot and cleared the run there, so the slot with no cell leaves the run at zero and the third lost header
-    after it takes the port DOWN. The downlink headers show the DOWN and RESYNC transitions that the receive
-    model gives."""
+    slot and cleared the run there. The slot with no cell then adds one to the run, so the second lost header
+    after it takes the port DOWN, one slot later than if the late cut had counted as a lost header of its own
+    slot. The downlink headers show the DOWN and RESYNC transitions that the receive model gives."""
     await run_link_patterns(dut, lambda env, first: serial_plan(env, first, LATE_CUT_THEN_NO_CELL), None, 3000)
 
 
@@ -805,6 +858,188 @@ async def link_drop_on_every_cell_takes_port_down(dut):
     await run_link_patterns(dut, plan_patterns, EVERY_CELL_GAP_SLOTS, 8000, stop_arrivals=True)
 
 
+def alternating_plan(env, first):
+    """Eight patterns, one port at a time: header errors in every other slot and no cell in the slots
+    between, for 60 to 120 slots, at card phases 0 to 3 and first with a header error, then first with a
+    slot without a cell. The lengths depend on the seed alone, so a run without faults gets the same plan."""
+    rng = np.random.default_rng(int(os.environ.get("CHX_TEST_SEED", "1")) * 31 + 13)
+    plan = []
+    slot = first
+    for index in range(len(ALTERNATING_FIRST) * CARD_PHASES):
+        phase = index % CARD_PHASES
+        start = ALTERNATING_FIRST[index // CARD_PHASES]
+        other = "S" if start == "H" else "H"
+        spread = index * env.nports // (len(ALTERNATING_FIRST) * CARD_PHASES)
+        port = spread - spread % CARD_PHASES + phase
+        if env.pcs[port].phase != phase:
+            env.fail(f"port {port}: card phase {env.pcs[port].phase}, the plan needs {phase}")
+        length = int(rng.integers(ALTERNATING_SLOTS[0], ALTERNATING_SLOTS[1] + 1))
+        plan.append((port, slot, ((start + other) * length)[:length], ALTERNATING_DOWN_SLOTS))
+        slot += length + ALTERNATING_GAP_SLOTS
+    return plan, slot - ALTERNATING_GAP_SLOTS
+
+
+def history_after_up(card):
+    """Fence transitions that the downlink headers of `card` showed after its first UP."""
+    states = [state for _, state in card.fence_history]
+    if crc.FENCE_UP not in states:
+        return [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history]
+    return [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history[states.index(crc.FENCE_UP) + 1:]]
+
+
+def first_state(card, since_slot, state):
+    """Tx slot of the first downlink header at or after `since_slot` that showed `state`, or None."""
+    return next((slot for slot, seen in card.fence_history if slot >= since_slot and seen == state), None)
+
+
+def isolation_figures(env, port, first_slot, last_slot):
+    """Last slot in first .. last-1 in which a matching counted, a grant was sent or a data cell moved with
+    `port` on either side, each None when there was none. A matching counts from one slot after its delivery
+    to commit, as check_port_isolated counts it."""
+    matchings = [(record.cycle - TRACE_AFTER_DELIVERY_CYCLES + SLOT_CYCLES) // SLOT_CYCLES for record in env.trace
+                 if port in record.match or port in record.match.values()
+                 or port in record.grants or port in (output for output, _ in record.grants.values())]
+    grants = [grant.tx_slot for card in env.cards for grant in card.grant_log
+              if card.port == port or grant.port == port]
+    cells = [cell.tx_slot for card in env.cards for cell in card.received.values()
+             if card.port == port or cell.source == port]
+
+    def last(slots):
+        inside = [slot for slot in slots if first_slot <= slot < last_slot]
+        return max(inside) if inside else None
+
+    return last(matchings), last(grants), last(cells)
+
+
+def format_figures(figures):
+    """Figures of one pattern, slots given from f."""
+    counts = ("others' cells", "without faults")
+    return ", ".join(f"{name} {value}" if name in counts or value is None else f"{name} f + {value}"
+                     for name, value in figures.items())
+
+
+def check_alternating_pattern(env, port, fail_slot, length, clean_carried):
+    """Check the DOWN slot, the isolation bounds, readmission and the other ports' cells of the pattern of
+    `port` from `fail_slot`, and return (figures, problems)."""
+    card = env.cards[port]
+    restore_slot = fail_slot + length
+    down_slot = first_state(card, fail_slot, crc.FENCE_DOWN)
+    resync_slot = first_state(card, restore_slot, crc.FENCE_RESYNC)
+    up_slot = first_state(card, restore_slot, crc.FENCE_UP)
+    until_slot = up_slot if up_slot is not None else restore_slot + ALTERNATING_GAP_SLOTS
+    last_matching, last_grant, last_cell = isolation_figures(env, port, fail_slot, until_slot)
+    carried = carried_between_others(env, port, fail_slot, restore_slot)
+
+    def offset(slot):
+        return None if slot is None else slot - fail_slot
+
+    figures = {"DOWN": offset(down_slot), "last matching": offset(last_matching), "last grant": offset(last_grant),
+               "last cell": offset(last_cell), "RESYNC": offset(resync_slot), "UP": offset(up_slot),
+               "others' cells": carried, "without faults": clean_carried}
+    bounds = (("last matching", LAST_MATCHING_SLOTS[env.nports]), ("last grant", LAST_GRANT_SLOTS),
+              ("last cell", LAST_CELL_SLOTS))
+    problems = []
+    if figures["DOWN"] != ALTERNATING_DOWN_SLOTS:
+        problems.append(f"DOWN at f + {figures['DOWN']}, expected f + {ALTERNATING_DOWN_SLOTS}")
+    left_down = [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history
+                 if down_slot is not None and down_slot < slot < restore_slot + RESYNC_AFTER_SLOTS]
+    if left_down:
+        problems.append(f"left DOWN during the pattern: {left_down[:4]}")
+    for name, bound in bounds:
+        if figures[name] is not None and figures[name] > bound:
+            problems.append(f"{name} at f + {figures[name]}, expected at most f + {bound}")
+    if figures["RESYNC"] != length + RESYNC_AFTER_SLOTS:
+        problems.append(f"RESYNC at f + {figures['RESYNC']}, expected f + {length + RESYNC_AFTER_SLOTS}, one slot "
+                        f"after the first whole cell")
+    round_slots = report_round(env.nports) + REPORT_B_SLOTS
+    if up_slot is None or resync_slot is None or up_slot - resync_slot > round_slots:
+        problems.append(f"UP at f + {figures['UP']}, expected within {round_slots} slots of RESYNC")
+    if carried < (1.0 - OTHER_PORTS_LOSS) * clean_carried:
+        problems.append(f"the other ports carried {carried} cells in slots f to f + {length - 1}, {clean_carried} "
+                        f"without faults: above {OTHER_PORTS_LOSS:.0%} loss")
+    return figures, problems
+
+
+@cocotb.test()
+async def bad_headers_between_empty_slots_take_port_down(dut):
+    """Use case 3 with the run of lost headers. Load 0.8 uniform over both classes at L = 8. From slot f one
+    port's arrivals stop, and its card sends a cell with a bad CRC-16 in every other slot and no cell in the
+    slots between, for 60 to 120 slots, then whole cells again, and its arrivals resume. One port of each card
+    phase takes its turn with a header error first, then one of each phase with a slot without a cell first.
+    Every slot without a good header adds one to the run, so the port is DOWN from tx slot f + 2 as the receive
+    model gives. It is
+    granted for the last time in tx slot f + 2, no data cell moves to or from it after tx slot f + 3, no
+    matching names it after f + 7 (f + 8 at 32 ports), and the other ports carry at least 99% of the cells of
+    a run with the same arrivals and no faults. RESYNC follows the first two whole cells and UP comes within a
+    report round, with no grant to or from the port answered empty. Every cell is delivered once or counted."""
+    clean, clean_plan, _, _ = await link_run(dut, alternating_plan, ALTERNATING_GAP_SLOTS, 8000, faults=False,
+                                             pause=True)
+    clean_carried = [carried_between_others(clean, port, slot, slot + len(symbols))
+                     for port, slot, symbols, _ in clean_plan]
+    moved = [(card.port, after_up) for card in clean.cards if (after_up := history_after_up(card))]
+    clean.stop()
+    env, plan, record, planned = await link_run(dut, alternating_plan, ALTERNATING_GAP_SLOTS, 8000, pause=True)
+    problems = []
+    if moved:
+        problems.append(f"without faults, ports changed state after bring-up: {moved[:4]}")
+    def shape(patterns):
+        return [(port, len(symbols)) for port, _, symbols, _ in patterns]
+
+    if shape(plan) != shape(clean_plan):
+        problems.append(f"the run without faults had the plan (port, slots) {shape(clean_plan)}, this run "
+                        f"{shape(plan)}")
+
+    # Report each pattern's figures before any check stops the test
+    for (port, slot, symbols, _), carried in zip(plan, clean_carried):
+        figures, found = check_alternating_pattern(env, port, slot, len(symbols), carried)
+        where = f"port {port} phase {env.pcs[port].phase} {describe(symbols)} from slot f = {slot}"
+        env.log.info(f"{where}: {format_figures(figures)}")
+        problems += [f"{where}: {problem}" for problem in found]
+
+    # Check against the receive model, then every cell and counter
+    for check, arguments in ((check_planned, (env, planned)), (check_link_patterns, (env, record, plan))):
+        try:
+            check(*arguments)
+        except AssertionError as error:
+            problems.append(str(error))
+    await env.drain()
+    try:
+        counters = await env.check_accounting(allow_fabric_drops=True)
+        check_framing_counts(env, counters)
+    except AssertionError as error:
+        problems.append(str(error))
+    if problems:
+        env.fail(f"{len(problems)} checks failed: " + "; ".join(problems))
+    env.log.info(f"slot {env.slot}: {len(plan)} alternating patterns, each taking its port DOWN at f + 2, as expected")
+
+
+@cocotb.test()
+async def empty_slot_between_good_headers(dut):
+    """Load 0.8 uniform over both classes. Every 24 slots on every port, one slot without a cell between whole
+    cells, or two such slots with one whole cell between them. The run of lost headers never reaches three, so
+    no port goes DOWN. Then on every port in turn two lost headers (cut cells, header errors, and link drops on
+    word 1 at phases 1 to 3) and one slot without a cell, which takes the port DOWN in that slot's tx slot, as
+    the receive model gives, with readmission as after three lost headers."""
+
+    def plan_patterns(env, first):
+        plan = []
+        rounds = SINGLE_EMPTY_ROUNDS[env.nports]
+        for port in range(env.nports):
+            for index in range(rounds):
+                symbols = SINGLE_EMPTY_PATTERNS[(index + port) % len(SINGLE_EMPTY_PATTERNS)]
+                slot = first + 3 * port % SINGLE_EMPTY_SPACING_SLOTS + SINGLE_EMPTY_SPACING_SLOTS * index
+                plan.append((port, slot, symbols, None))
+        spacing = LINK_PATTERN_SPACING_SLOTS[env.nports]
+        serial_first = first + SINGLE_EMPTY_SPACING_SLOTS * rounds + spacing
+        for port, pcs in enumerate(env.pcs):
+            choices = TWO_LOST_THEN_EMPTY + (EARLY_TWO_LOST_THEN_EMPTY if pcs.phase in EARLY_LINK_PHASES else ())
+            symbols = choices[(port + port // CARD_PHASES) % len(choices)]
+            plan.append((port, serial_first + spacing * port, symbols, TWO_LOST_THEN_EMPTY_DOWN_SLOTS))
+        return plan, plan[-1][1]
+
+    await run_link_patterns(dut, plan_patterns, None, 8000)
+
+
 @pytest.mark.parametrize(
     ("nports", "testcase"),
     cases(
@@ -818,6 +1053,8 @@ async def link_drop_on_every_cell_takes_port_down(dut):
             "link_drop_at_boundary_takes_port_down",
             "link_drop_on_every_cell_takes_port_down",
             "late_cut_then_no_cell",
+            "bad_headers_between_empty_slots_take_port_down",
+            "empty_slot_between_good_headers",
         ],
         long_cases={
             (32, "rates_of_bad_links_stay_up"),
@@ -829,6 +1066,8 @@ async def link_drop_on_every_cell_takes_port_down(dut):
             (32, "link_drop_at_boundary_takes_port_down"),
             (32, "link_drop_on_every_cell_takes_port_down"),
             (32, "late_cut_then_no_cell"),
+            (32, "bad_headers_between_empty_slots_take_port_down"),
+            (32, "empty_slot_between_good_headers"),
         },
     ),
 )
