@@ -23,7 +23,7 @@ FRAMING_SOP = "framing_sop"  # start-of-cell also on word 2 (or the word named):
 FRAMING_CUT = "framing_cut"  # valid low from word 1 (or the word named) to the cell's end: the cell ends early
 LINK_DOWN = "link_down"  # cell sent while link_up is low: the PCS presents no valid word, the cell is lost
 LINK_SILENT = "link_silent"  # cell built while sending is off: link_up stays high, no word reaches the pins
-LINK_CUT = "link_cut"  # link_up low for word 1 (or the word named) only, valid low after it: cut, no framing error
+LINK_CUT = "link_cut"  # link_up low for word 1 (or the word named, 0 to 3) only, valid low after it: no framing error
 UPLINK_KINDS = (HEADER_BIT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD, FRAMING_GAP, FRAMING_SOP, FRAMING_CUT, LINK_DOWN,
                 LINK_SILENT, LINK_CUT)
 # Kinds that a schedule call may aim at one word
@@ -106,7 +106,7 @@ class PcsPort:
       errors_enabled: random faults are drawn only while this is True.
     One-shot faults: ``schedule(slot, kind)`` hits the cell entering in that slot (uplink kinds) or the
     downlink cell of that tx slot (DOWN_HEADER_BIT); ``schedule(slot, kind, word)`` places a framing
-    fault, a link cut or a payload PCS flag on word 1, 2 or 3. Cells hit by a framing fault or a link cut
+    fault, a link cut or a payload PCS flag on word 1, 2 or 3, or a link cut on word 0. Cells hit by a framing fault or a link cut
     are kept in ``framed`` ({slot: (words, flags)}, flags as on the pins) for the receive model of
     ``framing_outcome``. A link cut drives pcs_rx_link_up low in the cycle of its word alone, through
     ``UplinkWord.link_drop``, while the word itself stays on the pins with valid high.
@@ -140,8 +140,10 @@ class PcsPort:
         if word is not None and kind not in WORD_KINDS:
             raise ValueError(f"port {self.port}: only a framing fault, a link cut or a payload PCS flag takes a word, "
                              f"not {kind}")
-        if word is not None and not 1 <= word < crc.CELL_WORDS:
-            raise ValueError(f"port {self.port}: framing fault on word {word}, expected 1 to 3")
+        # Only a link cut may fall on word 0, where it keeps the whole cell off the link
+        first_word = 0 if kind == LINK_CUT else 1
+        if word is not None and not first_word <= word < crc.CELL_WORDS:
+            raise ValueError(f"port {self.port}: {kind} on word {word}, expected {first_word} to 3")
         self.scheduled.setdefault(slot, []).append((kind, word))
 
     def injected(self, kind=None, cell_type=None, first_slot=0, last_slot=None):

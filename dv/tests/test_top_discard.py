@@ -4,12 +4,15 @@ cells cut late."""
 import os
 
 import cocotb
+import numpy as np
 import pytest
 
+from model.params import SLOT_CYCLES
 from tb import crc
-from tb.env import Env, uniform_rates
+from tb.env import TRACE_AFTER_DELIVERY_CYCLES, Env, uniform_rates
 from tb.pcs import FRAMING_CUT, FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, PCS_PAYLOAD
 from tb.top_run import cases, run_top
+from test_top_down_rule import PinRecord, model_fence_events, seen_fence_events
 from test_top_fence import OTHER_PORTS_LOSS, carried_between_others, check_port_isolated, check_readmission, report_round
 from test_top_framing import give_backlog, place_on_granted, read_cells_rx
 
@@ -41,6 +44,14 @@ STATE_SLACK_SLOTS = 400
 # (card phase, flagged word, first word cut): every late cut that leaves a flagged payload word before it
 LATE_PCS_CASES = ((0, 1, 2), (0, 1, 3), (0, 2, 3), (1, 1, 3), (1, 2, 3))
 LATE_PCS_REPEATS = 2
+# Link drops on word 0 and word 1 of the cells in turn, for a drawn number of slots
+ALTERNATE_SLOTS = (60, 120)
+ALTERNATE_LATENCY = 40
+WORD0_DROP = ((LINK_CUT, 0),)
+WORD1_DROP = ((LINK_CUT, 1),)
+# Pins kept for the receive model around the drops
+RECORD_LEAD_SLOTS = 12
+RECORD_TAIL_SLOTS = 12
 
 
 async def start_env(dut, **kwargs):
@@ -69,32 +80,37 @@ async def read_aligned(env, name, port, slot):
     return await env.apb.read_reg(name, port=port, aligned=True)
 
 
-async def discard_run(dut, faults, framing_per_slot=None, port=FAULT_PORT, phase=0):
-    """Uniform load 0.8 over both classes. From slot f on, the card of `port` (at card `phase`) stops its
-    arrivals, and with `faults` every cell it sends for FAULT_SLOTS slots carries them. Returns the env, f,
-    the first whole slot r, and the slot at which the port was first seen UP after r with EMPTY_SLOTS read
-    then."""
-    env = await start_env(dut)
+async def discard_run(dut, pattern, framing_per_slot=None, port=FAULT_PORT, phase=0, fault_slots=FAULT_SLOTS,
+                      latency=8, record_pins=False):
+    """Uniform load 0.8 over both classes at loop latency `latency`. From slot f on, the card of `port` (at card
+    `phase`) stops its arrivals, and with `pattern` the cell it sends in slot f + k for `fault_slots` slots
+    carries the faults of pattern[k % len(pattern)]. Returns the env, f, the first whole slot r, the slot at
+    which the port was first seen UP after r with EMPTY_SLOTS read then, and the receive pins from a little
+    before f to a little after r when `record_pins` is set."""
+    env = await start_env(dut, latency=latency)
     await env.bring_up()
     nports = env.nports
     first = env.slot + 2
     fail_slot = first + WARMUP_SLOTS[nports]
-    restore_slot = fail_slot + FAULT_SLOTS
+    restore_slot = fail_slot + fault_slots
     last = restore_slot + AFTER_SLOTS[nports]
     env.set_load(uniform_rates(nports, LOAD, CLASS1_SHARE), first, last)
     env.cards[port].stop_traffic(fail_slot)
     pcs = env.pcs[port]
     if pcs.phase != phase:
         env.fail(f"port {port}: card phase {pcs.phase}, expected {phase}")
-    if faults:
+    record = None
+    if record_pins:
+        record = PinRecord(env, fail_slot - RECORD_LEAD_SLOTS, restore_slot + RECORD_TAIL_SLOTS)
+    if pattern:
         for slot in range(fail_slot, restore_slot):
-            for kind, word in faults:
+            for kind, word in pattern[(slot - fail_slot) % len(pattern)]:
                 pcs.schedule(slot, kind, word)
-    env.log.info(f"slot {env.slot}: port {port} cut from slot {fail_slot} to {restore_slot - 1}" if faults else
+    env.log.info(f"slot {env.slot}: port {port} cut from slot {fail_slot} to {restore_slot - 1}" if pattern else
                  f"slot {env.slot}: run without faults, port {port} arrivals stop at slot {fail_slot}")
 
     # Measure FRAMING_ERRORS over whole slots inside the fault
-    if faults:
+    if pattern:
         rate_first = fail_slot + RATE_FIRST_SLOT
         before = await read_aligned(env, "FRAMING_ERRORS", port, rate_first)
         after = await read_aligned(env, "FRAMING_ERRORS", port, rate_first + RATE_SLOTS)
@@ -113,16 +129,48 @@ async def discard_run(dut, faults, framing_per_slot=None, port=FAULT_PORT, phase
         await env.wait_slots(1)
     readmitted = (env.slot, await env.apb.read_reg("EMPTY_SLOTS", port=port))
     await env.wait_slot(last)
-    return env, fail_slot, restore_slot, readmitted
+    if record is not None:
+        await record.task
+    return env, fail_slot, restore_slot, readmitted, record
 
 
-async def discarded_port(dut, faults, framing_per_slot, port=FAULT_PORT, phase=0, method="headers"):
-    """Run without faults, then with `faults` on every cell of `port` for FAULT_SLOTS slots, and check the
-    fence, the isolation with the detection bound of `method`, the other ports, readmission and every cell."""
-    clean, fail_slot, restore_slot, _ = await discard_run(dut, None, port=port, phase=phase)
+def last_involvement(env, port, first_slot, last_slot):
+    """Last slot in first .. last-1 of a matching or grant that names `port`, counted as check_port_isolated
+    counts it, and last tx slot in that range of a data cell to or from `port`."""
+    matched = [(record.cycle - TRACE_AFTER_DELIVERY_CYCLES + SLOT_CYCLES) // SLOT_CYCLES for record in env.trace
+               if any(port in pair for pair in record.match.items())
+               or any(i == port or o == port for i, (o, _) in record.grants.items())]
+    matched = [slot for slot in matched if first_slot <= slot < last_slot]
+    moved = [cell.tx_slot for card in env.cards for cell in card.received.values()
+             if (card.port == port or cell.source == port) and first_slot <= cell.tx_slot < last_slot]
+    return max(matched, default=None), max(moved, default=None)
+
+
+def check_model_transitions(env, record, port, fail_slot, restore_slot):
+    """The receive model, fed the recorded pins, gives DOWN at f + 2 and RESYNC one slot after whole cells
+    return, and the downlink headers show those transitions and no other."""
+    expected = model_fence_events(record, port)
+    planned = [(fail_slot + DOWN_AFTER_SLOTS, "DOWN"), (restore_slot + RESYNC_AFTER_SLOTS, "RESYNC")]
+    if expected != planned:
+        env.fail(f"port {port}: the receive model gives {expected} for the recorded pins, the specification "
+                 f"{planned}")
+    seen = seen_fence_events(env.cards[port], record.first_slot, record.last_slot)
+    if seen != expected:
+        env.fail(f"port {port}: downlink headers show {seen} in tx slots {record.first_slot} to "
+                 f"{record.last_slot - 1}, the receive model gives {expected}")
+
+
+async def discarded_port(dut, pattern, framing_per_slot, port=FAULT_PORT, phase=0, method="headers",
+                         fault_slots=FAULT_SLOTS, latency=8, use_model=False):
+    """Run without faults, then with `pattern` on the cells of `port` for `fault_slots` slots, and check the
+    fence, the isolation with the detection bound of `method`, the other ports, readmission and every cell.
+    With `use_model`, the fence transitions are also checked against the receive model of the recorded pins."""
+    clean, fail_slot, restore_slot, _, _ = await discard_run(dut, None, port=port, phase=phase,
+                                                             fault_slots=fault_slots, latency=latency)
     clean_carried = carried_between_others(clean, port, fail_slot, restore_slot)
     clean.stop()
-    env, fail_slot, restore_slot, readmitted = await discard_run(dut, faults, framing_per_slot, port, phase)
+    env, fail_slot, restore_slot, readmitted, record = await discard_run(
+        dut, pattern, framing_per_slot, port, phase, fault_slots, latency, use_model)
     nports = env.nports
     card = env.cards[port]
     history = card.fence_history
@@ -147,10 +195,17 @@ async def discarded_port(dut, faults, framing_per_slot, port=FAULT_PORT, phase=0
         problems.append(f"port {port}: RESYNC at tx slot {resync_slot}, UP at {up_slot}, expected within one "
                         f"report round of {report_round(nports)} slots and the slot of its last report B")
 
+    if record is not None:
+        collect(problems, check_model_transitions, env, record, port, fail_slot, restore_slot)
+
     # Check isolation, the other ports and readmission
     collect(problems, check_port_isolated, env, port, fail_slot, method, restore_slot)
     carried = carried_between_others(env, port, fail_slot, restore_slot)
-    env.log.info(f"other ports carried {carried} cells while port {port} was cut, {clean_carried} without")
+    last_matched, last_moved = last_involvement(env, port, fail_slot, restore_slot)
+    env.log.info(f"port {port} cut from slot f = {fail_slot}: DOWN at tx slot {down_slot} (f + "
+                 f"{None if down_slot is None else down_slot - fail_slot}), last matching or grant naming it in slot "
+                 f"{last_matched}, last cell to or from it in tx slot {last_moved}, other ports carried {carried} "
+                 f"cells, {clean_carried} without the cuts")
     if carried < (1.0 - OTHER_PORTS_LOSS) * clean_carried:
         problems.append(f"other ports carried {carried} cells while port {port} was cut, {clean_carried} "
                         f"without: above {OTHER_PORTS_LOSS:.0%} loss")
@@ -170,7 +225,7 @@ async def discarded_port(dut, faults, framing_per_slot, port=FAULT_PORT, phase=0
     seen = counters[port]
     _, cut = env.pcs[port].framing_outcome()
     expected = {"FRAMING_ERRORS": len(cut), "HEADER_ERRORS": 0, "EMPTY_SLOTS": empty_at_up}
-    if len(cut) != framing_per_slot * FAULT_SLOTS:
+    if len(cut) != framing_per_slot * fault_slots:
         problems.append(f"port {port}: the PCS model cut {len(cut)} frames, expected {framing_per_slot} a slot")
     wrong = {name: (seen[name], value) for name, value in expected.items() if seen[name] != value}
     if wrong:
@@ -190,7 +245,7 @@ async def every_cell_cut_after_word0(dut):
     and in no matching from f + 8. The other ports carry at least 99% of a run without the cuts. Once whole
     cells return in slot r the port is RESYNC from r + 1 and UP within a report round, no grant after UP is
     answered empty and EMPTY_SLOTS does not move, and every cell is delivered once or counted."""
-    await discarded_port(dut, ((FRAMING_CUT, 1),), 1)
+    await discarded_port(dut, (((FRAMING_CUT, 1),),), 1)
 
 
 @cocotb.test()
@@ -198,7 +253,7 @@ async def every_cell_cut_by_stray_sop(dut):
     """As every_cell_cut_after_word0, with each cell of port 4 cut by a start-of-cell on word 1, ahead of its
     slot. The fragment that the stray start-of-cell opens is cut by the next cell before its own slot, so
     FRAMING_ERRORS counts two a slot."""
-    await discarded_port(dut, ((FRAMING_SOP, 1),), 2)
+    await discarded_port(dut, (((FRAMING_SOP, 1),),), 2)
 
 
 async def link_cut_port(dut, phase):
@@ -208,7 +263,7 @@ async def link_cut_port(dut, phase):
     those of every_cell_cut_after_word0, with FRAMING_ERRORS unmoved and the isolation bound of a link loss."""
     port = LINK_CUT_PORTS[phase]
     dut._log.info(f"port {port} at card phase {phase}: link_up low in the cycle of word 1 of every cell")
-    await discarded_port(dut, ((LINK_CUT, 1),), 0, port, phase, "link")
+    await discarded_port(dut, (WORD1_DROP,), 0, port, phase, "link")
 
 
 @cocotb.test()
@@ -227,6 +282,57 @@ async def every_cell_cut_by_link_phase2(dut):
 async def every_cell_cut_by_link_phase3(dut):
     """Link cuts on word 1 of port 7 at card phase 3, in cycle 4s - 4 of every slot s."""
     await link_cut_port(dut, 3)
+
+
+async def alternate_drops(dut, phase, word0_first, latency=8):
+    """Uniform load 0.8 over both classes at loop latency `latency`. From slot f the arrivals of the port at card
+    `phase` stop, and for 60 to 120 slots pcs_rx_link_up drops for one cycle in every slot, on word 0 and on
+    word 1 of the cells in turn, with the word 0 drop first when `word0_first`. A drop on word 0 keeps the whole
+    cell off the link and one on word 1 is followed by valid low. pcs_rx_link_up is high in every cycle 4s - 1,
+    so each slot has no cell and adds one to the run of lost headers. The port is DOWN from tx slot f + 2 and
+    RESYNC one slot after whole cells return, as the receive model gives for the recorded pins, and the other
+    checks are those of every_cell_cut_by_link_phase1."""
+    port = LINK_CUT_PORTS[phase]
+    seed = int(os.environ.get("CHX_TEST_SEED", "1"))
+    rng = np.random.default_rng(seed * 53 + 8 * phase + 2 * int(word0_first) + latency)
+    fault_slots = int(rng.integers(ALTERNATE_SLOTS[0], ALTERNATE_SLOTS[1] + 1))
+    pattern = (WORD0_DROP, WORD1_DROP) if word0_first else (WORD1_DROP, WORD0_DROP)
+    order = "word 0, then word 1" if word0_first else "word 1, then word 0"
+    dut._log.info(f"port {port} at card phase {phase}, L = {latency}: link drops on {order} in turn for "
+                  f"{fault_slots} slots")
+    await discarded_port(dut, pattern, 0, port, phase, "link", fault_slots, latency, use_model=True)
+
+
+@cocotb.test()
+async def link_drops_word0_then_word1_phase1(dut):
+    """Link drops on word 0 in slots f, f + 2 and so on, and on word 1 in slots f + 1, f + 3 and so on, of port 5
+    at card phase 1 (cycles 4s - 3 and 4s - 2)."""
+    await alternate_drops(dut, 1, True)
+
+
+@cocotb.test()
+async def link_drops_word1_then_word0_phase1(dut):
+    """As link_drops_word0_then_word1_phase1, with the drop on word 1 in slot f."""
+    await alternate_drops(dut, 1, False)
+
+
+@cocotb.test()
+async def link_drops_word0_then_word1_phase2(dut):
+    """Link drops on word 0 and word 1 in turn of port 6 at card phase 2 (cycles 4s - 4 and 4s - 3), word 0
+    first."""
+    await alternate_drops(dut, 2, True)
+
+
+@cocotb.test()
+async def link_drops_word1_then_word0_phase2(dut):
+    """As link_drops_word0_then_word1_phase2, with the drop on word 1 in slot f."""
+    await alternate_drops(dut, 2, False)
+
+
+@cocotb.test()
+async def link_drops_word0_then_word1_latency40(dut):
+    """As link_drops_word0_then_word1_phase1 at loop latency 40."""
+    await alternate_drops(dut, 1, True, ALTERNATE_LATENCY)
 
 
 def place_plan(env, port, plan, first_slot):
@@ -352,6 +458,11 @@ TESTCASES = [
     "every_cell_cut_by_link_phase1",
     "every_cell_cut_by_link_phase2",
     "every_cell_cut_by_link_phase3",
+    "link_drops_word0_then_word1_phase1",
+    "link_drops_word1_then_word0_phase1",
+    "link_drops_word0_then_word1_phase2",
+    "link_drops_word1_then_word0_phase2",
+    "link_drops_word0_then_word1_latency40",
 ]
 
 
