@@ -678,7 +678,7 @@ Every port has a state: DOWN, RESYNC, UP or DEGRADED. Reset puts every port in D
 
 The fence decides in the first cycle of every slot and shows the new state from the next cycle, so a transition at the start of slot ``s`` is decided in cycle ``4s`` and seen from ``4s + 1``. The two good headers of DOWN to RESYNC are those of the cells of slots ``s - 1`` and ``s``. A port makes at most one transition at a slot boundary, chosen from its state at that boundary. The row "any to DOWN" is tried first, then DEGRADED to DOWN through fence-on-degrade, then the one other row that leaves the state. A port therefore never enters RESYNC, UP or DEGRADED at a boundary at which a DOWN condition holds.
 
-The run of lost headers is counted in slot order up to slot ``s``. A cell that enters its slot adds one if its header has an error and clears the run if its header is good, also when it is cut late. A slot in which no cell entered adds one as well, whether its cell was discarded, by a framing error or by ``pcs_rx_link_up`` low, or never started. A cell cut late has entered its own slot and is judged there by its header. ``pcs_rx_link_up`` low in cycle ``4s - 1`` clears the run. A card that delivers no good header, in any mix of header errors, cut cells and slots without a cell, therefore takes its port DOWN at the start of the third slot without a good header, or sooner when a drop falls in cycle ``4s - 1`` or two slots in a row have no start-of-cell, which are DOWN conditions of their own. A single slot without a cell between good headers never takes a port DOWN.
+The run of lost headers is counted in slot order up to slot ``s``. A cell that enters its slot, also one cut late, adds one if its header has an error and clears the run if its header is good. A slot in which no cell entered adds one as well, whether its cell was discarded, by a framing error or by ``pcs_rx_link_up`` low, or never started. ``pcs_rx_link_up`` low in cycle ``4s - 1`` clears the run. A card that delivers no good header, in any mix of header errors, cut cells and slots without a cell, therefore takes its port DOWN at the start of the third slot without a good header, or sooner when a drop falls in cycle ``4s - 1`` or two slots in a row have no start-of-cell, which are DOWN conditions of their own. A single slot without a cell between good headers never makes a run of three.
 
 An UP port whose window ends with too many errors goes to DEGRADED even with fence-on-degrade set, and it can go to DOWN only at a later window end. A DEGRADED port whose window ends with too many errors stays DEGRADED while fence-on-degrade is clear. This holds even when the same window also ends with at most ``clear_threshold`` errored cells, which can happen only when ``clear_threshold`` is at least ``degrade_threshold``. The two good headers that DOWN to RESYNC needs may arrive before the admin enable is applied.
 
