@@ -186,7 +186,7 @@ Port ``p`` has its registers at ``0x1000 + 0x100 * p`` plus the offset below. Po
      - ``FRAMING_ERRORS``
      - counter
      - 0
-     - Cells and fragments discarded for a misplaced or missing start-of-cell, one count each
+     - Cuts of a cell or fragment by a start-of-cell inside it or a gap in its words, before or after its slot began (link drops are not counted)
    * - 0x60
      - ``FENCED``
      - counter

@@ -95,8 +95,8 @@ Not every figure is of the present RTL. The present RTL differs from the one bef
 | Port failure, other ports' throughput | under 1% loss | 8 ports: 7,980 against 7,973 cells (link down, no loss); 32 ports: 9,796 against 9,789 (link down), 9,738 against 9,789 (bad headers, 0.52% less) and 9,746 against 9,789 (silent link, 0.44% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`, `[32-port_failure_silent_link]`) |
 | Port readmission under load, 32 ports, L = 40 | no stale grants after readmission | passed: no grant to or from the readmitted port finds its VOQ empty, with reclaimed grants whose cells the card served kept charged | `make test-full` (`test_top_fence[32-readmission_waits_for_grants]`) |
 | Port whose every cell is discarded (cut after word 0, by a stray start-of-cell ahead of its slot, or by `pcs_rx_link_up` low on word 1 at card phases 1, 2 and 3), load 0.8, L = 8 | leaves every matching within 8 slots, readmitted after one report round with no stale grants | 8 ports: DOWN from the third cut slot (f + 2), RESYNC one slot after whole cells return and UP one 16-slot report round later, no grant answered idle after readmission, the other ports carried 440 cells against 432 in a run without the fault (framing cuts) and 438, 447 and 438 against 437, 447 and 438 (link cuts at phases 1, 2 and 3, `FRAMING_ERRORS` unchanged); 32 ports passed, UP one report round and one slot after RESYNC where the round ends on report B | `make test` (`test_top_discard[8-*]`), `make test-full` (`[32-*]`) |
-| Three lost headers (header errors and discarded cells in any order, every card phase) against two | three take the port DOWN in the header of the third one's slot and out of every matching, two never do | passed on both builds, 12 patterns of three and six of two; with use case 2's error rates plus a stray start-of-cell and a cut cell at one in 1,000 slots on every port, no port left UP over 10,000 slots at 8 ports (87 header, 82 stray and 83 cut faults, 1,523 reports dropped) and 2,500 at 32 ports | `make test` (`test_top_down_rule[8-*]`), `make test-full` (`[32-*]`) |
-| Runs of lost headers with link drops (`pcs_rx_link_up` low on word 1 of a cell before its slot, mixed with framing cuts and header errors in every order, low in cycle 4s - 1, or low on a cell after its slot began, at every card phase) | three take the port DOWN in the header of the third one's slot and a drop in cycle 4s - 1 in that slot's, two or a broken run never do; the port leaves every matching within 8 slots and is readmitted after one report round with no stale grants | passed on both builds with the DOWN and RESYNC slots that the receive model gives for the pins recorded at the top: 26 runs of three (19 orders, 3 with slots without a cell, 4 cleared by a good header cut late), 4 runs after a good header cut late and a slot without a cell, which the late cut does not count, 19 drops in cycle 4s - 1, and 160 runs of two or broken runs at 8 ports (320 at 32); a port of each phase whose every cell was cut for 60 to 120 slots went DOWN at f + 2 (at f by the link rule at phase 0) and UP one report round after RESYNC (16 slots at 8 ports, 33 at 32); `FRAMING_ERRORS` counted the framing cuts alone | `make test` (`test_top_down_rule[8-link_*]`, `[8-late_cut_then_no_cell]`), `make test-full` (`[32-link_*]`, `[32-late_cut_then_no_cell]`) |
+| Three lost headers (header errors and discarded cells in any order, every card phase) against two | three in a row take the port DOWN in the header of the third one's slot and out of every matching, and two before a good header never do | passed on both builds, 12 patterns of three and six of two; with use case 2's error rates plus a stray start-of-cell and a cut cell at one in 1,000 slots on every port, no port left UP over 10,000 slots at 8 ports (87 header, 82 stray and 83 cut faults, 1,523 reports dropped) and 2,500 at 32 ports | `make test` (`test_top_down_rule[8-*]`), `make test-full` (`[32-*]`) |
+| Runs of lost headers with link drops (`pcs_rx_link_up` low on word 1 of a cell before its slot, mixed with framing cuts and header errors in every order, low in cycle 4s - 1, or low on a cell after its slot began, at every card phase) | three in a row take the port DOWN in the header of the third one's slot and a drop in cycle 4s - 1 in that slot's, and fewer than three before a good header never do; the port leaves every matching within 8 slots and is readmitted after one report round with no stale grants | passed on both builds with the DOWN and RESYNC slots that the receive model gives for the pins recorded at the top: 26 runs of three (19 orders, 3 with slots without a cell, 4 cleared by a good header cut late), 4 runs after a good header cut late and a slot without a cell, 19 drops in cycle 4s - 1, and 160 runs of two or broken runs at 8 ports (320 at 32); a port of each phase whose every cell was cut for 60 to 120 slots went DOWN at f + 2 (at f by the link rule at phase 0) and UP one report round after RESYNC (16 slots at 8 ports, 33 at 32); `FRAMING_ERRORS` counted the framing cuts alone | `make test` (`test_top_down_rule[8-link_*]`, `[8-late_cut_then_no_cell]`), `make test-full` (`[32-link_*]`, `[32-late_cut_then_no_cell]`) |
 | A PCS flag on word 1 or 2 of a cell cut late | counted in `PCS_ERRORS` | passed at 8 ports for card phases 0 and 1, and in the link_rx unit test at every flagged word | `make test` (`test_top_discard[8-pcs_flag_before_late_cut]`, `dv/unit/link_rx`) |
 | `VOQ_LIMIT` lowered below held estimates with grants in flight, around reports A and B, with write-offs, under load and raised and lowered again | no assertion, held Q kept until the next report, clamped reports counted in `PROTOCOL_ERRORS`, grants within the clamped occupancy | passed, 5 cases on both builds | `make test` (`test_top_voq_limit[8-*]`), `make test-full` (`[32-*]`) |
 | Credit with every egress held, 32 ports | each output takes exactly its limit per class | passed: every output took 5 class-0 and 3 class-1 cells, and every cell was delivered once after the drain | `make test-full` (`test_top_datapath[32-credit_with_egress_held]`) |
@@ -120,7 +120,7 @@ Not every figure is of the present RTL. The present RTL differs from the one bef
 | Degraded mark at UP to DEGRADED and DEGRADED to UP | set exactly when the input was DEGRADED in cycle 4s + 4 of the cell's entry slot s | passed on the 8-port build: 17,168 forwarded cells checked, every port's cells from the two slots on either side of both transitions among them; a clean window lasted 1,024 slots | `make test` (`test_top_window[degraded_mark_at_boundaries]`) |
 | Error window with stray start-of-cell faults on idle cells, eight a window | 16 errored places a window (two framing errors a fault), window of 1,016 to 1,024 slots | passed on the 8-port build: every port went DEGRADED to UP at clear threshold 16 and UP to DEGRADED at degrade threshold 16, FRAMING_ERRORS 32 a port; windows of 1,016 slots on the ports whose cards put word 0 in cycle 4s - 2 (ports 0 and 4), where both errors of a fault end in one slot, and 1,024 on the others; a clean window lasted 1,024 slots | `make test` (`test_top_window[window_places_with_framing_errors]`) |
 | Error window with cells cut by `pcs_rx_link_up` low before their slot (card phases 1 to 3) and late (phase 0), thresholds 1 and 0 | a discarded cell takes no window place and no link cut is an errored place | passed on the 8-port build: a DEGRADED port returned to UP after 1,032 slots at phases 1 to 3 and 1,024 at phase 0, a second window of cuts left every port UP, and `FRAMING_ERRORS`, `PAYLOAD_ERRORS` and `PCS_ERRORS` stayed 0 | `make test` (`test_top_window[window_places_with_link_cuts]`) |
-| Framing errors and cut cells: a stray start-of-cell and a gap on words 1 to 3 at every card phase, the phase 2 fragment cut late, two and four cuts in one cell, cuts in consecutive slots, late cuts of idle, ungranted, mismatched and bad-header cells, late cuts on both sides of a DEGRADED to DOWN window end, and cells cut by `pcs_rx_link_up` low on words 1 to 3 at every card phase, alone, three in a row, with bad headers, on a stray start-of-cell's fragment and with PCS flags on either side of the drop | early cuts discarded, late cuts forwarded with zeroed words and both marks, one fate a granted slot, every counter as the specification, link cuts outside `FRAMING_ERRORS`, DOWN at the third discarded cell | passed on both builds: every counter of every port exact, the fate and the output's next tx slot of every granted slot, every cell sent, and each port's DOWN and RESYNC slots as the fence rules give them | `make test` (`test_top_framing`), `make test-full` (`[32-link_cut*]`) |
+| Framing errors and cut cells: a stray start-of-cell and a gap on words 1 to 3 at every card phase, the phase 2 fragment cut late, two and four cuts in one cell, cuts in consecutive slots, late cuts of idle, ungranted, mismatched and bad-header cells, late cuts on both sides of a DEGRADED to DOWN window end, and cells cut by `pcs_rx_link_up` low on words 1 to 3 at every card phase, alone, three in a row, with bad headers, on a stray start-of-cell's fragment and with PCS flags on either side of the drop | early cuts discarded, late cuts forwarded with zeroed words and both marks, one fate a granted slot, every counter as the specification, link cuts outside `FRAMING_ERRORS`, DOWN at the third slot in a row without a good header | passed on both builds: every counter of every port exact, the fate and the output's next tx slot of every granted slot, every cell sent, and each port's DOWN and RESYNC slots as the fence rules give them | `make test` (`test_top_framing`), `make test-full` (`[32-link_cut*]`) |
 | Auction against the bit-exact model | equal | every matching of every top-level scheduling run on both builds and of the 8-port auction unit test | `make test` |
 | Every matching against the auction model, diagonal load 0.9 then a permutation (input i to output i + 3) at load 0.98, 600 measured slots | equal to the model, Lemma 2 on converged matchings | 8 ports: 600 of 600 matchings equal to the model, 461 converged (263 in the permutation half), Lemma 2 held on all 461 with smallest margin 6. 32 ports: 600 of 600 matchings equal to the model, 234 converged (222 in the permutation half), Lemma 2 held on all 234 with smallest margin 32, on the release before; on this release's RTL the case passed again, and its figures were not kept | `make test` (`test_top_sched_model[8]`), `make test-full` (`test_top_sched_model[32]`) |
 | Price renormalization, constant epsilon 8191, diagonal load 0.9 for 400 slots | carried prices and PRICE_SATURATIONS equal to the model | 8 ports: 562 matchings, every carried price equal to the model, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 1,000,286 to 1,122,955 per context, highest price after an iteration 24,581. 32 ports: 886 matchings, PRICE_SATURATIONS 0 against the model's 0, renormalization took off 901,788 to 959,047 per context, highest price after an iteration 16,430 | `make test` (`test_top_sched_renormalization[8]`), `make test-full` (`test_top_sched_renormalization[32]`) |
@@ -210,7 +210,6 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - At 32 ports a port taken DOWN by three lost headers is in its last matching about 7.75 slots after the first of them, inside use case 3's 8 slots by a quarter slot (`test_top_down_rule[32-three_lost_in_a_row_take_port_down]`), because matchings that the auction started before the DOWN decision still name the port when they are delivered (commit grants the port nothing after it leaves the scheduled set).
 - The loop model of the occupancy study (`dv/model/loop_model.py`) hands commit the boost flags that the grant of the slot before has already cleared, where commit reads them a cycle earlier, so its diagnostic figures can differ from the block wherever a VOQ is boosted (found by reading, not measured).
 - The top-level tests cannot show that `pcs_rx_link_up` low in cycle 4s - 1 clears the run of lost headers, because that drop takes the port DOWN by itself and the two good headers that RESYNC needs clear the run as well, so the clear is left to the link_rx unit test (found by reasoning).
-- A card that loses word 0 of every other cell and word 1 of the others to short `pcs_rx_link_up` drops takes its port DOWN only at f + 5 instead of f + 2, because a slot whose word 0 never arrived has no cell to discard and leaves the run of lost headers as it is, and the slots without a start-of-cell are never two in a row. At 32 ports that would keep the port in matchings for about 10.75 slots after f, beyond use case 3's 8 slots (found by a link_rx unit probe at card phases 1 and 2, not tested at the top).
 - A cell with a bad header that `pcs_rx_link_up` low cuts after its slot began counts in no receive error counter, because a late cut is never a header error and a link cut is no framing error. In a granted slot it counts in `HEADER_LOSSES`, but without a grant it is dropped without a count (found by a link_rx unit probe).
 - The readmission check of the fence tests (`check_readmission`) leaves `LINK_CUT` and `FRAMING_CUT` out of the faults that destroy a report, so a case that cut cells after RESYNC would wait for reports its card could not deliver and fail falsely (found by reading).
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs.
