@@ -10,7 +10,8 @@ import pytest
 from model import csr_model
 from tb import crc
 from tb.env import Env
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, PAYLOAD_BIT, PCS_HEADER, PCS_PAYLOAD
+from tb.pcs import (FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, LINK_DOWN, LINK_SILENT, PAYLOAD_BIT, PCS_HEADER,
+                    PCS_PAYLOAD)
 from tb.top_run import cases, run_top
 from test_top_fence import check_readmission, report_round
 from test_top_window import WINDOW_PLACES, state_at, wait_states, window_register
@@ -226,28 +227,37 @@ def link_low_cycles(env, port):
     return {pcs.word_cycle(injection.slot, injection.detail) for injection in pcs.injected(LINK_CUT)}
 
 
-def discard_cycles(env, port):
-    """Cycles in which a framing error or link_up low cut a cell or fragment of `port` before its slot began,
-    which discards it. Every link cut of these cases falls on a word of an open cell or fragment, so each one
-    that did not cut a frame late discarded one."""
+def sop_cycles(env, port, first_slot, last_slot):
+    """Cycles from the cells of slots `first_slot` to `last_slot` in which a start-of-cell of `port` was on the
+    pins with pcs_rx_link_up high."""
     pcs = env.pcs[port]
-    taken, cut = pcs.framing_outcome()
-    cycles = {pcs.word_cycle(*frame.source) + frame.cut for frame in cut if not frame.late}
-    late_link = {pcs.word_cycle(*frame.source) + frame.cut for frame in taken.values() if frame.by_link and frame.late}
-    return cycles | (link_low_cycles(env, port) - late_link)
+    lost = {injection.slot for injection in pcs.injections if injection.kind in (LINK_DOWN, LINK_SILENT)}
+    link_cuts = {}
+    for injection in pcs.injected(LINK_CUT):
+        link_cuts[injection.slot] = min(injection.detail, link_cuts.get(injection.slot, injection.detail))
+    cycles = set()
+    for slot in range(first_slot, last_slot + 1):
+        if slot in lost:
+            continue
+        _, flags = pcs.framed.get(slot, (None, None))
+        for word in range(crc.CELL_WORDS):
+            sop = word == 0 if flags is None else flags[word][0] and flags[word][1]
+            if sop and link_cuts.get(slot) != word:
+                cycles.add(pcs.word_cycle(slot, word))
+    return cycles
 
 
 def expected_fence(env, port, first_slot, last_slot):
     """The DOWN and RESYNC entries of `port` from slot `first_slot` to `last_slot` as (tx slot, state), by the
     fence rules of the interface specification, for a port that is UP at `first_slot` with its admin enable
-    set. A port is DOWN at the start of slot s when pcs_rx_link_up is low in cycle 4s - 1 or its run of lost
-    headers reaches three, and goes from DOWN to RESYNC when the cells of slots s - 1 and s have good headers.
-    The run follows the cells in slot order: a cell that enters adds one if its header is bad and clears it
-    otherwise, a slot without a cell adds one when a cell was discarded in cycles 4s - 4 to 4s - 1, and
-    link_up low in cycle 4s - 1 clears it."""
+    set. A port is DOWN at the start of slot s when pcs_rx_link_up is low in cycle 4s - 1, when no
+    start-of-cell is on the pins in cycles 4s - 9 to 4s - 2, or when its run of lost headers reaches three,
+    and goes from DOWN to RESYNC when the cells of slots s - 1 and s have good headers. The run follows the
+    slots in order: a cell that enters adds one if its header is bad and clears it otherwise, a slot in which
+    no cell entered adds one, and link_up low in cycle 4s - 1 clears it."""
     cells, _ = slot_cells(env, port)
     low = link_low_cycles(env, port)
-    discards = discard_cycles(env, port)
+    sops = sop_cycles(env, port, first_slot - 3, last_slot)
     whole = SlotCell(True)
     entries = []
     state = crc.FENCE_UP
@@ -257,11 +267,12 @@ def expected_fence(env, port, first_slot, last_slot):
         boundary = 4 * slot - 1
         if boundary in low:
             run = 0
-        elif cell.present:
-            run = 0 if cell.header_ok else run + 1
-        elif any(cycle in discards for cycle in range(boundary - 3, boundary + 1)):
+        elif cell.present and cell.header_ok:
+            run = 0
+        else:
             run += 1
-        down = boundary in low or run >= LOST_HEADER_RUN
+        no_sop = not any(cycle in sops for cycle in range(4 * slot - 9, 4 * slot - 1))
+        down = boundary in low or no_sop or run >= LOST_HEADER_RUN
         previous = cells.get(slot - 1, whole)
         good = previous.present and previous.header_ok and cell.present and cell.header_ok
         if down and state != crc.FENCE_DOWN:
