@@ -318,7 +318,19 @@ async def bad_links_run(dut, with_errors):
     await env.wait_slot(stop)
     env.set_error_rates()
     carried = env.carried(measure_first + env.latency, stop + env.latency)
+    check_every_port_up(env, first)
     return env, monitor, carried, stop
+
+
+def check_every_port_up(env, first_slot):
+    """No port's downlink header showed a state other than UP from `first_slot` on."""
+    left = {card.port: [(slot, crc.FENCE_NAMES[state]) for slot, state in card.fence_history
+                        if slot >= first_slot and state != crc.FENCE_UP]
+            for card in env.cards}
+    left = {port: entries[:4] for port, entries in left.items() if entries}
+    if left:
+        env.fail(f"slot {env.slot}: ports left UP under use case 2's error rates: {left}")
+    env.log.info(f"slot {env.slot}: every port UP from slot {first_slot} on")
 
 
 async def check_tracker_after_errors(env, stop):
