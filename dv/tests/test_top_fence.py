@@ -10,7 +10,7 @@ import pytest
 from model.params import SLOT_CYCLES
 from tb import crc
 from tb.env import TRACE_AFTER_DELIVERY_CYCLES, Env, diagonal_rates, uniform_rates
-from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_DOWN, LINK_SILENT, PCS_HEADER
+from tb.pcs import FRAMING_GAP, FRAMING_SOP, HEADER_BIT, LINK_CUT, LINK_DOWN, LINK_SILENT, PCS_HEADER
 from tb.top_run import cases, run_top
 
 LOAD = 0.8
@@ -19,7 +19,7 @@ FAILED_SLOTS = {8: 1500, 32: 400}
 READMIT_SLOTS = {8: 600, 32: 250}
 LEAVE_MATCHING_SLOTS = 8
 # Detection takes two slots (three header errors take three), the mask one more, forwarding one more
-DETECT_SLOTS = {"link": 2, "headers": 3, "silent": 2, "admin": 2}
+DETECT_SLOTS = {"link": 2, "headers": 3, "silent": 2, "admin": 2, "headers_between_silence": 3, "cuts_between_silence": 3}
 MASK_AND_FORWARD_SLOTS = 2
 OTHER_PORTS_LOSS = 0.01
 RESYNC_SLACK_SLOTS = 8
@@ -33,6 +33,9 @@ ERROR_SPACING_SLOTS = 100
 LINK_LOSS_SLOTS = 20
 WINDOW_SLACK_SLOTS = 8
 STAY_UP_SLOTS = 200
+# Faults on every other cell from the failure on, with no cell sent in the slots between
+ALTERNATING_FAULTS = {"headers_between_silence": (HEADER_BIT, None), "cuts_between_silence": (LINK_CUT, 1)}
+LOST_HEADER_RUN = 3
 
 
 # Uplink faults that keep a cell's header from the fabric
@@ -133,8 +136,25 @@ def check_readmission(env, port, readmit_slot):
     return resync_slot, up_slot
 
 
+def alternate_with_silence(pcs, first_slot, last_slot, fault):
+    """Put `fault` on the cells of slots `first_slot`, `first_slot` + 2 and so on up to `last_slot`, and send
+    nothing in the slots between, so that no two slots in a row lack a start-of-cell."""
+    load = pcs.load_cell
+
+    def load_or_silence(slot, cell, cell_type):
+        if first_slot <= slot < last_slot and (slot - first_slot) % 2:
+            pcs.silence(slot, cell_type)
+            return
+        if first_slot <= slot < last_slot:
+            pcs.schedule(slot, *fault)
+        load(slot, cell, cell_type)
+
+    pcs.load_cell = load_or_silence
+
+
 async def failure_run(dut, fail_port, method):
-    """Run load 0.8 diagonal, fail `fail_port` by `method` (None, "link", "headers", "silent"), keep it failed, restore
+    """Run load 0.8 diagonal, fail `fail_port` by `method` (None, "link", "headers", "silent" or one of
+    ALTERNATING_FAULTS), keep it failed, restore
     it and wait for readmission. Returns the env and the failure and restore slots."""
     env = await start_env(dut, 20000)
     await env.bring_up()
@@ -144,8 +164,10 @@ async def failure_run(dut, fail_port, method):
     restore_slot = fail_slot + FAILED_SLOTS[nports]
     last = restore_slot + READMIT_SLOTS[nports]
     env.set_load(diagonal_rates(nports, LOAD), first, last)
-    await env.wait_slot(fail_slot)
     pcs = env.pcs[fail_port]
+    if method in ALTERNATING_FAULTS:
+        alternate_with_silence(pcs, fail_slot, restore_slot, ALTERNATING_FAULTS[method])
+    await env.wait_slot(fail_slot)
     if method == "link":
         pcs.link_up = 0
     elif method == "headers":
@@ -162,6 +184,28 @@ async def failure_run(dut, fail_port, method):
     return env, fail_slot, restore_slot, last
 
 
+def check_alternating_down(env, port, fail_slot, restore_slot, method):
+    """The first lost slot is `fail_slot`, the slot after it has no cell and the one after that is lost again,
+    so the run of lost headers reaches three there and the port is DOWN from tx slot `fail_slot` + 2 and
+    stays DOWN until the faults end at `restore_slot`."""
+    pcs = env.pcs[port]
+    kind = ALTERNATING_FAULTS[method][0]
+    faulted = [injection.slot for injection in pcs.injected(kind)][:LOST_HEADER_RUN - 1]
+    silent = [injection.slot for injection in pcs.injected(LINK_SILENT)][:1]
+    if faulted != [fail_slot, fail_slot + 2] or silent != [fail_slot + 1]:
+        env.fail(f"port {port}: {kind} in slots {faulted} and no cell in {silent}, expected {[fail_slot, fail_slot + 2]} "
+                 f"and {[fail_slot + 1]}")
+    if kind == LINK_CUT and pcs.word_cycle(fail_slot, 1) >= 4 * fail_slot - 1:
+        env.fail(f"port {port}: card phase {pcs.phase} puts word 1 in cycle 4s - 1 or later, so the cut is not a discard")
+    down_slot = fail_slot + LOST_HEADER_RUN - 1
+    history = [(slot, crc.FENCE_NAMES[state]) for slot, state in env.cards[port].fence_history
+               if fail_slot <= slot <= restore_slot]
+    if history != [(down_slot, "DOWN")]:
+        env.fail(f"port {port}: {method} from slot {fail_slot}: fence history {history[:4]}, expected DOWN from tx slot "
+                 f"{down_slot}")
+    env.log.info(f"port {port}: {method} from slot {fail_slot}, DOWN from tx slot {down_slot}")
+
+
 async def port_failure(dut, method):
     fail_port = 3
     clean_env, fail_slot, restore_slot, last = await failure_run(dut, fail_port, None)
@@ -171,6 +215,8 @@ async def port_failure(dut, method):
     if method in ("headers", "silent"):
         # The first corrupted or missing cell enters after the cell already on the link
         fail_slot = env.pcs[fail_port].injections[0].slot
+    if method in ALTERNATING_FAULTS:
+        check_alternating_down(env, fail_port, fail_slot, restore_slot, method)
     check_port_isolated(env, fail_port, fail_slot, method, restore_slot)
     carried = carried_between_others(env, fail_port, fail_slot, restore_slot)
     env.log.info(f"port {fail_port} failed by {method}: other ports carried {carried}, {clean_carried} without the failure")
@@ -183,6 +229,12 @@ async def port_failure(dut, method):
         injected = len(env.pcs[fail_port].injections)
         if counters[fail_port]["HEADER_ERRORS"] != injected:
             env.fail(f"port {fail_port}: HEADER_ERRORS {counters[fail_port]['HEADER_ERRORS']}, expected {injected}")
+    if method in ALTERNATING_FAULTS:
+        pcs = env.pcs[fail_port]
+        expected = {"HEADER_ERRORS": len(pcs.injected(HEADER_BIT)), "FRAMING_ERRORS": 0}
+        seen = {name: counters[fail_port][name] for name in expected}
+        if seen != expected:
+            env.fail(f"port {fail_port}: counters {seen} after {method}, expected {expected}")
 
 
 @cocotb.test()
@@ -210,6 +262,25 @@ async def port_failure_silent_link(dut):
     for a link failure follow: it leaves every matching within 8 slots, nothing moves to or from it, the
     other ports lose under 1%, and it is readmitted through RESYNC with no grant answered idle."""
     await port_failure(dut, "silent")
+
+
+@cocotb.test()
+async def port_failure_headers_between_silence(dut):
+    """Use case 3 by a card that sends a cell with a bad CRC-16 in every other slot and nothing in the slots
+    between. Every slot without a cell adds to the run of lost headers, so the port is DOWN from the third
+    slot of the failure, leaves every matching within 8 slots, the other ports lose under 1%, HEADER_ERRORS
+    counts every bad header, and the port is readmitted through RESYNC with no grant answered idle."""
+    await port_failure(dut, "headers_between_silence")
+
+
+@cocotb.test()
+async def port_failure_cuts_between_silence(dut):
+    """Use case 3 by pcs_rx_link_up low on word 1 of every other cell (port 3, card phase 3, so the drop
+    discards the cell before its slot and never falls in cycle 4s - 1) and no cell in the slots between.
+    The port is DOWN from the third slot of the failure, leaves every matching within 8 slots, the other
+    ports lose under 1%, no drop counts as a framing error, and the port is readmitted through RESYNC with no
+    grant answered idle."""
+    await port_failure(dut, "cuts_between_silence")
 
 
 def context_hooks(dut):
@@ -401,6 +472,19 @@ async def degrade_fence_and_resync_loss(dut):
         env.fail("; ".join(problems))
 
 
-@pytest.mark.parametrize(("nports", "testcase"), cases(["port_failure_link_down", "port_failure_bad_headers", "port_failure_silent_link", "fence_with_all_contexts", "readmission_waits_for_grants", "degrade_fence_and_resync_loss"], ((8, "port_failure_link_down"), (8, "port_failure_bad_headers"), (32, "port_failure_link_down"), (32, "port_failure_bad_headers"), (32, "port_failure_silent_link"), (32, "fence_with_all_contexts"), (32, "readmission_waits_for_grants"), (32, "degrade_fence_and_resync_loss"))))
+TESTCASES = (
+    "port_failure_link_down",
+    "port_failure_bad_headers",
+    "port_failure_silent_link",
+    "port_failure_headers_between_silence",
+    "port_failure_cuts_between_silence",
+    "fence_with_all_contexts",
+    "readmission_waits_for_grants",
+    "degrade_fence_and_resync_loss",
+)
+LONG_CASES = {(8, "port_failure_link_down"), (8, "port_failure_bad_headers")} | {(32, testcase) for testcase in TESTCASES}
+
+
+@pytest.mark.parametrize(("nports", "testcase"), cases(TESTCASES, LONG_CASES))
 def test_top_fence(nports, testcase):
     run_top(__file__, nports, testcase)
