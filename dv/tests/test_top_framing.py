@@ -192,17 +192,22 @@ def pcs_flagged_words(env, port, slot, frame):
 
 
 def slot_cells(env, port):
-    """{slot: SlotCell} for every slot of `port` that carried a data cell, a grant or a framing fault,
-    and the number of framing errors the receive link must count."""
+    """{slot: SlotCell} for every slot of `port` that carried a data cell, a grant or a framing fault, or
+    whose cell the link lost while down or silent, and the number of framing errors the receive link must
+    count."""
     card = env.cards[port]
     pcs = env.pcs[port]
     taken, cut = pcs.framing_outcome()
     check_pcs_flags(env, port)
     injected_header = {injection.slot for injection in pcs.injections if injection.kind in (HEADER_BIT, PCS_HEADER)}
     sent_by_slot = {sent.slot: sent for sent in card.sent.values()}
-    slots = set(sent_by_slot) | {grant.answer_slot for grant in card.grant_log} | set(pcs.framed) | injected_header
+    lost = {injection.slot for injection in pcs.injections if injection.kind in (LINK_DOWN, LINK_SILENT)}
+    slots = set(sent_by_slot) | {grant.answer_slot for grant in card.grant_log} | set(pcs.framed) | injected_header | lost
     cells = {}
     for slot in slots:
+        if slot in lost:
+            cells[slot] = SlotCell(False)
+            continue
         if slot not in pcs.framed:
             cells[slot] = whole_cell(pcs, injected_header, sent_by_slot, slot)
             continue
