@@ -23,25 +23,44 @@ module chx_link_rx_checker
     input logic                       header_crc_good,
     input logic                       frame_active_q,
     input logic                       frame_presented_q,
-    input logic                       header_ok,
     input logic                       pcs_rx_valid,
     input logic                       pcs_rx_sop,
     input logic                       pcs_rx_error,
-    input logic                       pcs_rx_link_up
+    input logic                       pcs_rx_link_up,
+    // Only the header of the receive word is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input word_t                      pcs_rx_data
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam phase_t PHASE_FIRST = '0;
   localparam int unsigned SLOT_CYCLES = CELL_WORDS;
+  localparam int unsigned WORD_INDEX_W = $clog2(CELL_WORDS);
+  typedef logic [WORD_INDEX_W-1:0] word_index_t;
+  localparam word_index_t WORD_LAST = word_index_t'(CELL_WORDS - 1);
 
-  logic         slot_history_valid_q;
-  phase_t       cycles_since_reset_q;
+  logic              slot_history_valid_q;
+  phase_t            cycles_since_reset_q;
 
-  logic         pin_word;
-  logic         run_cleared;
-  logic   [1:0] lost_history_q;
-  logic         frame_flag_q;
-  logic         slot_flag_q;
-  logic         pcs_event_expected_q;
+  logic              pin_word;
+  logic              pin_sop;
+  logic              pin_cut;
+  // Only the cell type of the header fields is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  up_hdr_t           pin_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              pin_header_ok;
+  logic              pin_active_q;
+  word_index_t       pin_words_q;
+  logic              pin_pending_q;
+  logic              pin_header_ok_q;
+  logic              pin_cell_enters;
+  logic              pin_good_header;
+  logic              pin_slot_lost;
+  logic        [1:0] lost_history_q;
+  logic              frame_flag_q;
+  logic              slot_flag_q;
+  logic              pcs_event_expected_q;
 
   // Mark when the previous slot is in the sampled history
   always_ff @(posedge clk or negedge rst_n) begin
@@ -54,10 +73,44 @@ module chx_link_rx_checker
     end
   end
 
-  // Slots without a good header seen from the pins
+  // Judge the header on the pins
   always_comb begin
     pin_word = pcs_rx_link_up && pcs_rx_valid;
-    run_cleared = !pcs_rx_link_up || (cell_enters && header_ok);
+    pin_sop = pin_word && pcs_rx_sop;
+    pin_cut = pin_active_q && (!pin_word || pcs_rx_sop);
+    pin_fields = up_hdr_t'(pcs_rx_data[HDR_FIELD_W-1:0]);
+    pin_header_ok = header_crc_ok(pcs_rx_data[HDR_W-1:0]) && !pcs_rx_error &&
+        (pin_fields.cell_type == CELL_IDLE || pin_fields.cell_type == CELL_DATA);
+  end
+
+  // Follow each cell on the pins up to its slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_active_q    <= 1'b0;
+      pin_words_q     <= '0;
+      pin_pending_q   <= 1'b0;
+      pin_header_ok_q <= 1'b0;
+    end else if (pin_sop) begin
+      pin_active_q    <= 1'b1;
+      pin_words_q     <= word_index_t'(1);
+      pin_pending_q   <= 1'b1;
+      pin_header_ok_q <= pin_header_ok;
+    end else begin
+      if (pin_active_q) begin
+        pin_active_q <= pin_word && pin_words_q != WORD_LAST;
+        pin_words_q  <= pin_words_q + 1'b1;
+      end
+      if (pin_cut || slot_boundary) begin
+        pin_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Slots without a good header seen from the pins
+  always_comb begin
+    pin_cell_enters = slot_boundary && pin_pending_q && !pin_cut;
+    pin_good_header = pin_cell_enters && pin_header_ok_q;
+    pin_slot_lost   = pcs_rx_link_up && !pin_good_header;
   end
 
   // Keep the last two slots of the run
@@ -65,7 +118,7 @@ module chx_link_rx_checker
     if (!rst_n) begin
       lost_history_q <= '0;
     end else if (slot_boundary) begin
-      lost_history_q <= run_cleared ? 2'b00 : {lost_history_q[0], 1'b1};
+      lost_history_q <= pin_slot_lost ? {lost_history_q[0], 1'b1} : 2'b00;
     end
   end
 
@@ -185,22 +238,38 @@ module chx_link_rx_checker
         entry_header
     );
 
+  // Cell entry and good header agree with the pins
+  assert_cell_entry_from_pins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_boundary |-> cell_enters == pin_cell_enters)
+  else $error("link_rx: cell_enters %0b, the pins say %0b", cell_enters, pin_cell_enters);
+
+  assert_good_header_from_pins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_boundary |=> rx_fence_link.good_header == $past(
+      pin_good_header
+  ))
+  else
+    $error(
+        "link_rx: good_header %0b disagrees with the header on the pins", rx_fence_link.good_header
+    );
+
   // Three slots without a good header take the header down
   assert_header_lost_after_three :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_boundary && !run_cleared && lost_history_q == 2'b11 |=> rx_fence_link.header_lost)
+      slot_boundary && pin_slot_lost && lost_history_q == 2'b11 |=> rx_fence_link.header_lost)
   else $error("link_rx: three slots without a good header and no header_lost");
 
   // Fewer than three leave the header up
   assert_header_lost_not_before_three :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_boundary && !run_cleared && lost_history_q != 2'b11 |=> !rx_fence_link.header_lost)
+      slot_boundary && pin_slot_lost && lost_history_q != 2'b11 |=> !rx_fence_link.header_lost)
   else $error("link_rx: header_lost before three slots without a good header");
 
   // A good header or a link loss ends the run
   assert_header_lost_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_boundary && run_cleared |=> !rx_fence_link.header_lost)
+      slot_boundary && !pin_slot_lost |=> !rx_fence_link.header_lost)
   else $error("link_rx: header_lost after a good header or with the link down");
 
   // PCS event from the flags of the words the slot cell delivered
