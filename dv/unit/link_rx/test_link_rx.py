@@ -621,8 +621,8 @@ async def header_errors(dut):
 @cocotb.test()
 async def header_lost(dut):
     """Three consecutive cells with header errors of any kind (CRC-16, PCS flag on word 0, reserved type)
-    raise header_lost in the slot of the third; a good header clears it; slots without a cell do not
-    break the run."""
+    raise header_lost in the slot of the third, and a good header clears it. A slot without a cell adds one
+    to the run as a header error does, so two header errors and an empty slot also raise it."""
     rng = random.Random(15)
     cycles = 400
     watch = start_clock(dut, "header_lost", cycles + RESET_CYCLES)
@@ -630,7 +630,7 @@ async def header_lost(dut):
     stream = PinStream(cycles)
     # B: CRC-16 error, P: PCS flag on word 0, R: reserved type with a good CRC-16, x: no cell
     pattern = "GBBGBPxRBGPRRPGRRRG"
-    slots = {}
+    entered = {}
     start = 10
     for symbol in pattern:
         if symbol != "x":
@@ -645,19 +645,17 @@ async def header_lost(dut):
             elif symbol == "P":
                 pcs = (1, 0, 0, 0)
             stream.put_cell(start, cell, pcs=pcs)
-            slots[slot_of(start)] = "G" if symbol == "G" else "B"
+            entered[slot_of(start)] = symbol == "G"
         start += 4
     model, observed = await run_stream(dut, stream, "header_lost")
-    expected = []
-    run = 0
-    for slot in sorted(slots):
-        run = run + 1 if slots[slot] == "B" else 0
-        if run >= 3:
-            expected.append(slot)
-    lost = [s for s in range(len(observed) // 4) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
+    slots = len(observed) // 4
+    expected = lost_header_slots(slots, entered, set())
+    lost = [s for s in range(slots) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
     assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
-    # Two runs of four, one across the slot without a cell, and a run of three
-    assert len(expected) == 5
+    # BPx, xR and RB end runs, then RRP twice, then RRR; the empty slots after the pattern end runs too
+    first = slot_of(10)
+    in_pattern = [slot - first for slot in lost if slot < first + len(pattern)]
+    assert in_pattern == [6, 7, 8, 12, 13, 17], f"port {PORT}: header_lost at pattern places {in_pattern}"
     watch.cancel()
 
 
@@ -666,8 +664,8 @@ async def header_lost_discarded(dut):
     """A slot whose cell was discarded before it began counts in the run of lost headers like a header
     error, at every card phase and cut position: three discards in a row, or discards around a bad header,
     raise header_lost in the slot of the third. A good header clears the run, also on a cell cut late, a
-    slot with neither a cell nor a discarded cell holds it, and pcs_rx_link_up low at the boundary clears it.
-    The late cut of the previous slot's cell ends in the next slot's cycles but discards nothing there."""
+    slot with neither a cell nor a discarded cell adds one as well, and pcs_rx_link_up low at the boundary
+    clears it."""
     rng = random.Random(25)
     # G good, B CRC-16 error, D cut before its slot, L good header cut late, x nothing, K link down
     patterns = {
@@ -681,8 +679,8 @@ async def header_lost_discarded(dut):
     await hold_reset(dut)
     stream = PinStream(cycles)
     kinds = {}
+    entered = {}
     framing_cycles = []
-    discard_cycles = []
     slot = 3
     for phase, pattern in patterns.items():
         for symbol in pattern:
@@ -690,19 +688,21 @@ async def header_lost_discarded(dut):
             cell = random_data_cell(rng)
             if symbol == "G":
                 stream.put_cell(start, cell)
+                entered[slot] = True
             elif symbol == "B":
                 stream.put_cell(start, flip_bit(cell, rng.randrange(16 * 8)))
+                entered[slot] = False
             elif symbol == "D":
                 # Cut on a word due at or before the boundary cycle 4s - 1
                 words = rng.randrange(1, min(3, phase + 1) + 1)
                 stream.put_cell(start, cell, words=words)
                 framing_cycles.append(start + words)
-                discard_cycles.append(start + words)
             elif symbol == "L":
                 assert phase in (0, 1), "a cut after the slot began needs card phase 0 or 1"
                 words = 3 if phase == 1 else 2 + rng.randrange(2)
                 stream.put_cell(start, cell, words=words)
                 framing_cycles.append(start + words)
+                entered[slot] = True
             elif symbol == "K":
                 stream.set_link(4 * slot - 1, 4 * slot, 0)
             kinds[slot] = symbol
@@ -713,20 +713,10 @@ async def header_lost_discarded(dut):
     assert sorted(model.framing_cycles) == framing_cycles, "model and stimulus disagree on the framing errors"
 
     # Apply the run rule slot by slot
-    expected = []
-    run = 0
-    for slot in range(len(observed) // 4):
-        symbol = kinds.get(slot, "x")
-        discarded = any(4 * slot - 4 <= cycle <= 4 * slot - 1 for cycle in discard_cycles)
-        if symbol == "K":
-            run = 0
-        elif symbol in "GL":
-            run = 0
-        elif symbol == "B" or discarded:
-            run = min(3, run + 1)
-        if run == 3:
-            expected.append(slot)
-    lost = [s for s in range(len(observed) // 4) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
+    slots = len(observed) // 4
+    link_low = {cycle for cycle in range(cycles) if not stream.link_up[cycle]}
+    expected = lost_header_slots(slots, entered, link_low)
+    lost = [s for s in range(slots) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
     assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
     for slot, symbol in kinds.items():
         present = bit(slot_values(observed, slot, "rx_slot_cell"), RX_CELL_PRESENT)
@@ -744,21 +734,18 @@ def put_link_cut(stream, start, cell, word, rest=False):
     stream.set_link(start + word, start + word + 1, 0)
 
 
-def lost_header_slots(slots, entered, discard_cycles, link_low):
+def lost_header_slots(slots, entered, link_low):
     """Slots whose link status shows header_lost by the rule of the run of lost headers.
 
-    `entered` maps each slot whose cell entered to its header verdict, `discard_cycles` holds every cut, by
-    a framing error or by the link, of a cell before its slot, and `link_low` every cycle with
-    pcs_rx_link_up low."""
+    `entered` maps each slot whose cell entered to its header verdict and `link_low` holds every cycle with
+    pcs_rx_link_up low. Every other slot has no cell, discarded or never started, and adds one like a header
+    error. Slot 0 has no boundary after reset, so the run starts in slot 1."""
     lost = []
     run = 0
-    for slot in range(slots):
-        boundary = 4 * slot - 1
-        if boundary in link_low:
+    for slot in range(1, slots):
+        if 4 * slot - 1 in link_low or entered.get(slot, False):
             run = 0
-        elif slot in entered:
-            run = 0 if entered[slot] else min(LOST_HEADER_RUN, run + 1)
-        elif any(boundary - 3 <= cycle <= boundary for cycle in discard_cycles):
+        else:
             run = min(LOST_HEADER_RUN, run + 1)
         if run == LOST_HEADER_RUN:
             lost.append(slot)
@@ -767,19 +754,18 @@ def lost_header_slots(slots, entered, discard_cycles, link_low):
 
 def place_patterns(stream, rng, patterns, slot):
     """Put one symbol a slot on the pins from `slot`, each card phase's pattern in turn with four empty slots
-    after it. Returns the symbol of each slot, the header verdict of each slot whose cell enters, the
-    cycles of the framing cuts, of the link cuts and of the late cuts among them, and the card phase and
-    word of each C cut.
+    after it. Returns the symbol and card phase of each slot, the header verdict of each slot whose cell
+    enters, the cycles of the framing cuts and of the link cuts, and the card phase and word of each C cut.
 
     G good, B CRC-16 error, D framing cut before the slot, C link cut before the slot, W link cut on word 1
-    with no word after it, F stray start-of-cell on word 1 with the fragment cut by the link, K link low at
-    the boundary, L and M good and bad header cut by the link after the slot began, n link low between
-    cells, x nothing."""
+    with no word after it, Z link low on word 0 with no word after it, F stray start-of-cell on word 1 with
+    the fragment cut by the link, K link low at the boundary, L and M good and bad header cut by the link
+    after the slot began, n link low between cells, x nothing."""
     kinds = {}
+    phases = {}
     entered = {}
     framing_cycles = []
     link_cycles = []
-    late_cycles = []
     cut_words = {phase: itertools.cycle(range(1, phase + 1)) for phase in range(1, 4)}
     words_cut = set()
     for phase, pattern in patterns.items():
@@ -801,8 +787,13 @@ def place_patterns(stream, rng, patterns, slot):
                 link_cycles.append(start + word)
                 words_cut.add((phase, word))
             elif symbol == "W":
+                assert phase >= 1, "at card phase 0 word 1 is in the boundary cycle"
                 put_link_cut(stream, start, cell, 1)
                 link_cycles.append(start + 1)
+            elif symbol == "Z":
+                assert phase <= 2, "at card phase 3 word 0 is in the boundary cycle of the slot before"
+                put_link_cut(stream, start, cell, 0)
+                link_cycles.append(start)
             elif symbol == "F":
                 stream.put_cell(start, cell, words=CELL_WORDS if rest else 3)
                 stream.sop[start + 1] = 1
@@ -823,27 +814,29 @@ def place_patterns(stream, rng, patterns, slot):
                 word = 2 + rng.randrange(2) if phase == 0 else 3
                 put_link_cut(stream, start, cell if symbol == "L" else bad_cell, word, rest)
                 link_cycles.append(start + word)
-                late_cycles.append(start + word)
                 entered[slot] = symbol == "L"
             elif symbol == "n":
                 cycle = rng.randrange(max(4 * slot - 4, 4 * slot - 2 - phase), 4 * slot - 1)
                 stream.set_link(cycle, cycle + 1, 0)
             kinds[slot] = symbol
+            phases[slot] = phase
             slot += 1
         slot += 4
-    return kinds, entered, framing_cycles, link_cycles, late_cycles, words_cut
+    return kinds, phases, entered, framing_cycles, link_cycles, words_cut
 
 
-async def check_lost_header_patterns(dut, name, patterns, seed):
+async def check_lost_header_patterns(dut, name, patterns, seed, alternating=""):
     """Run the patterns and check framing pulses, present cells and header_lost against the run rule.
 
-    Returns the symbol of each slot, the header_lost slots and the card phase and word of each C cut."""
+    With `alternating`, every run of those symbols after a good header must show header_lost first in the
+    link status of its third slot. Returns the symbol of each slot, the header_lost slots, the card phase and word of each C cut and the
+    observed outputs."""
     rng = random.Random(seed)
     cycles = 4 * (sum(len(pattern) + 4 for pattern in patterns.values()) + 8)
     watch = start_clock(dut, name, cycles + RESET_CYCLES)
     await hold_reset(dut)
     stream = PinStream(cycles)
-    kinds, entered, framing_cycles, link_cycles, late_cycles, words_cut = place_patterns(stream, rng, patterns, 3)
+    kinds, phases, entered, framing_cycles, link_cycles, words_cut = place_patterns(stream, rng, patterns, 3)
     assert 4 * max(kinds) + 32 <= cycles
     dut._log.info(f"{name}: {len(kinds)} slots, {len(link_cycles)} link cuts, {len(framing_cycles)} framing cuts")
     model, observed = await run_stream(dut, stream, name)
@@ -858,15 +851,26 @@ async def check_lost_header_patterns(dut, name, patterns, seed):
         present = bit(slot_values(observed, slot, "rx_slot_cell"), RX_CELL_PRESENT)
         assert present == int(slot in entered), f"slot {slot} port {PORT}: {symbol} slot has present {present}"
 
-    # Apply the run rule slot by slot
+    # Check that each alternating run goes down in its third slot
     slots = len(observed) // 4
-    link_low = {cycle for cycle in range(cycles) if not stream.link_up[cycle]}
-    discard_cycles = [cycle for cycle in framing_cycles + link_cycles if cycle not in late_cycles]
-    expected = lost_header_slots(slots, entered, discard_cycles, link_low)
     lost = [s for s in range(slots) if bit(slot_values(observed, s, "rx_fence_link"), LINK_HEADER_LOST)]
+    starts = [slot for slot, symbol in kinds.items() if symbol in alternating and kinds.get(slot - 1) == "G"]
+    late = []
+    for first in starts:
+        seen = next((slot for slot in lost if slot >= first), None)
+        if seen != first + 2:
+            late.append(f"{kinds[first]}{kinds[first + 1]}... from slot {first} at card phase {phases[first]} "
+                        f"first in slot {seen}")
+    assert not late, f"port {PORT}: header_lost expected in the third slot of each run, " + ", ".join(late)
+    if alternating:
+        dut._log.info(f"{name}: {len(starts)} runs show header_lost in their third slot")
+
+    # Apply the run rule slot by slot
+    link_low = {cycle for cycle in range(cycles) if not stream.link_up[cycle]}
+    expected = lost_header_slots(slots, entered, link_low)
     assert lost == expected, f"port {PORT}: header_lost in slots {lost}, expected {expected}"
     watch.cancel()
-    return kinds, expected, words_cut
+    return kinds, expected, words_cut, observed
 
 
 @cocotb.test()
@@ -874,8 +878,8 @@ async def header_lost_link_cut(dut):
     """A cell cut by pcs_rx_link_up low before its slot counts in the run of lost headers as a discarded
     cell, at every card phase and on every word that cuts before the slot, alone and in every order of
     runs of two and three with framing cuts and header errors. A link cut is no framing error. A slot with
-    neither a cell nor a cut holds the run, also when the link drops between cells, and the link low at
-    the boundary clears it. A cell cut by the link after its slot began is judged by its header."""
+    neither a cell nor a cut adds one as well, also when the link drops between cells, and the link low at
+    the boundary clears the run. A cell cut by the link after its slot began is judged by its header."""
     patterns = {}
     for phase in range(4):
         kinds = "CDB" + ("F" if phase >= 2 else "")
@@ -889,7 +893,7 @@ async def header_lost_link_cut(dut):
         if phase <= 1:
             groups += ["BBKBBG", "BnBBG", "DDLG", "BBMG", "MBBG"]
         patterns[phase] = "G" + "".join(groups)
-    kinds, expected, words_cut = await check_lost_header_patterns(dut, "header_lost_link_cut", patterns, 27)
+    kinds, expected, words_cut, _ = await check_lost_header_patterns(dut, "header_lost_link_cut", patterns, 27)
     assert words_cut == {(phase, word) for phase in range(1, 4) for word in range(1, phase + 1)}
     link_ended = [slot for slot in expected if kinds.get(slot) in ("C", "W", "F")]
     assert len(link_ended) >= 40, f"port {PORT}: {len(link_ended)} header_lost slots ended by a link cut"
@@ -899,16 +903,75 @@ async def header_lost_link_cut(dut):
 @cocotb.test()
 async def header_lost_late_cut_then_empty(dut):
     """A cell cut by the link after its slot began, at card phase 0 or 1, followed by a slot without a
-    cell. The cut ends in cycles 4s - 4 to 4s - 1 of the empty slot but discards no cell there, so that
-    slot holds the run of lost headers, and a link drop between cells in it changes nothing. The cell cut
-    late is judged by its own header."""
-    patterns = {phase: "G" + "LxBBG" + "MxDG" + "LnBG" + "MnBG" + "LxxBBG" + "MxBBG" for phase in (0, 1)}
-    kinds, expected, _ = await check_lost_header_patterns(dut, "header_lost_late_cut_then_empty", patterns, 29)
-    # Only MxBB, the bad late cell and two bad headers around the held slot, ends a run of three
-    assert len(expected) == len(patterns), f"port {PORT}: the patterns end runs of three in slots {expected}"
-    for slot in expected:
-        assert [kinds.get(slot - back) for back in range(4)] == ["B", "B", "x", "M"], (
-            f"port {PORT}: header_lost in slot {slot} outside an MxBB group")
+    cell. The cell cut late is judged by its own header, so a good one clears the run and a bad one adds
+    one, and its cut ends in the cycles of the empty slot without adding to it. The empty slot adds one,
+    as every slot without a cell does, and a link drop between cells in it changes nothing."""
+    groups = ("BLxBG", "MxBG", "LnBG", "MnBG", "LxxBG", "MxDG", "GLxG")
+    patterns = {phase: "G" + "".join(groups) for phase in (0, 1)}
+    kinds, expected, _, _ = await check_lost_header_patterns(dut, "header_lost_late_cut_then_empty", patterns, 29)
+
+    # Only the groups with a bad late cell or two empty slots reach three
+    ended = sorted("".join(kinds[slot - back] for back in (2, 1, 0)) for slot in expected if slot in kinds)
+    assert ended == sorted(["MxB", "MnB", "xxB", "MxD"] * len(patterns)), (
+        f"port {PORT}: runs of three end in groups {ended}")
+
+
+def check_no_other_loss(observed, kinds, symbols):
+    """Check that the link stays up and framing_lost low in every slot of the runs of `symbols`, so that
+    header_lost is the only loss these slots show."""
+    runs = [slot for slot, symbol in kinds.items() if symbol in symbols]
+    for slot in runs:
+        link = slot_values(observed, slot, "rx_fence_link")
+        assert bit(link, LINK_UP) and not bit(link, LINK_FRAMING_LOST), (
+            f"slot {slot} port {PORT}: {kinds[slot]} slot has link status {describe('rx_fence_link', link)}")
+    return len(runs)
+
+
+@cocotb.test()
+async def header_lost_alternating_link_drops(dut):
+    """A card at phase 1 or 2 whose slots alternate between pcs_rx_link_up low on word 0 only, after which
+    the card sends nothing more of that cell, and low on word 1 only, with valid low for the rest of the
+    cell. No cell enters in any of them and every other slot has a start-of-cell, so only the run of lost
+    headers can take the port down, and header_lost is in the link status of the run's third slot for
+    either start."""
+    patterns = {phase: "GG" + "ZW" * 4 + "GG" + "WZ" * 4 + "GG" for phase in (1, 2)}
+    kinds, expected, _, observed = await check_lost_header_patterns(
+        dut, "header_lost_alternating_link_drops", patterns, 31, alternating="ZW")
+    checked = check_no_other_loss(observed, kinds, "ZW")
+    assert checked == 16 * len(patterns), f"port {PORT}: {checked} slots with a link drop"
+    dut._log.info(f"header_lost_alternating_link_drops: header_lost in {len(expected)} slots")
+
+
+@cocotb.test()
+async def header_lost_bad_header_every_other_slot(dut):
+    """No link drop, a CRC-16 error in every other slot and no cell between, at every card phase, starting
+    with the bad header or with the empty slot. Every other slot has a start-of-cell, so only the run of
+    lost headers can take the port down, and header_lost is in the link status of the run's third slot."""
+    patterns = {phase: "GG" + "Bx" * 4 + "GG" + "xB" * 4 + "GG" for phase in range(4)}
+    kinds, expected, _, observed = await check_lost_header_patterns(
+        dut, "header_lost_bad_header_every_other_slot", patterns, 33, alternating="Bx")
+    checked = check_no_other_loss(observed, kinds, "Bx")
+    assert checked == 16 * len(patterns), f"port {PORT}: {checked} slots with a bad header or no cell"
+    dut._log.info(f"header_lost_bad_header_every_other_slot: header_lost in {len(expected)} slots")
+
+
+@cocotb.test()
+async def header_lost_single_slot_without_cell(dut):
+    """One slot without a cell between good headers, at every card phase and of every kind that the phase
+    allows (nothing sent, a framing cut, a link drop on word 0, on word 1 and on each later word before the
+    slot, and a link drop between cells), never raises header_lost."""
+    patterns = {}
+    for phase in range(4):
+        kinds = "xDn" + ("Z" if phase <= 2 else "") + ("W" + "C" * phase if phase else "")
+        patterns[phase] = "G" + "".join(symbol + "G" for symbol in kinds)
+    kinds, expected, words_cut, observed = await check_lost_header_patterns(
+        dut, "header_lost_single_slot_without_cell", patterns, 35)
+    assert words_cut == {(phase, word) for phase in range(1, 4) for word in range(1, phase + 1)}
+    inside = [slot for slot in expected if slot in kinds]
+    assert inside == [], f"port {PORT}: header_lost in slots {inside} of the patterns"
+    singles = sum(1 for slot, symbol in kinds.items() if symbol != "G")
+    assert singles == sum(len(pattern) // 2 for pattern in patterns.values()), f"{singles} slots without a cell"
+    dut._log.info(f"header_lost_single_slot_without_cell: {singles} single slots without a cell")
 
 
 @cocotb.test()
