@@ -829,8 +829,8 @@ async def check_lost_header_patterns(dut, name, patterns, seed, alternating=""):
     """Run the patterns and check framing pulses, present cells and header_lost against the run rule.
 
     With `alternating`, every run of those symbols after a good header must show header_lost first in the
-    link status of its third slot. Returns the symbol of each slot, the header_lost slots, the card phase and word of each C cut and the
-    observed outputs."""
+    link status of its third slot. Returns the symbol of each slot, the header_lost slots, the card phase
+    and word of each C cut and the observed outputs."""
     rng = random.Random(seed)
     cycles = 4 * (sum(len(pattern) + 4 for pattern in patterns.values()) + 8)
     watch = start_clock(dut, name, cycles + RESET_CYCLES)
@@ -962,8 +962,8 @@ async def header_lost_single_slot_without_cell(dut):
     slot, and a link drop between cells), never raises header_lost."""
     patterns = {}
     for phase in range(4):
-        kinds = "xDn" + ("Z" if phase <= 2 else "") + ("W" + "C" * phase if phase else "")
-        patterns[phase] = "G" + "".join(symbol + "G" for symbol in kinds)
+        symbols = "xDn" + ("Z" if phase <= 2 else "") + ("W" + "C" * phase if phase else "")
+        patterns[phase] = "G" + "".join(symbol + "G" for symbol in symbols)
     kinds, expected, words_cut, observed = await check_lost_header_patterns(
         dut, "header_lost_single_slot_without_cell", patterns, 35)
     assert words_cut == {(phase, word) for phase in range(1, 4) for word in range(1, phase + 1)}
