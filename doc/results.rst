@@ -20,8 +20,8 @@ Unit timing
      - Note
    * - link_rx
      - per port
-     - +393.3 ps
-     - 18,126
+     - +526.2 ps
+     - 18,106
      - ``timing-link_rx``
      -
    * - link_tx
@@ -280,7 +280,7 @@ Full-build synthesis
 
 Make decides what is rebuilt from each unit's RTL files and the synthesis steps (one Tcl file per step under ``syn/``). ``SYNTH_TOPS`` picks the builds and ``SYNTH_UNITS="UNIT..."`` builds and times only the named units, without the assembly. The 32-port build uses the ASAP7 register-file wrapper and its macros. You can run the 8-port build with ``-j2``. Run the 32-port build without ``-j``, because its largest steps take up to 4 GB each.
 
-At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on this RTL with +614.9 ps assembled over 591,795 cells. The run that gives the table rebuilt link_rx, the timing of the auction, credit and xbar, and the assembly, and kept the netlists of the other units, whose RTL is unchanged, from the run before it. With ``-j2`` it took 4.8 minutes and about 0.3 GB. From an empty build folder the 8-port build took 4.5 minutes and at most 0.5 GB on release 1.0's RTL.
+At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on this RTL with +533.1 ps assembled over 592,387 cells. The table gives a run from an empty build folder, which took 7.6 minutes with ``-j2`` and at most 0.5 GB beside a layout and other simulations. The cell counts of units whose RTL did not change moved by up to a few hundred between runs, and the slack of each unit with them, so the table gives the figures of this one run, and a run that keeps unit netlists from an earlier run can give another assembled slack.
 
 .. list-table::
    :header-rows: 1
@@ -293,10 +293,10 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on this RTL with +614.9 
      - With port buffers
    * - link_rx
      - 8
-     - 19,388
+     - 19,417
      - 1,183
-     - +919.6 ps
-     - +919.6 ps
+     - +973.8 ps
+     - +973.8 ps
    * - link_tx
      - 8
      - 11,742
@@ -317,10 +317,10 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on this RTL with +614.9 
      - +1,730.7 ps
    * - slot_ctl
      - 1
-     - 33,666
+     - 33,741
      - 505
-     - +1,294.4 ps
-     - +1,265.6 ps
+     - +1,276.6 ps
+     - +1,243.9 ps
    * - fence
      - 1
      - 390
@@ -329,22 +329,22 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on this RTL with +614.9 
      - +1,678.0 ps
    * - csr
      - 1
-     - 30,694
+     - 30,736
      - 1,653
-     - +1,089.8 ps
-     - +1,089.8 ps
+     - +1,140.7 ps
+     - +1,140.7 ps
    * - req_track
      - 1
-     - 43,913
+     - 43,936
      - 881
-     - +931.2 ps
-     - +931.2 ps
+     - +898.7 ps
+     - +898.7 ps
    * - weight
      - 1
-     - 30,621
-     - 4,151
-     - +956.0 ps
-     - +955.9 ps
+     - 30,851
+     - 4,175
+     - +984.3 ps
+     - +984.3 ps
    * - auction_value
      - 1
      - 22,292
@@ -365,48 +365,48 @@ At 8 ports, ``make synth SYNTH_TOPS=chx_top_8p`` passes on this RTL with +614.9 
      - +1,023.4 ps
    * - auction_increment
      - 1
-     - 6,069
-     - 1,758
+     - 6,046
+     - 1,761
      - +887.5 ps
      - +887.5 ps
    * - auction_assign
      - 1
      - 1,686
      - 1,002
-     - +1,245.6 ps
-     - +1,189.6 ps
+     - +1,195.8 ps
+     - +1,138.0 ps
    * - auction, around its stages
      - 1
-     - 26,863
-     - 1,233
+     - 26,774
+     - 1,234
      - +764.4 ps
      - +764.4 ps
    * - commit
      - 1
-     - 11,091
+     - 11,036
      - 1,997
-     - +1,379.9 ps
-     - +1,379.9 ps
+     - +1,370.1 ps
+     - +1,370.1 ps
    * - credit
      - 1
-     - 12,559
-     - 1,671
-     - +715.2 ps
-     - +715.2 ps
+     - 12,691
+     - 1,668
+     - +717.5 ps
+     - +717.5 ps
    * - paths between units (14 glue cells, 61 buffers)
      -
      -
      -
      -
-     - +614.9 ps
+     - +533.1 ps
    * - chx_top_8p, assembled
      -
-     - 591,795 in all
+     - 592,387 in all
      -
      -
-     - +614.9 ps
+     - +533.1 ps
 
-The assembled worst path runs between units, from slot_ctl's ``slot_answer_strobe`` into credit, whose timing model gives that input a setup time of 1,214.9 ps. The worst unit alone is credit. A second run with nothing changed rebuilds nothing.
+The assembled worst path runs between units, from slot_ctl's ``slot_answer_strobe`` into credit, whose timing model gives that input a setup time of 1,296.3 ps. The worst unit alone is credit. A second run with nothing changed rebuilds nothing.
 
 At 32 ports, ``make -k synth SYNTH_TOPS=chx_top_32p`` passed on release 1.0's RTL. From an empty build folder it took 75 minutes on one job (1 minute of elaboration, 27 of unit synthesis and 47 of timing), and its largest process took 4.0 GB, which was OpenROAD buffering the ports of weight. After the last changes of commit and the auction, the rebuild of those units, the glue and the assembly took 51 minutes and 3.1 GB, and the table gives that run.
 
@@ -545,7 +545,7 @@ Layout
 
 ``make pnr`` takes each unit alone through the OpenROAD flow on ASAP7 at the WC and BC corners, from one config (``syn/pnr/config.mk``) and one SDC. The unit table in ``syn/pnr/run.sh`` gives each unit's port count, core utilization, placement density, pin spacing and hold repair margin. ``make pnr PNR_UNITS=<unit>`` lays out one unit, and ``syn/pnr/report.py`` then reads its reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, or a missing report. Slack is in ps after routing and RC extraction with a propagated clock. Run time is the sum of the flow's stages and peak memory is that of its largest stage, both as ``report.py`` reads them from the flow's stage table.
 
-Every row was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL. The other units were laid out with six cores and up to three layouts at a time. link_rx was laid out with four cores beside a synthesis run and other simulations, with a load average of 8 to 23 on the machine's 8 cores, so its run time is not comparable with the others.
+Every row was laid out on the present SDC, whose minimum input delay is 20 ps, and on this RTL. The other units were laid out with six cores and up to three layouts at a time. link_rx was laid out with four cores beside other syntheses and simulations, with a load average of up to 23 on the machine's 8 cores. The kernel ended its first detailed routing for lack of memory, and the flow was run again from its global routing result, so its run time is the sum of the stages of both runs and is not comparable with the others.
 
 .. list-table::
    :header-rows: 1
@@ -564,15 +564,15 @@ Every row was laid out on the present SDC, whose minimum input delay is 20 ps, a
      - Peak memory (GB)
    * - link_rx
      - per port
-     - 22,564
-     - 3,246.0
-     - +563.6
-     - +25.7
-     - +1,031.9
-     - +12.8
+     - 22,964
+     - 3,290.5
+     - +504.9
+     - +6.7
+     - +993.0
+     - +7.5
      - 0
      - 0
-     - 129
+     - 71
      - 9.0
    * - link_tx
      - per port
@@ -742,13 +742,13 @@ At 8 ports xbar has 8,364 pins, which two tracks apart need a core of about 200 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 11.9 GB for csr (11,351 um2) and 14.4 GB for slot_ctl (14,533 um2), and with four threads 9.0 GB for link_rx (10,284 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than two to four threads on the same unit. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
+A unit is limited by the memory of detailed routing, which holds the most of any stage and grows with the core area. With six threads it took 6.1 GB for link_tx (5,764 um2 of core), 11.9 GB for csr (11,351 um2) and 14.4 GB for slot_ctl (14,533 um2), and with four threads 9.0 GB for link_rx (10,427 um2). Small cores need more per um2 (7.0 GB for weight at 4 ports, 3,112 um2, and 8.4 GB for xbar at 4 ports, 7,303 um2). Six threads took about 1 GB more than two to four threads on the same unit. Global routing held under 1.4 GB on every unit. Keep the layouts that run together within about 17 GB of the peaks in the table, and keep other large builds off the machine while they route, because the kernel ends the largest process when memory runs out.
 
 At 8 ports weight has 42,549 cells after clock tree synthesis on 11,746 um2 of core, and its global routing took 6 minutes and 1.3 GB. Its detailed routing would need about 11 GB, so weight is laid out at 4 ports.
 
 csr is laid out at 8 ports, because its 32,450 cells after synthesis are below the 40,000-cell limit, and its detailed routing took 21 minutes with six cores. The auction at 4 ports (7,662 um2 of core) routed in 17 minutes with six cores and 8.2 GB.
 
-The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,160 on 22,564 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 10,278 on 36,332 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
+The router's first pass leaves 0.2 to 0.3 violations per cell (link_rx 4,492 on 22,964 cells, link_tx 2,343 on 12,450, slot_ctl 12,390 on 37,975, credit 4,411 on 18,492, commit 3,403 on 14,069, and at 4 ports weight 2,531 on 11,397, req_track 3,464 on 16,014, xbar 3,904 on 21,082 and the auction 6,187 on 21,927, and csr 10,278 on 36,332 at 8 ports), mostly conflicts between the access wires of two pins of one multi-input cell, with M2 end-of-line keep-outs the largest group (``syn/pnr/first_pass_drc.tcl`` sorts them). Later passes repair them: slot_ctl went from 12,390 to 1,785, 1,006, 9 and 0 in five passes, 39 minutes of detailed routing with six cores. Cell padding and a higher M2 layer adjustment did not remove them on fence. A lower placement density or core utilization was not tried, because it enlarges the core and with it the router's memory, which limits the layouts more than their run time does.
 
 The unit SDC times every port against one clock leaf of the unit's own tree (520 ps maximum, 20 ps minimum input and -10 ps minimum output delay), which assumes a balanced chip-level clock tree. With 10 ps of hold uncertainty, the -10 ps output minimum lets a unit change an output 20 ps after its clock, which is the input minimum of the unit that receives it, so the hold budgets of two units meet. The fast-corner SIMPLE library is a newer release than the slow-corner one, and OpenSTA drops one arc per input of its XOR2, XNOR2 and half-adder cells (warning STA-1111). The dropped arc is the unconditioned one, and it lies between the two conditioned arcs that are timed at every point of its tables, so the BC figures are not affected.
 

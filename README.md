@@ -160,7 +160,7 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 
 | unit | 32 ports, `make timing` | layout, `make pnr` |
 |---|---|---|
-| link_rx, link_tx (per port) | +393.3 ps, +1,247.8 ps | both clean at both corners |
+| link_rx, link_tx (per port) | +526.2 ps, +1,247.8 ps | both clean at both corners |
 | xbar (one output) | +1,087.6 ps | clean at both corners (4 ports, hold repaired to 20 ps) |
 | slot_ctl | +513.0 ps | clean at both corners (8 ports) |
 | req_track | +477.8 ps, records in register-file macros | clean at both corners (4 ports) |
@@ -174,7 +174,7 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 
 `make pnr` lays out link_rx and link_tx per port, and the other units at 8 ports except xbar, req_track, weight and the auction, which pass 40,000 cells at 8 ports in the layout flow's own synthesis and are laid out at 4 ports (doc/results.rst, Layout sizes). A layout is clean when every net is routed, the router leaves no DRC violation and no setup or hold slack is negative at WC or BC. The unit SDC takes 20 ps as the minimum input delay, the earliest change that the output budget of a neighbouring unit allows, so the hold budgets of two units meet (doc/results.rst, Layout). Every unit in the table but the MC tracker is laid out on this SDC and on this RTL, and every layout is clean. The MC tracker has no layout. xbar, csr and the auction repair hold past zero by a margin in the unit table (20 ps for xbar, whose one output path moved by more than 5 ps between global and detailed routing, and 5 ps for the other two).
 
-On this RTL `make synth SYNTH_TOPS=chx_top_8p` passes with +614.9 ps assembled over 591,795 cells, with the worst path between units from slot_ctl into credit and the worst unit alone credit (+715.2 ps). The whole 32-port build passed `make synth` on release 1.0's RTL with +510.3 ps assembled over 4,123,839 cells, with the worst path inside the auction, and was not synthesized whole on a later RTL. Its units csr and the auction stages were synthesized and timed alone on the RTL before the link-drop change, unplaced, and each meets.
+On this RTL `make synth SYNTH_TOPS=chx_top_8p`, run from an empty build folder, passes with +533.1 ps assembled over 592,387 cells, with the worst path between units from slot_ctl into credit and the worst unit alone credit (+717.5 ps). The whole 32-port build passed `make synth` on release 1.0's RTL with +510.3 ps assembled over 4,123,839 cells, with the worst path inside the auction, and was not synthesized whole on a later RTL. Its units csr and the auction stages were synthesized and timed alone on the RTL before the link-drop change, unplaced, and each meets.
 
 ## Known issues
 
