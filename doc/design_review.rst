@@ -117,7 +117,7 @@ Second review
      - Port 3 keeps link_up and start-of-cell but every header fails CRC-16. It never goes DOWN, its write-offs restore its estimates, and it keeps winning outputs. The same holds for a card whose every cell is cut before its slot, by a framing error or by a one-cycle drop of ``pcs_rx_link_up`` outside cycle ``4s - 1``, because no header of the port is ever read. A card that alternates such slots with slots in which no cell enters, for example with a link drop on word 0 of one cell and on word 1 of the next, or with a bad header every other slot and no cell between, stays in matchings past the 8 slots of use case 3 unless a slot without a cell counts as a lost header.
      - High
      - Three lost headers in a row send the port to DOWN. A lost header is a cell with a header error or a slot in which no cell entered, whether its cell was discarded, by a framing error or by ``pcs_rx_link_up`` low, or never started. A card that delivers no good header therefore goes DOWN at the third such slot, whatever the mix. A good header ends the run, also on a cell cut late. Commit applies the fence mask to finished matchings.
-     - ``dv/unit/link_rx::header_lost``, ``::header_lost_discarded``, ``::header_lost_link_cut`` (a link drop on every word that cuts before the slot at card phases 1 to 3, alone and in runs with framing cuts and header errors), ``::header_lost_late_cut_then_empty``, ``::link_cut_window``, ``dv/unit/fence::every_transition``, ``dv/tests/test_top_fence.py::port_failure_bad_headers``, ``dv/tests/test_top_discard.py`` (every cell cut after word 0 or by a stray start-of-cell, ``every_cell_cut_by_link_phase1`` to ``_phase3`` with a one-cycle link drop on word 1 at card phases 1 to 3, and mixed runs). ``header_lost_link_cut`` fails on the RTL before a link-drop cut counted as a lost header. Every link_rx unit case passes on the synthesized link_rx netlist of this RTL (``make gate-test-port``, 18 of 18), and the unit cases and the 8-port cases of ``test_top_discard`` pass in ``make test``
+     - ``dv/unit/link_rx::header_lost``, ``::header_lost_discarded``, ``::header_lost_link_cut`` (a link drop on every word that cuts before the slot at card phases 1 to 3, alone and in runs with framing cuts and header errors), ``::header_lost_late_cut_then_empty``, ``::header_lost_alternating_link_drops``, ``::header_lost_bad_header_every_other_slot``, ``::header_lost_single_slot_without_cell``, ``::link_cut_window``, ``dv/unit/fence::every_transition``, ``dv/tests/test_top_fence.py::port_failure_bad_headers``, ``::port_failure_headers_between_silence``, ``::port_failure_cuts_between_silence``, ``dv/tests/test_top_discard.py`` (every cell cut after word 0 or by a stray start-of-cell, ``every_cell_cut_by_link_phase1`` to ``_phase3`` with a one-cycle link drop on word 1 at card phases 1 to 3, ``link_drops_word0_then_word1_*`` and ``link_drops_word1_then_word0_*`` with drops on word 0 and word 1 in turn at phases 1 and 2 and at L = 40, and mixed runs), ``dv/tests/test_top_down_rule.py::bad_headers_between_empty_slots_take_port_down`` (every card phase, either slot first) and ``::empty_slot_between_good_headers``. The cases of drops on word 0 and word 1 in turn and of bad headers between empty slots fail on the RTL before a slot without a cell counted as a lost header, and pass in ``make test`` with the other unit cases and 8-port cases named here
    * - SR-5
      - At L = 64 the commit of tx slot t+1 writes answer slot t+65 while answer slot t+1 is still unread, so a 64-entry history overwrites a live grant.
      - High

@@ -766,31 +766,31 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
      - Result
      - Target
    * - The 8-port netlist of this RTL, from unknown state in Icarus: valid and start-of-cell on every port, the APB ready and error, the interrupt and the trace valid known in the last 8 of 16 reset cycles and in each of 400 cycles after release
-     - passed, and the run without reset showed unknown outputs first. 13.6 minutes and 6.3 GB, with a load average of 14 to 16.5 on the machine's 8 cores
+     - passed, and the run without reset showed unknown outputs first. 11.9 minutes and 6.6 GB, beside a layout and other simulations
      - ``make gate-reset``
    * - ``ports_come_up`` on the same netlist in Verilator
-     - passed: every port DOWN without the admin enable and UP in slot 323, 19 slots after it. 6.2 us simulated in 26.5 s
+     - passed: every port DOWN without the admin enable and UP in slot 323, 19 slots after it. 6.2 us simulated in 22.4 s
      - ``make gate-test``
    * - ``no_data_without_admin_enable``
-     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 12.7 s
+     - passed: no grant and no data cell with every port disabled. 3.2 us simulated in 11.7 s
      - ``make gate-test``
    * - ``forwarding_and_accounting``
-     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3, each delivered once to its own output, with the accounting held at slot 2,160. 18.0 us simulated in 69.8 s
+     - passed: every port UP in slot 22, and 4,745 data cells at load 0.3, each delivered once to its own output, with the accounting held at slot 2,160. 18.0 us simulated in 68.8 s
      - ``make gate-test``
    * - ``shortest_loop_latency``
-     - passed: at L = 2 with the cards at phases 0 to 2, all 3,872 offered cells delivered with the accounting held. 7.9 us simulated in 34.6 s
+     - passed: at L = 2 with the cards at phases 0 to 2, all 3,872 offered cells delivered with the accounting held. 7.9 us simulated in 27.0 s
      - ``make gate-test``
    * - ``longest_loop_latency``
-     - passed: at L = 64 with the cards at every phase, all 3,872 offered cells delivered with the accounting held. 9.0 us simulated in 30.7 s
+     - passed: at L = 64 with the cards at every phase, all 3,872 offered cells delivered with the accounting held. 9.0 us simulated in 31.6 s
      - ``make gate-test``
    * - ``credit_with_egress_held``
-     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.6 us simulated in 12.8 s
+     - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.6 us simulated in 12.1 s
      - ``make gate-test``
    * - link_rx and link_tx unit tests on their own synthesized netlists in Verilator
      - 18 of 18 and 5 of 5 passed. 17.4 minutes with a load average of 12 to 20 on the machine's 8 cores, and 0.1 GB for each synthesis (the memory of the Verilator builds was not measured)
      - ``make gate-test-port``
 
-The six ``make gate-test`` cases took 34.9 minutes from an empty build folder, almost all of it to build the twelve unit libraries two at a time, and at most 1.6 GB in one process. The machine's load average was 12 to 23 on its 8 cores throughout, so the times are longer than on an idle machine. Verilator gives 18 UNOPTFLAT warnings on the glue and link_rx netlists and no error.
+The twelve unit libraries of ``make gate-test`` are built two at a time, and they take nearly all of its time. On this RTL the run was stopped once, to free memory for a layout, and run again on the libraries that the first run had built, so its 8.7 minutes and 1.1 GB do not include every library build. Verilator gave 18 UNOPTFLAT warnings on the glue and link_rx netlists in that run and no error.
 
 Scheduler findings
 ------------------
@@ -802,8 +802,8 @@ Occupancy misses its target of 1.5 times the max-weight reference at every load.
 Figures on this RTL
 -------------------
 
-This RTL differs from the one before it only in link_rx, which counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it (the link-drop change). ``make synth SYNTH_TOPS=chx_top_8p``, ``make pnr PNR_UNITS=link_rx``, ``make gate-reset``, ``make gate-test``, ``make gate-test-port``, ``make timing-link_rx`` and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage) were run on this RTL.
+This RTL differs from the one before it only in link_rx, which counts every slot without a cell in the run of lost headers. ``make synth SYNTH_TOPS=chx_top_8p`` from an empty build folder, ``make pnr PNR_UNITS=link_rx``, ``make gate-reset``, ``make gate-test``, ``make gate-test-port``, ``make timing-link_rx`` and ``bash .ci/run`` on a clean clone (lint, elab, test, formal, mutants and coverage) were run on this RTL.
 
-These were run on the RTL before the link-drop change, in which no other unit differs: ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every other unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced) and ``make model``. ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
+These were run on link_rx's RTL of one or two changes before, in which no other unit differs: ``make timing-commit8`` and ``make timing-commit32`` (commit with two matchings in flight), ``make timing-auction8`` and ``make timing-auction-stages`` (auction with its stage reset), ``make timing-mc_track8``, the layout of every other unit in the layout flow (``make pnr``), the 32-port unit netlists of csr and the auction stages (``make synth SYNTH_TOPS=chx_top_32p SYNTH_UNITS="auction csr"``, timed alone, unplaced) and ``make model``. ``make timing-mc_track32`` was run on the MC tracker's RTL before its last change, which gave each input its own copy of the fence masks.
 
-These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` other than ``test_top_errors[8-bad_links]``, the 8-port cases of ``test_top_fence`` and the 32-port cases of ``test_top_discard``, ``test_top_down_rule`` and ``test_top_voq_limit``, which ran on the RTL before the link-drop change, the whole 32-port ``make synth``, and the unit timing rows of credit, csr and the other units whose RTL did not change. ``make timing-auction32`` has never given a figure, because both runs were ended by the kernel for lack of memory.
+These stand as measured on release 1.0's RTL: ``make test-sched-long`` at loads 0.90 and 0.98 (load 0.95 runs in ``make test``), the long cases of ``make test-full`` that the README does not name as run on a later RTL, the whole 32-port ``make synth``, and the unit timing rows of credit, csr and the other units whose RTL did not change.

@@ -78,7 +78,7 @@ The simulators make public only the top module and the signals listed in `dv/tb/
 
 Sustained figures are from the 8-port top on the diagonal pattern, in which each input i receives a cell in a slot with probability equal to the load, two thirds of them for output i and one third for output i + 1 (mod NPORTS), all in the high class. They were taken with loop latency 3, seed 1, 2,000 warm-up and 20,000 measured slots, and `EPSILON` at 0x00010080 (fraction mode, eps_shift 8), which is its reset value.
 
-Not every figure is of the present RTL. The present RTL differs from the one before it only in link_rx, which now counts a slot as a lost header when the link drop discarded its cell, and no longer when only the late cut of the cell before fell in it. The rows that name `make test` were taken in `bash .ci/run` on a clean clone of this RTL, and the 32-port link-drop cases of `test_top_down_rule` and `test_top_framing` ran on it too. The 32-port cases of `test_top_discard`, the other 32-port cases of `test_top_down_rule` and the bad links figures were taken on the first form of the change, which differs from it only in a slot without a cell after a cell cut late, and the 32-port cases of `test_top_voq_limit` on the RTL before the change. The port failure figures and every case of `test_top_fence` and `test_top_errors` at both sizes were taken on the first form too. The `make test-sched-long` rows, the credit wrap row and the other 32-port figures of `make test-full`, other than the MC tracker's, are of release 1.0's RTL, with its one-slot commit. `test_top_sched_sustained[0.95]` (`make test`) gave 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model).
+Not every figure is of the present RTL. The present RTL differs from the one before it only in link_rx, which now counts every slot without a cell in the run of lost headers. The rows that name `make test` were taken in `bash .ci/run` on a clean clone of this RTL. The long cases `test_top_errors[8-bad_links]`, `test_top_fence[8-port_failure_link_down]` and `[8-port_failure_bad_headers]`, and at 32 ports every case of `test_top_discard`, `test_top_down_rule`, `test_top_framing`, `test_top_errors`, `test_top_loop` and `test_top_reset`, the six older cases of `test_top_fence` and `test_top_sched_readmission[32]` ran on this RTL too, with the link_rx bound checker before it judged each header from the pins, and the 32-port cases of `test_top_framing` with that test's expected fence entries before they counted a slot without a cell. The 32-port cases of `test_top_voq_limit` are of link_rx's RTL of two changes before. The `make test-sched-long` rows, the credit wrap row and the other 32-port figures of `make test-full`, other than the MC tracker's, are of release 1.0's RTL, with its one-slot commit. `test_top_sched_sustained[0.95]` (`make test`) gave 151,976 of 152,017 cells carried (99.97%) and a mean occupancy of 186.8 cells against the max-weight reference's 69.3 (2.69 times), on commit's RTL before its last restructure of the first-grant requests, which leaves every grant as it was (commit's unit test compares every grant with the model).
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
@@ -92,10 +92,11 @@ Not every figure is of the present RTL. The present RTL differs from the one bef
 | All weights equal for 10,000 slots | converged matchings, Lemma 2 on each, even service | 10,000 of 10,000 converged and checked, each pair granted exactly 4 times in every 32-slot window | `make test` (`test_top_sched[all_weights_equal]`) |
 | Bad links, load 0.8 | within 2% of error-free | 8 ports: 25,361 against 25,417 cells carried (0.22% less, 68 headers corrupted, 614 reports dropped); 32 ports: 20,218 against 20,287 (0.34% less, 52 headers corrupted, 478 reports dropped); every port UP throughout on both | `make test-full` (`test_top_errors[8-bad_links]`, `test_top_errors[32-bad_links]`) |
 | Credit counters wrapping with credit returns lost | credit recovers after the wrap | passed: every input sent 67,000 cells to its output through the 16-bit wrap with 1 uplink and 1 downlink header in 200 corrupted, all 536,000 cells accounted for, Lemma 2 held on all 68,177 converged of 68,504 matchings, and with the egress held each output then took exactly its limit of 16 | `make test-full` (`test_top_sched[credit_wrap_lost_returns]`) |
-| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,980 against 7,973 cells (link down, no loss); 32 ports: 9,796 against 9,789 (link down), 9,738 against 9,789 (bad headers, 0.52% less) and 9,746 against 9,789 (silent link, 0.44% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`, `[32-port_failure_silent_link]`) |
+| Port failure, other ports' throughput | under 1% loss | 8 ports: 7,980 against 7,973 cells (link down, no loss), 7,969 (bad headers, 0.05% less), 7,974 (silent link) and 7,980 (bad headers or link cuts between slots without a cell); 32 ports: 9,796 against 9,789 (link down), 9,738 against 9,789 (bad headers, 0.52% less) and 9,746 against 9,789 (silent link, 0.44% less) | `make test-full` (`test_top_fence[8-port_failure_link_down]`, `[8-port_failure_bad_headers]`, `[32-port_failure_link_down]`, `[32-port_failure_bad_headers]`, `[32-port_failure_silent_link]`), `make test` (`[8-port_failure_silent_link]`, `[8-port_failure_headers_between_silence]`, `[8-port_failure_cuts_between_silence]`) |
 | Port readmission under load, 32 ports, L = 40 | no stale grants after readmission | passed: no grant to or from the readmitted port finds its VOQ empty, with reclaimed grants whose cells the card served kept charged | `make test-full` (`test_top_fence[32-readmission_waits_for_grants]`) |
 | Port whose every cell is discarded (cut after word 0, by a stray start-of-cell ahead of its slot, or by `pcs_rx_link_up` low on word 1 at card phases 1, 2 and 3), load 0.8, L = 8 | leaves every matching within 8 slots, readmitted after one report round with no stale grants | 8 ports: DOWN from the third cut slot (f + 2), RESYNC one slot after whole cells return and UP one 16-slot report round later, no grant answered idle after readmission, the other ports carried 440 cells against 432 in a run without the fault (framing cuts) and 438, 447 and 438 against 437, 447 and 438 (link cuts at phases 1, 2 and 3, `FRAMING_ERRORS` unchanged); 32 ports passed, UP one report round and one slot after RESYNC where the round ends on report B | `make test` (`test_top_discard[8-*]`), `make test-full` (`[32-*]`) |
-| Three lost headers (header errors and discarded cells in any order, every card phase) against two | three in a row take the port DOWN in the header of the third one's slot and out of every matching, and two before a good header never do | passed on both builds, 12 patterns of three and six of two; with use case 2's error rates plus a stray start-of-cell and a cut cell at one in 1,000 slots on every port, no port left UP over 10,000 slots at 8 ports (87 header, 82 stray and 83 cut faults, 1,523 reports dropped) and 2,500 at 32 ports | `make test` (`test_top_down_rule[8-*]`), `make test-full` (`[32-*]`) |
+| Port that delivers no good header and puts a slot without a cell between its lost ones (`pcs_rx_link_up` low on word 0 of one cell and on word 1 of the next at card phases 1 and 2, either first, or a header failing CRC-16 every other slot with no cell between at every card phase, either first), load 0.8, L = 8 and 40 | leaves every matching within 8 slots, no cell to or from it afterwards, readmitted after one report round with no stale grants, other ports under 1% loss | 8 ports: DOWN at f + 2 in every case, in no matching after f + 7 and no cell after tx slot f + 3, UP 12 to 16 slots after RESYNC, no grant answered empty; the other ports carried 312 to 580 cells against 312 to 578 without the fault (link drops) and at least their cells without the fault (bad headers). 32 ports: DOWN at f + 2, in no matching after f + 6, UP 33 slots after RESYNC. On the RTL before a slot without a cell counted, the same stimulus gave DOWN at f + 4 or f + 5 and matchings up to f + 10 | `make test` (`test_top_discard[8-link_drops_*]`, `test_top_down_rule[8-bad_headers_between_empty_slots_take_port_down]`, `test_top_fence[8-port_failure_headers_between_silence]`, `[8-port_failure_cuts_between_silence]`), `make test-full` (`test_top_discard[32-link_drops_*]`, `test_top_down_rule[32-bad_headers_between_empty_slots_take_port_down]`) |
+| Three lost headers (header errors, discarded cells and slots without a cell in any order, every card phase) against two | three in a row take the port DOWN in the header of the third one's slot and out of every matching, and two before a good header never do | passed on both builds, 12 patterns of three (four with a slot without a cell) and seven of two; with use case 2's error rates plus a stray start-of-cell and a cut cell at one in 1,000 slots on every port, no port left UP over 10,000 slots at 8 ports (87 header, 82 stray and 83 cut faults, 1,523 reports dropped) and 2,500 at 32 ports | `make test` (`test_top_down_rule[8-*]`), `make test-full` (`[32-*]`) |
 | Runs of lost headers with link drops (`pcs_rx_link_up` low on word 1 of a cell before its slot, mixed with framing cuts and header errors in every order, low in cycle 4s - 1, or low on a cell after its slot began, at every card phase) | three in a row take the port DOWN in the header of the third one's slot and a drop in cycle 4s - 1 in that slot's, and fewer than three before a good header never do; the port leaves every matching within 8 slots and is readmitted after one report round with no stale grants | passed on both builds with the DOWN and RESYNC slots that the receive model gives for the pins recorded at the top: 26 runs of three (19 orders, 3 with slots without a cell, 4 cleared by a good header cut late), 4 runs after a good header cut late and a slot without a cell, 19 drops in cycle 4s - 1, and 160 runs of two or broken runs at 8 ports (320 at 32); a port of each phase whose every cell was cut for 60 to 120 slots went DOWN at f + 2 (at f by the link rule at phase 0) and UP one report round after RESYNC (16 slots at 8 ports, 33 at 32); `FRAMING_ERRORS` counted the framing cuts alone | `make test` (`test_top_down_rule[8-link_*]`, `[8-late_cut_then_no_cell]`), `make test-full` (`[32-link_*]`, `[32-late_cut_then_no_cell]`) |
 | A PCS flag on word 1 or 2 of a cell cut late | counted in `PCS_ERRORS` | passed at 8 ports for card phases 0 and 1, and in the link_rx unit test at every flagged word | `make test` (`test_top_discard[8-pcs_flag_before_late_cut]`, `dv/unit/link_rx`) |
 | `VOQ_LIMIT` lowered below held estimates with grants in flight, around reports A and B, with write-offs, under load and raised and lowered again | no assertion, held Q kept until the next report, clamped reports counted in `PROTOCOL_ERRORS`, grants within the clamped occupancy | passed, 5 cases on both builds | `make test` (`test_top_voq_limit[8-*]`), `make test-full` (`[32-*]`) |
@@ -212,6 +213,10 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - The top-level tests cannot show that `pcs_rx_link_up` low in cycle 4s - 1 clears the run of lost headers, because that drop takes the port DOWN by itself and the two good headers that RESYNC needs clear the run as well, so the clear is left to the link_rx unit test (found by reasoning).
 - A cell with a bad header that `pcs_rx_link_up` low cuts after its slot began counts in no receive error counter, because a late cut is never a header error and a link cut is no framing error. In a granted slot it counts in `HEADER_LOSSES`, but without a grant it is dropped without a count (found by a link_rx unit probe).
 - The readmission check of the fence tests (`check_readmission`) leaves `LINK_CUT` and `FRAMING_CUT` out of the faults that destroy a report, so a case that cut cells after RESYNC would wait for reports its card could not deliver and fail falsely (found by reading).
+- A card that leaves out word 0 of every other cell and sends the rest whole stays UP and is never marked DEGRADED, although half its cells are lost, because a slot without a cell takes no place in the error window and one such slot between good headers never makes a run of three lost headers (found by a link_rx unit probe at card phase 1 over 2,400 slots, not tested at the top). A granted slot of such a card counts in `EMPTY_SLOTS`.
+- The two new 32-port port failures of `test_top_fence` (`[32-port_failure_headers_between_silence]`, `[32-port_failure_cuts_between_silence]`) have not been run, and the 32-port cases of drops on word 0 and word 1 in turn and of bad headers between empty slots ran with the link_rx bound checker before it judged each header from the pins.
+- `test_top_down_rule[*-bad_headers_between_empty_slots_take_port_down]` checks the other ports' loss against a run without the fault, but the faulted run carries up to 15% more there, because no cell waits for the DOWN port, so only a large loss would fail it.
+- The framing checks count a slot whose cell the link or a silent card lost as a slot without a cell, but no framing case sends such a slot, so that path of the check has not run.
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs.
 - The credit proof assumes that no card moves its freed count back, so a lower count is checked in simulation only (`test_top_precedence[8-freed_count_moves_back]`).
 - The slot_ctl in-flight counter proof covers L = 2 to 8 only, because an L-independent invariant left the induction undecided.
