@@ -134,10 +134,10 @@ Unit timing
      -
    * - auction
      - 32 ports, whole unit
-     - not measured
-     -
+     - -2,740.9 ps
+     - 707,254
      - ``timing-auction32``
-     - a run takes more than 95 minutes and 4 GB
+     - missed
 
 req_track
 ~~~~~~~~~
@@ -262,11 +262,11 @@ In the one-subtractor forms the subtraction lies after the runner-up select and 
 
 The stage flags take the active-low asynchronous reset: the bidder flags of stages 2 and 3, the stage 3 candidate select and assignment copy, the stage 4 winner, bid, saturation, keep and weight-select flags and scheduled mask, and the context, converged and assigned flags of the held matching. Their data registers are not reset, because a flag qualifies each of them. ASAP7 has one reset flop (DFFASRHQNx1), in a single drive strength. Its setup time is 34.5 ps at the stage 3 endpoint below, where the plain flops at the other endpoints show 14 to 26 ps.
 
-At 32 ports every stage meets (``timing-auction-stages``). Stage 1 gives +40.9 ps, on a path from a partial minimum of the side tree through its last levels into the renormalization price register. Stage 2 gives +48.8 ps, on a path from a group's key flop through the group compare, the candidate select and the prefix into an increment register, with 0.64 ns of wire buffers. Stage 3 gives +188.1 ps, on a path from a take-own select flop through the candidate select and the pair compare into a weight-select flag, which is a reset flop. Stage 4 has no stage flop of its own in the wrapper and gives +212.2 ps. The paths of stages 1 and 2 touch no reset flop, so their change from the committed form's figures in the table comes from placement. Note that the wrapper's operand flops have no reset, so a stage 3 path that starts at a take-own or bidder flag is timed from a plain flop. In the unit those flags are reset flops, which only the whole-unit run (``timing-auction32``) times. The 8-port auction meets with +101.6 ps (``timing-auction8``), on a path from a stage 1 price copy through the value compare into a stage 2 group register, with about 0.6 ns of wire buffers.
+At 32 ports every stage meets (``timing-auction-stages``). Stage 1 gives +40.9 ps, on a path from a partial minimum of the side tree through its last levels into the renormalization price register. Stage 2 gives +48.8 ps, on a path from a group's key flop through the group compare, the candidate select and the prefix into an increment register, with 0.64 ns of wire buffers. Stage 3 gives +188.1 ps, on a path from a take-own select flop through the candidate select and the pair compare into a weight-select flag, which is a reset flop. Stage 4 has no stage flop of its own in the wrapper and gives +212.2 ps. The paths of stages 1 and 2 touch no reset flop, so their change from the committed form's figures in the table comes from placement. Note that the wrapper's operand flops have no reset, so a stage 3 path that starts at a take-own or bidder flag is timed from a plain flop. In the unit those flags are reset flops, which only the whole-unit run (``timing-auction32``, below) times. The 8-port auction meets with +101.6 ps (``timing-auction8``), on a path from a stage 1 price copy through the value compare into a stage 2 group register, with about 0.6 ns of wire buffers.
 
 Stage 3 cuts its pair compare into groups of five bits with kept carry terms, because synthesis maps the whole compare as a chain of eight OAI221 gates, and that form misses by 98.3 ps. ``key_less`` is kept in its written form, because a rewrite through a shared unsigned compare, which gives the same function, takes the 8-port auction to -128.9 ps on a stage 1 path (``timing-auction8``).
 
-The whole 32-port auction has not been timed. A ``timing-auction32`` run on the RTL before the stage flags were reset was ended by the kernel for lack of memory after 93 minutes, in ABC's mapping of 1,178,645 cells at 3.8 GB, while other large runs shared the machine.
+The whole 32-port auction misses by 2,740.9 ps over 707,254 cells and 96,335 flops (``timing-auction32``), with a total negative slack of 16,470 ns. Its synthesis took 35 minutes and the placement, buffering and timing 33 minutes and 4.3 GB, and global buffering added 150,493 buffers for 18,400 slew and 5,481 capacitance violations. The run kept no flop names, so its worst path (138 lines of report) is not named here. The timing step was stopped once to free memory for a layout and run again alone on the same netlist. Each stage meets alone in its wrapper, so the miss lies in what the wrapper leaves out (the wire between the stages, the reset flops and the contexts' held state), but which of these sets the path was not found. This is a first figure, and the unit has not been changed for it.
 
 weight
 ~~~~~~
@@ -787,7 +787,7 @@ The flops of the netlist are simulated with ``dv/gate/chx_asap7_flops.v``, nonbl
      - passed: every output took 5 and 3 cells of its two classes with the egress held, and all 256 cells were delivered once it drained. 3.6 us simulated in 12.1 s
      - ``make gate-test``
    * - link_rx and link_tx unit tests on their own synthesized netlists in Verilator
-     - 18 of 18 and 5 of 5 passed. 17.4 minutes with a load average of 12 to 20 on the machine's 8 cores, and 0.1 GB for each synthesis (the memory of the Verilator builds was not measured)
+     - 21 of 21 and 5 of 5 passed. 7.7 minutes and at most 2.6 GB in one process, beside a CI run
      - ``make gate-test-port``
 
 The twelve unit libraries of ``make gate-test`` are built two at a time, and they take nearly all of its time. On this RTL the run was stopped once, to free memory for a layout, and run again on the libraries that the first run had built, so its 8.7 minutes and 1.1 GB do not include every library build. Verilator gave 18 UNOPTFLAT warnings on the glue and link_rx netlists in that run and no error.

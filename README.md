@@ -139,7 +139,7 @@ Not every figure is of the present RTL. The present RTL differs from the one bef
 | Consecutive matchings on the last credit of an output class and on the last cell of a VOQ | the second matching's edge dropped, no grant past the credit limit, no second grant, no empty slot | 8 ports: passed, 16 and 14 cases of each kind; a copy of commit whose flags always take the form for no grant of the matching before fails both (its credit and commit checkers fire). 32 ports not run | `make test` (`test_top_commit_overlap[8-*]`) |
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
-| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 57 rows on this RTL: 56 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). Row 81 was drawn on link_rx's flag of discarded cells, and the row of the line it replaced left the table | `make mutants` |
+| Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 57 rows on this RTL: 56 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). The row of link_rx's old flag of discarded cells left the table with its line, and a row drawn on the new run of lost headers took its number, 81, because the draw numbers a row one above the highest in the table | `make mutants` |
 | Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the link-drop change: 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; link_rx, commit and the MC tracker 100%); every cover property and functional bin hit; 835 s with 8 jobs | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 16 planted faults of `dv/formal/faults.txt` give a counterexample.
@@ -157,7 +157,7 @@ The slot_ctl proof keeps a reference table with one row per answer slot, written
 
 ## Timing, synthesis and layout
 
-Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every unit meets but commit and the MC tracker. `doc/results.rst` gives each unit's figure, the synthesis of both builds, the layouts and the gate-level checks.
+Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every unit meets but commit, the MC tracker and the auction as a whole unit. `doc/results.rst` gives each unit's figure, the synthesis of both builds, the layouts and the gate-level checks.
 
 | unit | 32 ports, `make timing` | layout, `make pnr` |
 |---|---|---|
@@ -166,7 +166,7 @@ Every unit meets 2,083 ps at the slow ASAP7 corner at 8 ports. At 32 ports every
 | slot_ctl | +513.0 ps | clean at both corners (8 ports) |
 | req_track | +477.8 ps, records in register-file macros | clean at both corners (4 ports) |
 | weight | +448.7 ps | clean at both corners (4 ports) |
-| auction | stages 1 to 4 +40.9, +48.8, +188.1 and +212.2 ps (`make timing-auction-stages`), the whole unit not timed | clean at both corners (4 ports) |
+| auction | -2,740.9 ps, missed (`make timing-auction32`); stages 1 to 4 alone +40.9, +48.8, +188.1 and +212.2 ps (`make timing-auction-stages`) | clean at both corners (4 ports) |
 | commit | -1,068.1 ps, missed (+925.7 ps at 8 ports) | clean at both corners (8 ports) |
 | mc_track | -1,643.3 ps, missed, on the RTL before its last change (+271.7 ps at 8 ports) | not laid out |
 | credit | +440.5 ps | clean at both corners (8 ports) |
@@ -186,8 +186,8 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - The MC tracker has no layout, because it is not yet in the top.
 - The MC tracker misses 2,083 ps at 32 ports by 1,643.3 ps (`make timing-mc_track32`, on its RTL before the last change), because the activation choice, the 64-way group select, the class choice and the group-table read select share one cycle.
 - The whole 32-port build was last synthesized (`make synth SYNTH_TOPS=chx_top_32p`) on release 1.0's RTL, because its run on this RTL, which had taken over two hours beside other runs, had not finished when these figures were written.
-- The whole 32-port auction (`make timing-auction32`) has not been timed, because both runs were ended by the kernel for lack of memory beside other builds (a run takes over 95 minutes and 4 GB).
-- The auction stage figures time the take-own and bidder flags as plain flops in the stage wrapper, where the unit now has reset flops, so only the whole-unit run would show their cost.
+- The 32-port auction misses 2,083 ps as a whole unit by 2,740.9 ps over 707,254 cells (`make timing-auction32`), where each of its four stages meets alone in a wrapper that gives every stage input its own flop (`make timing-auction-stages`). The path was not named, because the run did not keep flop names, and the auction has not been changed for it yet (doc/results.rst, auction).
+- The auction stage figures time the take-own and bidder flags as plain flops in the stage wrapper, where the unit now has reset flops, so their cost shows only in the whole-unit run, whose worst path was not named.
 - Occupancy misses 1.5 times the max-weight reference at loads 0.90 and 0.95 (`make test-sched-long`), because the loop's delay alone costs more than that. `test_top_sched_occupancy` is a known failure.
 - Occupancy at load 0.98 is 950.7 cells (`make test-sched-long`), 5.54 times the max-weight reference, because of the auction. A max-weight matcher with the same loop delays holds 252.8 cells there, 1.47 times the reference and inside the target. In the occupancy study (`dv/model/BUDGET.txt`) the 0.98 occupancy was still rising at the end of the run, so the figure is that of a 20,000-slot run and not a steady state.
 - The sustained figures are not checked on the requirements' workload, the non-uniform pattern of the reference paper's simulations, because the paper does not give its arrival matrix. They are taken on the diagonal pattern instead.
