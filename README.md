@@ -50,7 +50,7 @@ make lint elab test formal mutants coverage
 
 `bash .ci/run` installs the Python packages (cocotb 2.1, cocotb-coverage, NumPy, SciPy, pytest, pytest-xdist) and runs that command. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, OpenSTA, OpenROAD and Verible must be on the PATH. The test plan's functional cover points are sampled at the top's ports with cocotb-coverage (`dv/tb/funcov.py`): cell fate by reason, a report and a grant of one VOQ as its grant count wraps, every fence transition under traffic, credit at zero and back at its limit per class, both epsilon modes, converged and unconverged matchings, and each reset case. The SystemVerilog cover properties of `rtl/coverage` stay beside them.
 
-On a clean clone of this RTL with an empty HOME, on the 8-core machine with a 32-port synthesis and other simulations running beside it, `bash .ci/run` ran `make lint` in 327 s, `make elab` in 195 s, `make test` in 1,649 s (348 passed, 1 known failure: `occupancy[0.95]`), `make formal` in 160 s and `make mutants` in 1,207 s (57 of 57 rows pass, one waived on an equivalence proof). `make coverage` was still running when these figures were written, so its last result is the one below, on the RTL before the link-drop change. This misses the half-hour aim. The 32-port simulator build took 286 s in Verilator and 979 s of C++ with four jobs on that loaded machine (161 s and 400 s on an idle one). `dv/tb/runner.py` caps GCC's alias queries per load, which keeps the 32-port top's largest C++ file from binding that build, and commit's unit test builds at 8 and 32 ports in each of its planted-fault runs.
+On a clean clone of this RTL with an empty HOME, on the 8-core machine with other simulations and gate-level runs beside it, `bash .ci/run` passed in 73.7 minutes: `make lint` in 425 s, `make elab` in 251 s, `make test` in 1,421 s (361 passed, 1 known failure: `occupancy[0.95]`), `make formal` in 122 s, `make mutants` in 849 s (57 of 57 rows pass, one waived on an equivalence proof) and `make coverage` in 1,348 s. This misses the half-hour aim. The 32-port simulator build took 224 s in Verilator and 854 s of C++ with four jobs on that machine (161 s and 400 s on an idle one). `dv/tb/runner.py` caps GCC's alias queries per load, which keeps the 32-port top's largest C++ file from binding that build, and commit's unit test builds at 8 and 32 ports in each of its planted-fault runs.
 
 The simulators make public only the top module and the signals listed in `dv/tb/public.vlt`, so a test that reaches a signal below the top must add it there. `make test` ends by printing each build's Verilator and C++ times. `dv/formal/run.sh` runs the proofs and the planted faults of the proofs at the same time, up to half the core count, each with its own time limit.
 
@@ -140,7 +140,7 @@ Not every figure is of the present RTL. The present RTL differs from the one bef
 | Loop messages model, one VOQ, L = 2, count modulus 4 | no error, under 5 minutes | 69,056 states, no error, every cover point reached, 36 to 69 s depending on the machine's load | `make model` |
 | Tracker event pipeline model, one port, two VOQs | no error, under 5 minutes | 447,552 states (depth 3) and 122,368 states (depth 2), no error, every cover point reached | `make model` |
 | Planted faults (deliberate test bugs, each on a copy of the RTL) | every row caught, at most two survivors waived on an equivalence proof | 57 rows on this RTL: 56 caught and one waived (an MC tracker slice widened past a narrower target, proved equal by eqy at 8 and 32 ports). The row of link_rx's old flag of discarded cells left the table with its line, and a row drawn on the new run of lost headers took its number, 81, because the draw numbers a row one above the highest in the table | `make mutants` |
-| Line and branch coverage, cover points | 90% per unit, every point hit | on the RTL before the link-drop change: 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; link_rx, commit and the MC tracker 100%); every cover property and functional bin hit; 835 s with 8 jobs | `make coverage` |
+| Line and branch coverage, cover points | 90% per unit, every point hit | 99.8% of source lines, 99.9% of line points and 99.3% of branch points in total, every unit at 92.5% or more (lowest weight branches, 37 of 40; link_rx, commit and the MC tracker 100%); every cover property and functional bin hit; 1,348 s with 8 jobs beside other runs | `make coverage` |
 
 Proofs (`make formal`, SymbiYosys with smtbmc and Yices, run by `dv/formal/run.sh`, which prints each proof's method, depth and time). Every proof is unbounded, by k-induction at the depth given, and each one's properties also run as concurrent SVA in a bound checker during the unit's Verilator test. All 16 planted faults of `dv/formal/faults.txt` give a counterexample.
 
@@ -185,7 +185,7 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - commit misses 2,083 ps at 32 ports by 1,068.1 ps (`make timing-commit32`), because the second accept of one matching selects the forms of the next matching's first-grant requests in the next cycle (doc/results.rst, commit).
 - The MC tracker has no layout, because it is not yet in the top.
 - The MC tracker misses 2,083 ps at 32 ports by 1,643.3 ps (`make timing-mc_track32`, on its RTL before the last change), because the activation choice, the 64-way group select, the class choice and the group-table read select share one cycle.
-- The whole 32-port build was last synthesized (`make synth SYNTH_TOPS=chx_top_32p`) on release 1.0's RTL, because its run on this RTL, which had taken over two hours beside other runs, had not finished when these figures were written.
+- The whole 32-port build was last synthesized (`make synth SYNTH_TOPS=chx_top_32p`) on release 1.0's RTL, because a run takes over two hours beside other runs and has not been run to its end on a later RTL.
 - The 32-port auction misses 2,083 ps as a whole unit by 2,740.9 ps over 707,254 cells (`make timing-auction32`), where each of its four stages meets alone in a wrapper that gives every stage input its own flop (`make timing-auction-stages`). The path was not named, because the run did not keep flop names, and the auction has not been changed for it yet (doc/results.rst, auction).
 - The auction stage figures time the take-own and bidder flags as plain flops in the stage wrapper, where the unit now has reset flops, so their cost shows only in the whole-unit run, whose worst path was not named.
 - Occupancy misses 1.5 times the max-weight reference at loads 0.90 and 0.95 (`make test-sched-long`), because the loop's delay alone costs more than that. `test_top_sched_occupancy` is a known failure.
