@@ -214,7 +214,7 @@ Each line is a feature not yet built, a missed target, a failing test, a check n
 - A cell with a bad header that `pcs_rx_link_up` low cuts after its slot began counts in no receive error counter, because a late cut is never a header error and a link cut is no framing error. In a granted slot it counts in `HEADER_LOSSES`, but without a grant it is dropped without a count (found by a link_rx unit probe).
 - The readmission check of the fence tests (`check_readmission`) leaves `LINK_CUT` and `FRAMING_CUT` out of the faults that destroy a report, so a case that cut cells after RESYNC would wait for reports its card could not deliver and fail falsely (found by reading).
 - A card that leaves out word 0 of every other cell and sends the rest whole stays UP and is never marked DEGRADED, although half its cells are lost, because a slot without a cell takes no place in the error window and one such slot between good headers never makes a run of three lost headers (found by a link_rx unit probe at card phase 1 over 2,400 slots, not tested at the top). A granted slot of such a card counts in `EMPTY_SLOTS`.
-- The two new 32-port port failures of `test_top_fence` (`[32-port_failure_headers_between_silence]`, `[32-port_failure_cuts_between_silence]`) have not been run, and the 32-port cases of drops on word 0 and word 1 in turn and of bad headers between empty slots ran with the link_rx bound checker before it judged each header from the pins.
+- The 32-port port failures `test_top_fence[32-port_failure_headers_between_silence]` and `[32-port_failure_cuts_between_silence]` have not been run, and the 32-port cases of drops on word 0 and word 1 in turn and of bad headers between empty slots ran with the link_rx bound checker before it judged each header from the pins.
 - `test_top_down_rule[*-bad_headers_between_empty_slots_take_port_down]` checks the other ports' loss against a run without the fault, but the faulted run carries up to 15% more there, because no cell waits for the DOWN port, so only a large loss would fail it.
 - The framing checks count a slot whose cell the link or a silent card lost as a slot without a cell, but no framing case sends such a slot, so that path of the check has not run.
 - The fence priority test does not meet DOWN to RESYNC with a DOWN condition at one boundary, because every DOWN condition but the admin enable also ends the good headers that RESYNC needs.
