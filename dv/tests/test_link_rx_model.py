@@ -343,6 +343,25 @@ def alternating(first, second, slots):
     return "".join(first if slot % 2 == 0 else second for slot in range(slots))
 
 
+def check_alternating_run(rng, first, second, phase):
+    """Model a run of 12 slots alternating between two symbols after three good cells, and check that
+    header_lost is raised at f + 2 and held to the run's end with no framing_lost and no link_up low at a
+    boundary. Returns the plan, the faulted slots, the model and a label for messages."""
+    run = alternating(first, second, 12)
+    plan = "GGG" + run + "G" * 6
+    stream = PinStream(CYCLES)
+    put_plan(stream, rng, plan, 4, phase)
+    model = LinkRxModel(stream)
+    fault = 7
+    where = f"phase {phase} run {run}"
+    seen = lost_slots(model, plan_slots(plan))
+    print(f"{where}: header_lost in slots {seen}")
+    assert seen == list(range(fault + 2, fault + len(run))), f"{where}: header_lost in slots {seen}"
+    assert framing_lost_slots(model, plan_slots(plan)) == [], f"{where}: framing_lost raised"
+    assert link_down_slots(model, plan_slots(plan)) == [], f"{where}: link_up low at a boundary"
+    return plan, range(fault, fault + len(run)), model, where
+
+
 def test_link_drops_on_word_0_and_word_1_alternate():
     """Cards at phases 1 and 2 whose slots alternate between link_up low on word 0 alone (nothing more of that
     cell is sent) and link_up low on word 1 alone (valid low for the rest of the cell), starting with either
@@ -352,24 +371,12 @@ def test_link_drops_on_word_0_and_word_1_alternate():
     rng = random.Random(15)
     for phase in (1, 2):
         for first, second in (("L", "C"), ("C", "L")):
-            run = alternating(first, second, 12)
-            plan = "GGG" + run + "G" * 6
-            stream = PinStream(CYCLES)
-            put_plan(stream, rng, plan, 4, phase)
-            model = LinkRxModel(stream)
-            fault = 7
-            faulted = range(fault, fault + len(run))
-            where = f"phase {phase} run {run}"
-            seen = lost_slots(model, plan_slots(plan))
-            print(f"{where}: header_lost in slots {seen}")
-            assert seen == list(range(fault + 2, fault + len(run))), f"{where}: header_lost in slots {seen}"
+            plan, faulted, model, where = check_alternating_run(rng, first, second, phase)
             entered = [slot for slot in faulted if slot in model.presented]
             assert entered == [], f"{where}: cells took slots {entered}"
             cuts = [word0_cycle(slot, phase) + 1 for slot in faulted if plan[slot - 4] == "C"]
             assert model.link_cut_cycles == cuts, f"{where}: link cuts in cycles {model.link_cut_cycles}"
             assert model.framing_cycles == [], f"{where}: framing errors in cycles {model.framing_cycles}"
-            assert framing_lost_slots(model, plan_slots(plan)) == [], f"{where}: framing_lost raised"
-            assert link_down_slots(model, plan_slots(plan)) == [], f"{where}: link_up low at a boundary"
 
 
 def test_bad_headers_alternate_with_slots_without_a_cell():
@@ -379,20 +386,9 @@ def test_bad_headers_alternate_with_slots_without_a_cell():
     rng = random.Random(16)
     for phase in range(4):
         for first, second in (("B", "x"), ("x", "B")):
-            run = alternating(first, second, 12)
-            plan = "GGG" + run + "G" * 6
-            stream = PinStream(CYCLES)
-            put_plan(stream, rng, plan, 4, phase)
-            model = LinkRxModel(stream)
-            fault = 7
-            where = f"phase {phase} run {run}"
-            seen = lost_slots(model, plan_slots(plan))
-            print(f"{where}: header_lost in slots {seen}")
-            assert seen == list(range(fault + 2, fault + len(run))), f"{where}: header_lost in slots {seen}"
+            plan, _, model, where = check_alternating_run(rng, first, second, phase)
             bad = [slot for slot in plan_slots(plan) if plan[slot - 4] == "B"]
             errors = [slot for slot in plan_slots(plan) if model.expect[slot].header_error]
             assert errors == bad, f"{where}: header errors in slots {errors}, expected {bad}"
             assert sorted(model.presented) == [slot for slot in plan_slots(plan) if plan[slot - 4] != "x"], (
                 f"{where}: cells took slots {sorted(model.presented)}")
-            assert framing_lost_slots(model, plan_slots(plan)) == [], f"{where}: framing_lost raised"
-            assert link_down_slots(model, plan_slots(plan)) == [], f"{where}: link_up low at a boundary"
